@@ -1,0 +1,183 @@
+==============
+Design review
+==============
+
+The plan was reviewed against the requirements before design work began. Each fault below was
+shown with a concrete case worked through the plan, and the plan was fixed before the RTL was
+written. Test names refer to the top-level tests of the testbench, and bank_* and mshr_* to the
+unit tests of the bank pipeline and the MSHR unit. This table records which test covers each case.
+Results are kept with the test runs, not here.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - 1
+     - A read and a partial write to different lines of one set enter the bank on consecutive
+       cycles, both read the same tag state, both miss and both choose invalid way 0. The second
+       fill overwrites the first line, and the written bytes are lost. A hit on a victim that an
+       older miss has just claimed has the same window.
+     - high
+     - Tag and PLRU forwarding from the ops in B3 to B5 into B2. An undecided miss claims its way,
+       and a younger lookup of its line is retried. Only ops that use the data array twice hold
+       their set.
+     - test_same_set_race, bank_* unit tests
+   * - 2
+     - Dirty misses in all four banks in one cycle are all granted writeback entries, and four
+       victims reach the single write port of the writeback data RAM at once.
+     - high
+     - Two victim staging places per bank, reserved with the writeback entry and drained
+       round-robin. Forwarding also searches staging.
+     - test_dirty_evict_4banks
+   * - 3
+     - A port busy with results from other banks takes a PARK after the wake it waits for has
+       passed, and the request waits forever. A retried request can miss the last free event in
+       the same way.
+     - high
+     - The wake travels in the bank's ordered result stream behind every PARK on that MSHR. A
+       retried request re-issues on any free event since it was issued, or after 32 cycles.
+     - test_park_wake_race, cycle watchdog in every top-level test
+   * - 4
+     - Two same-ID writes to one line. The first is retried for lack of an MSHR, the second gets
+       one, and the first is re-issued after the fill and overwrites the newer bytes.
+     - high
+     - A port issues nothing to a line while an older request of its own to that line is
+       unresolved.
+     - test_same_id_write_retry
+   * - 5
+     - A private partition's fill lands before or after its own next hit depending on the load
+       from other ports, so its PLRU order and later victims differ. Separate read and write
+       queues, and retries from shared writeback entries, shift its order the same way.
+     - high
+     - The PLRU is touched only at an op's first conclusive pass. Each port sends one merged
+       stream per bank. Isolation is stated with reservations that cover the partition's
+       requests.
+     - test_isolation
+   * - 6
+     - A full-line write miss with a clean victim writes the data array at B3, but the answer
+       (PARK, because a bypass MSHR holds the line) arrives at B4. The victim's row then holds the
+       new data under the victim's tag. Deciding the second slot at B2 also made a path from B2
+       back to B0.
+     - high
+     - The second data slot is reserved at arbitration from the request alone, and every array
+       write that depends on an allocation answer uses that slot.
+     - test_fullwrite_bypass_mshr, bank_* unit tests, synthesis timing report
+   * - 7
+     - An MSHR lives about 68 cycles, so 32 MSHRs keep only 27 reads in flight against the 29
+       needed for DRAM bandwidth. Per-port miss limits were not stated.
+     - medium
+     - AR issues the cycle after the grant and the MSHR is freed at the fill's B3. The budget
+       states the per-port limits.
+     - test_miss_bandwidth
+   * - 8
+     - A double-bit error in the tag of a pending way makes it look clean and invalid. Another miss
+       takes the way and a second MSHR, and its fill overwrites the first line's dirty bytes.
+     - high
+     - A pending shadow bit outside the codeword keeps the way pending and out of victim choice.
+     - not built yet (error unit); planned directed test
+   * - 9
+     - A dirty line's tag takes a double-bit error and its set is recorded as lost. The way is then
+       retired, the partition falls back to the pool, and the lost address maps to another set and
+       reads stale DRAM data with OKAY.
+     - high
+     - Lost-line records hold the bank, the index mask and the masked index bits, and match misses
+       by address under any table.
+     - not built yet (error unit, maintenance engine); planned directed test
+   * - 10
+     - A writeback times out and its entry is freed. The line is rewritten and evicted again, and
+       the late first write lands after the second. DRAM keeps old data and the loss is not logged.
+     - high
+     - A timed-out write keeps its address and ID until the late B or a firmware release. Later
+       writes of the line wait and reads of it answer SLVERR.
+     - test_write_timeout_late_b
+   * - 11
+     - A read outstanding at reset, or a read whose MSHR has since been reused, gets its response
+       late. The response matches a reused ID and fills a new line with wrong data. A reset between
+       W beats shifts every later write by one beat.
+     - high
+     - The master shares the block's reset and the controller is reset with it. A timed-out ID is
+       orphaned until its late response is dropped.
+     - test_read_timeout_reuse, test_reset_midtraffic
+   * - 12
+     - During a repartition a partition's old and new way masks do not intersect while its region
+       stays, so its misses are retried forever, the sweep waits for a parked request that never
+       finishes and COMMIT never happens. Losing the pool's last way in a bank hangs the same way.
+     - high
+     - Every miss with an empty allocation mask is bypass. The sweep waits only for pending fills.
+     - not built yet (maintenance engine); planned directed tests of repartition under a pending
+       miss and of retiring a partition's and then the pool's last way
+
+The data single-bit correction racing a partial write was not reported as a fault, because the
+correction op re-reads the word before it rewrites it.
+
+Second review
+=============
+
+A second review of the plan, done after the first fixes, worked six more cases. The rules that
+settle them are in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 28 16
+
+   * - #
+     - failing case
+     - severity
+     - outcome
+     - covering test
+   * - 1
+     - A dirty line V is the victim of a miss whose writeback entry is still undecided, and a read
+       of V right behind it treats V's way as claimed and misses. The older miss is refused and V
+       stays, so the read fetches stale DRAM data with OKAY and the set holds V twice.
+     - high
+     - fixed: while a miss's allocation is undecided, lookups of its victim line are retried as
+       well as lookups of its own line
+     - test_victim_refused
+   * - 2
+     - A pool lookup finds a double-bit tag error on a dirty line of a private partition whose
+       region is smaller than the pool's. The lost-line record takes the pool's mask, so the
+       owner's later read of the line does not match it and returns stale data with OKAY.
+     - high
+     - rule put in the specification (the mask comes from the smallest domain that contains the
+       failing set and way); error unit not built yet
+     - planned
+   * - 3
+     - A private partition's hit and victim outcomes depend on whether an earlier fill has landed,
+       which depends on DRAM load from other ports. A pending line could not be a victim, and a
+       match on a pending line was counted as a miss.
+     - high
+     - fixed: a match on a pending line is a hit, the PLRU victim is taken even when pending and
+       the request waits for its fill, the PLRU is touched only at conclusive lookups, and a port
+       holds later requests to the same set of a partition behind an unresolved one
+     - test_isolation, test_isolation_pending
+   * - 4
+     - A read finds a double-bit error in a clean line while another port's write to that line is
+       already past its lookup. Invalidating the line after the write has been acknowledged loses
+       the write, or revalidates the bad word.
+     - high
+     - rule put in the specification (the read is retried and a set-holding op re-reads the line,
+       invalidating it if still clean and poisoning it if now dirty); error unit not built yet
+     - planned
+   * - 5
+     - A region is enlarged without moving its ways. A dirty line stays in a set that its address
+       no longer translates to, so later reads miss and return stale DRAM data, and the old copy
+       may later be written back over newer data.
+     - high
+     - rule put in the specification (the sweep keeps a line only where the new table translates
+       its address and allows its way); maintenance engine not built yet
+     - planned
+   * - 6
+     - Read responses that are truly lost keep their IDs orphaned forever. After enough of them no
+       MSHR can issue a read and later misses hang.
+     - high
+     - fixed: an MSHR with no usable ID leaves allocation, misses answer SLVERR when none is usable,
+       and firmware can release orphaned read IDs
+     - test_orphan_ids

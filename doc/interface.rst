@@ -1,0 +1,668 @@
+=====================
+Gybe-L2 interface
+=====================
+
+Gybe-L2 is a 1 MiB, 16-way shared L2 cache in four banks. Four AXI4 slave ports with 128-bit data
+carry requests from the cluster, one AXI4 master with 256-bit data goes to the LPDDR5 controller,
+and an APB4 port holds the configuration, the counters and the status. Eight partitions divide the
+cache by set region and way mask. Every tag entry and every 32-bit data word carries SECDED check
+bits.
+
+This document states what is seen at the ports and registers. The reference model and the tests
+are written from it, and where the RTL and this document disagree, this document decides which of
+the two is fixed. Rules marked *with the error unit* or *with the maintenance engine* apply once
+those units are part of the build. Until then the behaviour listed for the present build holds, and
+each gap is in the known-issues list.
+
+Address map
+===========
+
+Addresses are 40 bits and byte addressed. A line is 64 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - field
+     - bits
+     - use
+   * - line offset
+     - addr[5:0]
+     - byte within the line
+   * - bank
+     - addr[7:6]
+     - consecutive lines go to different banks
+   * - index
+     - addr[15:8]
+     - set before translation, 256 sets per bank
+   * - tag
+     - addr[39:8]
+     - the whole line address above the bank bits
+   * - line address
+     - addr[39:6]
+     - identifies a line everywhere below
+
+Each bank holds 256 sets of 16 ways. Which set a line uses depends on the partition table (see
+Partitions).
+
+Clock and reset
+===============
+
+The block has one clock (i_clk, 384 MHz) and one synchronous active-low reset (i_rst_n). There is a
+single clock domain, so a reset always resets the whole block, the registers and the master
+included.
+
+* While i_rst_n is low every ready and valid output of the five AXI ports and o_pready are low. A
+  handshake is never completed at a clock edge where i_rst_n is low.
+* Registers, counters, status, MSHRs, buffers and queues reset. The cache arrays do not. The banks
+  then spend 256 cycles writing every tag entry invalid and every PLRU bit to 0 (tag init).
+* The slave ports accept no transfer until tag init has finished in all four banks. The first
+  AR, AW or W handshake can happen no earlier than 256 cycles after the first cycle with i_rst_n
+  high. A status bit shows when the ports are open.
+* The APB port is usable from the first cycle with i_rst_n high. Register writes made during tag
+  init take effect as usual.
+* A reset in mid-traffic abandons every transaction in flight on every port. No response is given
+  for it afterwards, and dirty lines in the cache are lost. The upstream interconnect and the
+  downstream controller must be reset together with the block, because AXI gives an interface one
+  reset. If the controller is not reset, a response to a transaction issued before reset can match
+  an ID issued after it, and the result is not specified.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - signal
+     - width
+     - meaning
+   * - i_clk
+     - 1
+     - clock
+   * - i_rst_n
+     - 1
+     - synchronous reset, active low
+   * - i_s_aw* (valid, id, addr, len, size, burst, lock, cache, prot, user), o_s_awready
+     - per port
+     - write address of slave port p; id 6 bits, addr 40, len 8, size 3, burst 2, lock 1, cache 4,
+       prot 3, user 3 (partition ID)
+   * - i_s_w* (valid, data, strb, last), o_s_wready
+     - per port
+     - write data; data 128 bits, strb 16
+   * - o_s_b* (valid, id, resp, user), i_s_bready
+     - per port
+     - write response; buser[0] is the burst hit flag
+   * - i_s_ar* (valid, id, addr, len, size, burst, lock, cache, prot, user), o_s_arready
+     - per port
+     - read address, fields as for AW
+   * - o_s_r* (valid, id, data, resp, last, user), i_s_rready
+     - per port
+     - read data; ruser[0] is the line hit flag of the beat
+   * - o_m_aw* (valid, id, addr, len, size, burst, user), i_m_awready
+     - 1
+     - master write address; id 8 bits, user 3 (charged partition)
+   * - o_m_w* (valid, data, strb, last, user), i_m_wready
+     - 1
+     - master write data; data 256 bits, strb 32, user 1 (poison)
+   * - i_m_b* (valid, id, resp), o_m_bready
+     - 1
+     - master write response
+   * - o_m_ar* (valid, id, addr, len, size, burst, user), i_m_arready
+     - 1
+     - master read address
+   * - i_m_r* (valid, id, data, resp, last, user), o_m_rready
+     - 1
+     - master read data; user 1 (poison)
+   * - i_psel, i_penable, i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pprot, o_pready, o_prdata,
+       o_pslverr
+     - 12-bit address, 32-bit data
+     - APB4 slave
+   * - o_irq_ce, o_irq_ue
+     - 1 each
+     - level interrupts for corrected and uncorrectable errors
+
+The slave signals are packed arrays indexed by port (for example i_s_arvalid[2] is port 2). The
+slave ports have no QoS, region or response user bits beyond those listed. AxCACHE and AxPROT are
+accepted and ignored.
+
+Slave ports
+===========
+
+Accepted transfers
+------------------
+
+Each slave port is an AXI4 slave with 6-bit IDs. AxUSER[2:0] names the partition of the request.
+We accept INCR and WRAP bursts of up to 256 bytes with AxSIZE from 0 (1 byte) to 4 (16 bytes).
+The ready outputs may stay low for any number of cycles, but every offered transfer is accepted
+eventually while the block is out of reset and tag init. A write burst's W beats follow the AXI4
+rules (no write interleaving, W in AW order). W beats may arrive before their AW.
+
+A burst that breaks one of the following rules is answered with SLVERR and makes no cache access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - condition
+     - response
+   * - AxBURST is FIXED or the reserved value
+     - SLVERR
+   * - AxSIZE above 4
+     - SLVERR
+   * - INCR with (AxLEN + 1) x 2^AxSIZE above 256 bytes
+     - SLVERR
+   * - INCR whose first and last byte lie in different 4 KB pages
+     - SLVERR
+   * - WRAP with AxLEN + 1 not 2, 4, 8 or 16, or AxADDR not aligned to 2^AxSIZE
+     - SLVERR
+   * - AxLOCK set (exclusive)
+     - served as a normal access, answered OKAY
+
+A rejected read returns AxLEN + 1 beats, each with SLVERR, RUSER[0] = 0 and meaningless data. A
+rejected write takes all AxLEN + 1 of its W beats and then returns one B with SLVERR and
+BUSER[0] = 0. Rejected bursts keep their place in the per-ID order and change no counter. An
+exclusive write is applied like any other write, and its OKAY tells the master that exclusive
+access is not supported here.
+
+For an INCR burst the first byte is AxADDR and the last byte is
+A + (AxLEN + 1) x 2^AxSIZE - 1, where A is AxADDR rounded down to a multiple of 2^AxSIZE. For a
+WRAP burst the container is C = (AxLEN + 1) x 2^AxSIZE bytes aligned to C, and beat i addresses
+base + ((AxADDR - base + i x 2^AxSIZE) mod C), where base is AxADDR rounded down to a multiple of
+C. A WRAP burst never leaves its container, so it never crosses 4 KB.
+
+Beat i of an INCR burst addresses A + i x 2^AxSIZE, except beat 0, which starts at AxADDR. Each
+beat carries its bytes on the byte lanes given by address mod 16. Read data on other lanes has no
+meaning. Write strobes must be set only on a beat's own lanes. Strobes outside them are a protocol
+error of the master, and their effect is not specified.
+
+Line requests
+-------------
+
+A port splits every accepted burst into line requests. Beats are taken in burst order, and a new
+line request starts whenever a beat lies in a different line from the beat before it. A line
+request covers the bytes of its beats, and for a write the bytes whose strobes are set. A burst
+produces at most five line requests (an unaligned 256-byte INCR, or a 256-byte WRAP that starts
+inside a line, whose first line then appears twice).
+
+* A line request is made for every line the beats address, whether or not any strobe is set.
+* A write line request is full when its 64 strobes are all set, and partial otherwise.
+* Each line request is applied at its bank as one indivisible step. A read line request returns
+  the line as it stood at one point in the line's order, and a write line request updates all of
+  its bytes at one point.
+
+Each line request has one outcome, a hit or a miss (see Hits), and one response, OKAY or SLVERR.
+
+Read responses
+--------------
+
+Every beat carries the response of its line request in RRESP, and RUSER[0] is 1 when that line
+request hit. RLAST marks the burst's last beat.
+
+* Bursts with one ID return in AR order, and their beats are never interleaved.
+* Bursts with different IDs may return in any order. Their beats may interleave only at line
+  request boundaries. Between the first and the last beat of one line request, no beat of another
+  burst is sent.
+* A read line request answered SLVERR has meaningless data on its beats. Other line requests of
+  the same burst carry their own data and response.
+
+Write responses
+---------------
+
+A write burst gets one B after every one of its line requests has been answered. BRESP is SLVERR
+when any line request was answered SLVERR and OKAY otherwise. BUSER[0] is 1 when every line request
+of the burst hit. Bursts with one ID get their B in AW order. A write line request answered SLVERR
+was not applied. Once B is sent, every byte of the burst that was applied is seen by any later
+read (see Ordering).
+
+The slaves return only OKAY and SLVERR, never EXOKAY or DECERR.
+
+Hits and statistics
+===================
+
+A line request hits when its first conclusive lookup finds its line in its translated set, either
+valid or pending (allocated, with the fill still to come). Every other conclusive outcome is a
+miss:
+
+* a primary miss, including a full-line write miss that installs its line without a DRAM read;
+* a line found only in an MSHR, which happens for a bypass MSHR or a line held under another set
+  mapping;
+* a bypass (the request's allocation mask is empty);
+* a miss answered SLVERR because no MSHR has a usable read ID.
+
+A lookup is not conclusive when the request is turned back (RETRY) for lack of an MSHR, a writeback
+entry or a staging place, or because an older miss of the same set is still waiting for its
+allocation answer. It is not conclusive either when its chosen victim way is pending. The request
+then waits for that fill and looks up again as a new request. Waits and re-issues are not visible
+at the port except as latency.
+
+A request that parked on a pending line, or on an MSHR found by its line address, looks up again
+after the fill. That second lookup changes neither the outcome nor any counter, and it does not
+touch the replacement state. If it misses, because the fill failed or the line was installed under
+another mapping, it allocates as usual without touching the PLRU.
+
+The statistics count one event per conclusive lookup, against the requesting partition (AxUSER):
+a hit, or a miss, and an eviction when a granted miss replaces a valid line. Rejected bursts count
+nothing. The counters are 48 bits and are described in Registers.
+
+Partitions
+==========
+
+Partition table
+---------------
+
+The active partition table has eight entries, indexed by partition ID. A shadow copy is written
+over APB and made active by COMMIT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - bits
+     - meaning
+   * - base
+     - 8
+     - first set of the region; the bits below the size are ignored
+   * - size
+     - 4
+     - log2 of the region's sets per bank, 0 to 8 (m = 2^size - 1 is the index mask)
+   * - way_mask
+     - 16
+     - ways the entry may allocate in
+   * - pooled
+     - 1
+     - the partition uses the pool entry instead of its own region and ways
+   * - mshr_rsv
+     - 5
+     - MSHRs reserved for the partition
+   * - wb_rsv
+     - 4
+     - writeback entries reserved for the partition
+   * - reg_rate
+     - 8
+     - downstream limit in lines per 256 cycles, 0 for unlimited
+   * - reg_burst
+     - 8
+     - depth of the limit bucket in lines
+   * - reg_min
+     - 8
+     - guaranteed downstream lines per 256 cycles
+
+A global POOL_ID names the entry that describes the shared pool. A per-bank retired-way mask
+removes ways from allocation (it is set by way retirement, with the error unit and the maintenance
+engine).
+
+After reset POOL_ID is 0, and entry 0 has base 0, size 8, way mask FFFF hex and pooled set. Every
+other entry has pooled set and all other fields 0. Every reservation and regulator field is 0, so
+the block behaves as an ordinary shared cache with no downstream regulation.
+
+Domains and translation
+-----------------------
+
+A request of partition p in bank b uses the domain d given below, and the rest of its handling
+takes the region and the way mask from entry d.
+
+* d = p when p is not pooled and p's way mask has a way in bank b that is not retired.
+* d = POOL_ID otherwise.
+
+The set looked up is set = (base & ~m) | (addr[15:8] & m), with base and m from entry d. The
+lookup compares all 16 ways of that set, whatever their owner, so a set never holds two copies of
+a line.
+
+The allocation mask is d's way mask less the retired ways of bank b (and, with the maintenance
+engine, less the places a running sweep blocks). A miss with an empty allocation mask is a bypass.
+It is served from DRAM, or written to DRAM through a writeback entry, and installs nothing. A
+bypass write is answered once its writeback entry has been accepted.
+
+A granted miss allocates a way of the allocation mask and records p as the line's owner. A miss
+evicts only a line in its allocation mask.
+
+The table in force for a line request is the one active when the request is arbitrated into its
+bank. A request that is re-issued is translated again.
+
+Victim choice and PLRU
+----------------------
+
+Each set has a 15-bit tree pseudo-LRU. Node n (0 to 14) has children 2n + 1 (left, lower ways) and
+2n + 2 (right). The leaves under nodes 7 to 14 are the way pairs {0, 1}, {2, 3} up to {14, 15} in
+order. A node bit of 0 points left and 1 points right.
+
+* Touching way w sets every node on w's path from the root to point away from w.
+* The masked victim walk starts at the root. At each node, when only one child subtree contains
+  ways of the allocation mask, the walk goes there. Otherwise it follows the node bit. The leaf
+  reached is the PLRU way.
+* A miss takes the lowest way of the allocation mask that is neither valid nor pending. When there
+  is none, it takes the PLRU way, even when that way is pending. A pending PLRU way makes the
+  request wait for that way's fill and then look up again as a new request (not conclusive).
+* The PLRU of a set is touched only at a conclusive lookup: a hit touches its way, a pending hit its
+  pending way, and a granted miss its victim way. Bypasses, misses found in an MSHR, refused
+  requests, re-issues after a wait and fills touch nothing.
+* Tag init clears every PLRU bit to 0.
+
+As an example, with an allocation mask of ways 0 to 3 and all four ways valid, the first victim
+after tag init is way 0. Touching way 0 sets nodes 0, 1, 3 and 7 to 1, 1, 1, 1, and the next
+victim is way 2.
+
+Masks that are aligned subtrees of the tree (1, 2, 4, 8 or 16 ways starting at a multiple of their
+size) never disturb each other's replacement order. Touches by another domain inside a subtree
+where p's mask branches do change p's victims.
+
+Commit
+------
+
+COMMIT copies the shadow table into the active table after these checks, and a failing commit
+changes nothing and reports its reason in the status register.
+
+* size is at most 8 in every entry.
+* The domains in use are POOL_ID's entry and every entry that is not pooled. Any two of them whose
+  regions overlap must have disjoint way masks. Two regions overlap when one contains the other,
+  because both are aligned powers of two.
+* The MSHR reservations of all eight entries sum to at most 31.
+* The writeback reservations of all eight entries sum to at most 15. One entry is always kept back
+  for maintenance.
+
+The new table takes effect at one clock edge for all four banks. Requests already past arbitration
+finish under the old table.
+
+In the present build COMMIT does not sweep. Lines that the new table places elsewhere stay where
+they are until evicted, and can be found again only through a mapping that still reaches them.
+A dirty line stranded this way can be read stale from DRAM and written back later over newer data.
+Until the maintenance engine exists, firmware changes a region only for partitions that hold no
+dirty lines. *With the maintenance engine* the sweep described under Maintenance runs before the
+tables switch.
+
+Shared data and aliases
+-----------------------
+
+A line must be reached through one set mapping at a time. Data shared between partitions is
+accessed with one partition ID, normally a pooled one. When two partitions with different mappings
+(or a bypass partition and a caching one) touch one line, each mapping may hold its own copy and
+the block does not keep them coherent. Reads through one mapping do not see writes made through
+the other until that copy has been written back and the first copy has left the cache. Which
+writeback reaches DRAM last is not specified, and each copy is written back whole. The block does
+not hang, and no other line is disturbed.
+
+When both mappings give the same set, the lookup finds the existing copy whatever its owner, and
+there is no second copy.
+
+Isolation
+---------
+
+A partition p is isolated when all of the following hold.
+
+* In every bank its domain is p, and no other domain in use has a way of p's way mask in a set of
+  p's region.
+* Every PLRU node where p's way mask has ways in both subtrees has only ways of p's mask below it
+  (true whenever p's mask is an aligned subtree).
+* No other partition accesses p's lines.
+* All of p's requests come from one slave port.
+* p's MSHR and writeback reservations cover its line requests in flight.
+
+For an isolated partition, the hit or miss outcome of every line request is a function of the order
+in which p's line requests reach each bank. That order is the port's acceptance order, except that
+a read may pass a write whose data is not yet complete (see Ordering). Other traffic, DRAM latency
+and the regulator change latency only. The reference model predicts every RUSER and BUSER bit of an
+isolated partition from the rules under Victim choice and PLRU, keeping per set the lines present
+(valid or pending) and the PLRU bits. For other partitions the outcome depends on timing and is not
+predicted.
+
+Ordering
+========
+
+Every line has one order in which its line requests take effect at its bank. A read line request
+returns every byte as left by the writes before it in that order. The order satisfies these rules
+and is free otherwise.
+
+* When request X's response has been sent (the R beats of its line, or the B of its burst) before
+  request Y's AR or AW handshake, X comes before Y.
+* Two requests of one port to one line take effect in acceptance order (AR or AW handshake),
+  whatever their IDs.
+* The exception is a read accepted while an earlier write of the same port still lacks W data for
+  that line. It may take effect before the write. A read whose AR handshake comes after the AW
+  handshake and after the WLAST handshake of an earlier write always comes after it. When AR and
+  AW are accepted in the same cycle the order between them is free.
+
+DRAM holds, for each line the cache does not hold dirty, the value of the last write in this
+order. A line request answered SLVERR is not part of the order.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - meeting
+     - outcome
+   * - same line, reads from two ports
+     - both return the line's value at their own point in the order; which one hits, misses or
+       waits on the other's miss is free
+   * - same line, read and write from two ports, both in flight
+     - the read returns the line wholly before or wholly after the write's line request; free
+       which
+   * - same line, writes from two ports, both in flight
+     - each byte ends with the value of the write that takes effect last; free which; bytes of
+       one line request are never split
+   * - same line, two requests of one port
+     - acceptance order, with the read-passes-incomplete-write exception above
+   * - same ID, two bursts of one port
+     - R and B in acceptance order; line requests to different lines may take effect in any order
+   * - request against a pending fill of its line
+     - the request waits and takes effect after the fill, and after the miss that started it
+   * - requests waiting on one fill
+     - requests of one port take effect in acceptance order after the fill; between ports free
+   * - read miss against an eviction of the same line
+     - the read is served from the victim or writeback buffer with the evicted data, or from
+       DRAM after the writeback's B; it never returns older data
+   * - writebacks of one line
+     - reach DRAM one at a time, in eviction order
+   * - read against the victim of a miss whose allocation is undecided
+     - the read is retried until the allocation is decided and then returns the victim's latest
+       data, from the cache or the buffers
+   * - same set, different lines, two ports or two partitions
+     - which line becomes the victim is free for partitions that are not isolated
+   * - one line through two set mappings
+     - see Shared data and aliases
+   * - read miss against a timed-out writeback of the same line
+     - SLVERR until the hold ends (see Downstream master)
+   * - requests against a commit
+     - each request uses the table active at its arbitration
+
+Downstream master
+=================
+
+Requests
+--------
+
+The master moves whole lines: two 32-byte beats, AxLEN = 1, AxSIZE = 5, INCR, line-aligned
+address. AxUSER[2:0] is the partition charged for the transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - value
+   * - ARID
+     - ARID[4:0] is the MSHR index and ARID[7:5] its generation
+   * - AWID
+     - AWID[3:0] is the writeback entry and the upper bits a generation. No two writes in flight
+       share an AWID
+   * - ARUSER
+     - the partition of the miss
+   * - AWUSER
+     - the partition of the miss for a victim writeback, the writer for a bypass write, the line's
+       owner for a sweep writeback
+   * - WSTRB
+     - all ones for a line writeback, the write's strobes for a bypass write
+   * - WUSER
+     - 1 on both beats when the line is poisoned
+   * - RUSER
+     - 1 on either beat marks the line poisoned
+
+Up to 32 reads and 16 writes are in flight. R beats of different IDs may arrive in any order and
+interleave, and o_m_rready and o_m_bready accept a response for an ID that is no longer live, which
+is then dropped. The master never has two writes of one line in flight, and it issues no read of
+a line while a write of that line is in flight or waiting in the writeback buffer. A read miss to a
+line in the writeback buffer or in victim staging takes the line from there and issues no AR. A
+miss to a line with a bypass (partial) write in the buffer waits for that write's B and then reads
+DRAM.
+
+A fill installs the line clean for a read primary. For a write primary it merges the write's bytes
+over the DRAM data and installs the line dirty. A line returned with RUSER set is installed
+poisoned. Reads of a poisoned line answer SLVERR until a write covers all 64 bytes, and a poisoned
+dirty line is written back with WUSER set.
+
+Regulator
+---------
+
+Each partition has a guarantee bucket filled at reg_min lines per 256 cycles and a limit bucket
+filled at reg_rate lines per 256 cycles, reg_burst deep. Every downstream request costs one token
+of the charged partition. Partitions with guarantee tokens are served first, round-robin, then
+partitions within their limit. A rate of 0 means no limit.
+
+* Over any window of W cycles a partition with a nonzero rate issues at most
+  reg_burst + ceil(reg_rate x W / 256) requests.
+* A partition with requests waiting is served at least reg_min times per 256 cycles when the
+  reg_min values sum to at most 128 and the controller accepts one request every two cycles.
+
+Timeouts and orphaned IDs
+-------------------------
+
+A read that has no complete response rd_timeout cycles after its AR handshake times out (0
+disables the timeout). Every request waiting on it is answered SLVERR, nothing is installed, the
+way is freed and the event is counted and logged. Its ID (MSHR index, generation) is orphaned. A
+late response to an orphaned ID is dropped and ends the orphaning. Firmware can also release every
+orphaned read ID at once through a register. It must do so only for responses known to be lost,
+because a response that arrives after the release is taken as the answer to the ID's next use.
+
+An MSHR whose eight IDs are all orphaned is taken out of allocation, and the number of such MSHRs
+is visible in a status register. When no MSHR is usable, every miss that needs a DRAM read is
+answered SLVERR. Full-line write misses and bypass writes need no read ID and go on.
+
+A write that has no B wr_timeout cycles after its AW handshake times out (0 disables). Its data is
+dropped and the event is logged as lost data, but its line address and ID stay held until the late
+B arrives or firmware releases every held write through a register. While a line is held, later
+writebacks of it wait and read misses to it answer SLVERR. After the hold ends, reads of the line
+return what DRAM holds. A write answered SLVERR or DECERR is logged as lost data and frees its
+entry.
+
+A fill answered SLVERR or DECERR on either beat installs nothing, and every request waiting on it is
+answered SLVERR.
+
+Errors
+======
+
+Tag entries (tag, owner, valid, dirty, pending, poison) and 32-bit data words each carry seven
+SECDED check bits. The pending and dirty bits also have shadow copies outside the codeword.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 48 20
+
+   * - event
+     - visible result
+     - build
+   * - data single-bit error on a read
+     - corrected data, OKAY
+     - present
+   * - data double-bit error on a read
+     - SLVERR, never the bad data
+     - present
+   * - data single-bit error
+     - the word is rewritten corrected, CE logged and counted
+     - with the error unit
+   * - data double-bit error, clean line
+     - the read is retried and the line is re-read by a set-holding correction op. If the error
+       remains and the line is still clean it is invalidated and the read misses and returns DRAM
+       data with OKAY. If the line has become dirty it is poisoned and the read answers SLVERR. UE
+       logged
+     - with the error unit
+   * - data double-bit error, dirty line
+     - line poisoned, reads answer SLVERR until a write covers all 64 bytes, UE logged
+     - with the error unit
+   * - tag single-bit error in the looked-up set
+     - entry corrected and the lookup replayed, invisible except latency, CE logged
+     - with the error unit
+   * - tag double-bit error, pending shadow set
+     - the way stays pending and is no victim; the fill rewrites the entry
+     - with the error unit
+   * - tag double-bit error, dirty shadow clear
+     - entry invalidated, the request proceeds as a miss, UE logged
+     - with the error unit
+   * - tag double-bit error, dirty shadow set
+     - entry invalidated and a lost-line record made, UE logged
+     - with the error unit
+   * - poisoned or double-bit dirty line written back
+     - WUSER set
+     - present for poison
+   * - DRAM error or timeout on a fill
+     - SLVERR to every request on the MSHR
+     - present
+
+A lost-line record holds the bank, an index mask m and addr[15:8] & m of the lost line. The mask
+is not taken from the request that found the error. It is the m of the domain whose region contains
+the failing set and whose way mask contains the failing way, and when several domains qualify, the
+smallest m. Every miss in that bank whose addr[15:8] & m matches a record answers SLVERR until
+firmware clears the record, whatever table is active by then. When the record table overflows,
+every miss in that bank answers SLVERR until firmware clears it.
+
+With the error unit, the scrubber reads one (set, way) per bank every scrub interval (default 64
+cycles, 0 disables). The error log keeps eight entries (type, bank, set, way, word, address,
+syndrome, partition) and an overflow count. Injection flips one or two chosen bits of a chosen tag
+or data codeword. A way whose correction count reaches the programmed threshold is retired.
+
+Maintenance
+===========
+
+*With the maintenance engine.* One command runs at a time: clean, invalidate or clean+invalidate,
+by address (with the partition whose mapping is used), by partition (lines owned by it) or by way
+(bank mask and way). While a sweep runs, shadow table writes and new commands are answered with
+PSLVERR.
+
+A repartition restricts allocation to places legal under both the old and the new table, and a
+partition whose region changes is bypass until the commit. The sweep then keeps a line only if
+the new table translates its stored address, for its owner's new domain, to the set the line
+occupies and allows its way. It cleans and invalidates every other line. A line pending in such a
+place makes the sweep return to the set after its fill. At the end the active table is replaced at
+one clock edge for all banks.
+
+Way retirement is a repartition that removes one (bank, way). A partition that loses its last
+usable way in a bank falls back to the pool there, and when the pool has none its misses in that
+bank are bypass.
+
+Performance
+===========
+
+These are targets that the tests measure, not functional rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - target
+     - value
+   * - read hit, AR handshake to first R beat, unloaded
+     - at most 12 cycles
+   * - read hit, four ports hitting one bank
+     - at most 20 cycles
+   * - read hits spread over the banks
+     - 80% of 64 bytes per cycle
+   * - a port request at the head of its queue is granted by its bank
+     - within 8 cycles when the bank can accept
+   * - misses in flight
+     - 32 reads and 16 writebacks
+
+Protocol checks
+===============
+
+The miss, wait, retry, fill, eviction and timeout protocol, and the bank pipeline with its
+forwarding, set hold and second data slot, were checked with Murphi models at small sizes against
+the rules in this document and the unit contract, alongside the RTL rather than before it. The
+sizes and what the models leave out are given in the architecture notes.
+
+Registers
+=========
+
+.. include:: registers.rst

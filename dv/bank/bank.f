@@ -1,0 +1,16 @@
++incdir+dv/bank
+rtl/gyb_pkg.sv
+rtl/gyb_bank_pkg.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/gyb_secded_enc.sv
+rtl/gyb_secded_dec.sv
+rtl/gyb_ram_1r1w.sv
+rtl/gyb_ram_1rw_words.sv
+rtl/gyb_bank_tag.sv
+rtl/gyb_bank_plru.sv
+rtl/gyb_bank_lookup.sv
+rtl/gyb_bank_data.sv
+rtl/gyb_bank_stage.sv
+rtl/gyb_bank.sv
+dv/bank/tb_bank.sv

@@ -1,0 +1,750 @@
+// Unit testbench of one bank pipeline against a behavioral model of the bank.
+module tb_bank;
+  import gyb_pkg::*;
+
+  localparam int HOLD_CYCLES = 6;
+  localparam int SLOT_GAP = 2;
+  localparam int RECORD_STAGE = 5;
+  localparam int ALLOC_STAGE = 3;
+  localparam int FREE_STAGE = 3;
+  localparam int MAX_ERRORS = 20;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  int   cyc;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) cyc <= 0;
+    else cyc <= cyc + 1;
+  end
+
+  // DUT
+  logic        init_done;
+  logic        op_valid;
+  bank_op_t    op;
+  logic        alloc_valid;
+  alloc_req_t  alloc;
+  logic        ans_valid;
+  alloc_ans_t  ans;
+  logic        free_valid;
+  mshr_idx_t   free_idx;
+  logic        stage_valid;
+  stage_line_t stage;
+  logic        stage_ready;
+  logic        rsp_valid;
+  bank_rsp_t   rsp;
+  stat_evt_t   stat;
+
+  gyb_bank #(
+      .BANK_INDEX(0)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .o_init_done      (init_done),
+      .i_op_valid       (op_valid),
+      .i_op             (op),
+      .o_alloc_valid    (alloc_valid),
+      .o_alloc          (alloc),
+      .i_ans_valid      (ans_valid),
+      .i_ans            (ans),
+      .o_mshr_free_valid(free_valid),
+      .o_mshr_free_idx  (free_idx),
+      .o_stage_valid    (stage_valid),
+      .o_stage          (stage),
+      .i_stage_ready    (stage_ready),
+      .o_rsp_valid      (rsp_valid),
+      .o_rsp            (rsp),
+      .o_stat           (stat)
+  );
+
+  // RANDOM NUMBERS
+  bit [63:0] rng_state;
+
+  function automatic bit [31:0] rnd32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int rnd_range(int lo, int hi);
+    return lo + int'(rnd32() % 32'(hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'(rnd32() % 32'd100) < pct;
+  endfunction
+
+  function automatic line_t rnd_line();
+    line_t l;
+    for (int i = 0; i < WORDS_PER_LINE; i++) l[i*WORD_W+:WORD_W] = rnd32();
+    return l;
+  endfunction
+
+  // FAILURES
+  int errors;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cyc, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("FAIL too many errors");
+      $finish;
+    end
+  endfunction
+
+  // LINES
+  function automatic line_addr_t mk_line(int upper, int set);
+    return {24'(upper), 8'(set), 2'b00};
+  endfunction
+
+  function automatic line_t init_line(line_addr_t a);
+    line_t l;
+    for (int i = 0; i < WORDS_PER_LINE; i++) begin
+      l[i*WORD_W+:WORD_W] = {a[25:2], 4'(i), 4'hA} ^ 32'h5A00_0000;
+    end
+    return l;
+  endfunction
+
+  function automatic line_t merge_bytes(line_t old, line_t data, strb_t strb);
+    line_t l;
+    for (int j = 0; j < STRB_W; j++) l[j*8+:8] = strb[j] ? data[j*8+:8] : old[j*8+:8];
+    return l;
+  endfunction
+
+  // MEMORY: DRAM contents and the value every line must read as
+  line_t dram[line_addr_t];
+  bit    dram_poison[line_addr_t];
+  line_t golden[line_addr_t];
+
+  function automatic line_t dram_get(line_addr_t a);
+    return dram.exists(a) ? dram[a] : init_line(a);
+  endfunction
+
+  function automatic line_t golden_get(line_addr_t a);
+    return golden.exists(a) ? golden[a] : init_line(a);
+  endfunction
+
+  // REQUESTS
+  typedef enum int {
+    ST_NEW,
+    ST_READY,
+    ST_ISSUED,
+    ST_PARKED,
+    ST_WAITFILL,
+    ST_DONE
+  } req_state_e;
+
+  class Req;
+    int            id;
+    int            port;
+    part_t         part;
+    way_mask_t     mask;
+    line_addr_t    line;
+    bit            is_write;
+    bit            full;
+    strb_t         strb;
+    line_t         data;
+    bit            replay;
+    req_state_e    state;
+    int            ready_at;
+    req_tag_t      rtag;
+    mshr_ref_t     wait_ref;
+    int            issues;
+    int            issue_cycles[$];
+    int            born;
+    axi_resp_e     final_resp;
+    res_e          res_log[$];
+    alloc_kind_e   kind_log[$];
+    int            way_log[$];
+    bit            concl_seen;
+    bit            concl_hit;
+  endclass
+
+  int        req_count;
+  Req        port_q[NUM_PORTS][$];
+  Req        all_reqs[$];
+  bit [31:0] rtag_busy[NUM_PORTS];
+
+  function automatic Req new_req(int port, part_t part, way_mask_t mask, line_addr_t line,
+                                 bit is_write, bit full, strb_t strb, line_t data);
+    Req r;
+    r          = new();
+    r.id       = req_count++;
+    r.port     = port;
+    r.part     = part;
+    r.mask     = mask;
+    r.line     = line;
+    r.is_write = is_write;
+    r.full     = is_write && full;
+    r.strb     = is_write ? (full ? '1 : strb) : '0;
+    r.data     = data;
+    r.state    = ST_NEW;
+    r.ready_at = 0;
+    r.born     = cyc;
+    r.rtag     = '0;
+    for (int t = 0; t < 32; t++) begin
+      if (!rtag_busy[port][t]) begin
+        r.rtag = req_tag_t'(t);
+        rtag_busy[port][t] = 1'b1;
+        break;
+      end
+    end
+    port_q[port].push_back(r);
+    all_reqs.push_back(r);
+    return r;
+  endfunction
+
+  function automatic int port_free_tags(int port);
+    return 32 - $countones(rtag_busy[port]);
+  endfunction
+
+  function automatic void req_finish(Req r, axi_resp_e resp);
+    r.state = ST_DONE;
+    r.final_resp = resp;
+    rtag_busy[r.port][r.rtag] = 1'b0;
+    foreach (port_q[r.port][i]) begin
+      if (port_q[r.port][i] == r) begin
+        port_q[r.port].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // MSHR MODEL
+  typedef struct {
+    bit         busy;
+    gen_t       gen;
+    line_addr_t line;
+    set_t       set;
+    way_t       way;
+    bit         install;
+    part_t      owner;
+    bit         prim_write;
+    port_t      port;
+    req_tag_t   rtag;
+    strb_t      strb;
+    int         fill_at;
+    bit         held;
+    bit         issued;
+  } mshr_t;
+
+  typedef struct {
+    bit         busy;
+    line_addr_t line;
+  } wbe_t;
+
+  mshr_t mshr[NUM_MSHR];
+  wbe_t  wbe[NUM_WB];
+
+  // Knobs set by each test
+  int    mshr_limit;
+  int    wb_limit;
+  int    refuse_next;  // forced RETRY answers to the next misses
+  int    p_refuse;
+  int    p_error;
+  int    p_fill_err;
+  int    p_poison;
+  int    fill_lat_min;
+  int    fill_lat_max;
+  bit    hold_fills;
+  int    stage_ready_pct;
+  int    retry_delay_min;
+  int    retry_delay_max;
+  int    max_cycles;
+
+  function automatic int cam_find(line_addr_t a);
+    for (int m = 0; m < NUM_MSHR; m++) if (mshr[m].busy && mshr[m].line == a) return m;
+    return -1;
+  endfunction
+
+  function automatic int owner_find(set_t s, way_t w);
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (mshr[m].busy && mshr[m].install && mshr[m].set == s && mshr[m].way == w) return m;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_mshr();
+    for (int m = 0; m < mshr_limit; m++) if (!mshr[m].busy) return m;
+    return -1;
+  endfunction
+
+  function automatic int free_wbe();
+    for (int e = 0; e < wb_limit; e++) if (!wbe[e].busy) return e;
+    return -1;
+  endfunction
+
+  function automatic bit wb_open_for(line_addr_t a);
+    for (int e = 0; e < NUM_WB; e++) if (wbe[e].busy && wbe[e].line == a) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Answer to one allocation request, made the cycle it is seen
+  function automatic alloc_ans_t answer(alloc_req_t a);
+    alloc_ans_t r;
+    int m;
+    int e;
+    r = '0;
+    r.ans = ANS_RETRY;
+    case (a.kind)
+      ALLOC_SECONDARY: begin
+        m = cam_find(a.addr);
+        if (m >= 0) begin
+          r.ans  = ANS_PARK;
+          r.mref = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+        end
+      end
+      ALLOC_VICPEND: begin
+        m = owner_find(a.set, a.way);
+        if (m >= 0) begin
+          r.ans  = ANS_PARK;
+          r.mref = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+        end
+      end
+      default: begin
+        m = cam_find(a.addr);
+        if (m >= 0) begin
+          r.ans  = ANS_PARK;
+          r.mref = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+        end else if (refuse_next > 0 && a.kind inside {ALLOC_MISS, ALLOC_FULLW}) begin
+          refuse_next--;
+        end else if (chance(p_refuse)) begin
+        end else if (a.kind inside {ALLOC_MISS, ALLOC_BYPASS_RD} && chance(p_error)) begin
+          r.ans = ANS_ERROR;
+        end else begin
+          m = (a.kind inside {ALLOC_MISS, ALLOC_BYPASS_RD}) ? free_mshr() : NUM_MSHR;
+          e = a.need_wb ? free_wbe() : NUM_WB;
+          if (m >= 0 && e >= 0) begin
+            r.ans = ANS_GRANT;
+            if (m < NUM_MSHR) begin
+              mshr[m].busy       = 1'b1;
+              mshr[m].gen        = mshr[m].gen + gen_t'(1);
+              mshr[m].line       = a.addr;
+              mshr[m].set        = a.set;
+              mshr[m].way        = a.way;
+              mshr[m].install    = (a.kind == ALLOC_MISS);
+              mshr[m].owner      = a.part;
+              mshr[m].prim_write = a.is_write;
+              mshr[m].port       = a.port;
+              mshr[m].rtag       = a.rtag;
+              mshr[m].strb       = a.is_write ? a.strb : '0;
+              mshr[m].fill_at    = cyc + rnd_range(fill_lat_min, fill_lat_max);
+              mshr[m].held       = hold_fills;
+              mshr[m].issued     = 1'b0;
+              r.mref             = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+            end
+            if (e < NUM_WB) begin
+              wbe[e].busy = 1'b1;
+              wbe[e].line = (a.kind == ALLOC_BYPASS_WR) ? a.addr : a.victim_addr;
+              r.wb_valid  = 1'b1;
+              r.wb_idx    = wb_idx_t'(e);
+            end
+          end
+        end
+      end
+    endcase
+    return r;
+  endfunction
+
+  // PIPELINE TRACKING
+  class IssuedOp;
+    int         cycle;
+    bank_op_t   op;
+    Req         req;
+    int         mshr_idx;
+    bit         alloc_seen;
+    alloc_req_t alloc;
+    bit         has_ans;
+    alloc_ans_t ans;
+  endclass
+
+  IssuedOp inflight[$];
+  int      fill_issue_cycle[NUM_MSHR];
+
+  function automatic IssuedOp find_inflight(int issue_cycle);
+    foreach (inflight[i]) if (inflight[i].cycle == issue_cycle) return inflight[i];
+    return null;
+  endfunction
+
+  // Issue history for the arbiter's spacing rules
+  int   hist_set [int];
+  bit   hist_hold[int];
+  bit   hist_slot[int];
+
+  function automatic bit set_held(set_t s);
+    for (int k = 1; k <= HOLD_CYCLES; k++) begin
+      if (hist_hold.exists(cyc - k) && hist_hold[cyc-k] && hist_set[cyc-k] == int'(s)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit slot_blocked();
+    return hist_slot.exists(cyc - SLOT_GAP) && hist_slot[cyc-SLOT_GAP];
+  endfunction
+
+  // Staging reservation load at the start of each cycle
+  int rsv_at [int];
+  int rel_at [int];
+  int pop_at [int];
+  int load_at[int];
+
+  function automatic int at(ref int arr[int], input int c);
+    return arr.exists(c) ? arr[c] : 0;
+  endfunction
+
+  // STAGING SINK
+  typedef struct {
+    bit         valid;
+    line_addr_t line;
+    bit         bypass;
+    line_t      data;
+    strb_t      strb;
+    bit         poison;
+  } stage_exp_t;
+
+  stage_exp_t stage_exp[NUM_WB];
+  int         stage_pops;
+
+  `include "tb_bank_model.svh"
+
+  // OP BUILDERS
+  function automatic bank_op_t port_op(Req r);
+    bank_op_t o;
+    o             = '0;
+    o.op          = r.is_write ? OP_WRITE : OP_READ;
+    o.addr        = r.line;
+    o.part        = r.part;
+    o.domain      = r.part;
+    o.set         = line_index(r.line);
+    o.index_mask  = '1;
+    o.alloc_mask  = r.mask;
+    o.port        = port_t'(r.port);
+    o.rtag        = r.rtag;
+    o.replay      = r.replay;
+    o.full        = r.full;
+    o.strb        = r.strb;
+    o.data        = r.data;
+    o.resp        = RESP_OKAY;
+    o.cmo         = CMO_NONE;
+    o.hold_set    = r.is_write;
+    o.second_slot = r.is_write;
+    return o;
+  endfunction
+
+  function automatic bank_op_t fill_op(int m);
+    bank_op_t o;
+    o            = '0;
+    o.op         = OP_FILL;
+    o.addr       = mshr[m].line;
+    o.part       = mshr[m].owner;
+    o.domain     = mshr[m].owner;
+    o.set        = mshr[m].set;
+    o.way        = mshr[m].way;
+    o.index_mask = '1;
+    o.mref       = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+    o.install    = mshr[m].install;
+    o.resp       = chance(p_fill_err) ? RESP_SLVERR : RESP_OKAY;
+    o.poison     = (o.resp == RESP_OKAY) && (dram_poison.exists(mshr[m].line) ?
+        dram_poison[mshr[m].line] : 1'b0) || chance(p_poison);
+    o.prim_valid = 1'b1;
+    o.prim_write = mshr[m].prim_write;
+    o.port       = mshr[m].port;
+    o.rtag       = mshr[m].rtag;
+    o.strb       = mshr[m].strb;
+    o.data       = (o.resp == RESP_OKAY) ? dram_get(mshr[m].line) : rnd_line();
+    o.cmo        = CMO_NONE;
+    o.hold_set   = mshr[m].prim_write;
+    o.second_slot = mshr[m].prim_write;
+    return o;
+  endfunction
+
+  // ISSUE: fills first, then the oldest eligible port request
+  function automatic bit port_candidate(int p, output Req pick);
+    pick = null;
+    foreach (port_q[p][i]) begin
+      Req r;
+      bit blocked;
+      r = port_q[p][i];
+      blocked = 1'b0;
+      // Same-set order: an older unresolved request of this port to the set blocks.
+      for (int j = 0; j < i; j++) begin
+        if (port_q[p][j].state != ST_WAITFILL &&
+            line_index(port_q[p][j].line) == line_index(r.line)) begin
+          blocked = 1'b1;
+        end
+      end
+      if (!blocked && r.state inside {ST_NEW, ST_READY} && r.ready_at <= cyc &&
+          !set_held(line_index(r.line))) begin
+        pick = r;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void issue_op(bank_op_t o, Req r, int m);
+    IssuedOp io;
+    io            = new();
+    io.cycle      = cyc;
+    io.op         = o;
+    io.req        = r;
+    io.mshr_idx   = m;
+    io.alloc_seen = 1'b0;
+    io.has_ans    = 1'b0;
+    inflight.push_back(io);
+    op_valid      = 1'b1;
+    op            = o;
+    hist_set[cyc]  = int'(o.set);
+    hist_hold[cyc] = o.hold_set;
+    hist_slot[cyc] = o.second_slot;
+    if (r != null) begin
+      r.state = ST_ISSUED;
+      r.issues++;
+      r.issue_cycles.push_back(cyc);
+    end
+  endfunction
+
+  function automatic void issue_step();
+    int best_m;
+    Req best;
+    op_valid = 1'b0;
+    if (!init_done || slot_blocked()) return;
+    best_m = -1;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (mshr[m].busy && !mshr[m].issued && !mshr[m].held && mshr[m].fill_at <= cyc &&
+          !wb_open_for(mshr[m].line) && !set_held(mshr[m].set)) begin
+        if (best_m < 0 || mshr[m].fill_at < mshr[best_m].fill_at) best_m = m;
+      end
+    end
+    if (best_m >= 0) begin
+      mshr[best_m].issued = 1'b1;
+      fill_issue_cycle[best_m] = cyc;
+      issue_op(fill_op(best_m), null, best_m);
+      return;
+    end
+    best = null;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      Req cand;
+      if (port_candidate(p, cand)) begin
+        if (best == null || cand.ready_at < best.ready_at ||
+            (cand.ready_at == best.ready_at && cand.id < best.id)) begin
+          best = cand;
+        end
+      end
+    end
+    if (best != null) issue_op(port_op(best), best, -1);
+  endfunction
+
+  // ENVIRONMENT STEP, once per cycle at the falling edge
+  bit         ans_next_valid;
+  alloc_ans_t ans_next;
+  bit         ans_next_rsv;
+  bit         env_on;
+
+  function automatic void env_step();
+    IssuedOp io;
+
+    // Registered answer to last cycle's request
+    ans_valid = ans_next_valid;
+    ans       = ans_next;
+    if (ans_next_valid && ans_next_rsv && ans_next.ans != ANS_GRANT) rel_at[cyc] = 1;
+    ans_next_valid = 1'b0;
+    ans_next       = '0;
+    ans_next_rsv   = 1'b0;
+
+    if (alloc_valid) begin
+      io = find_inflight(cyc - ALLOC_STAGE);
+      if (io == null) begin
+        fail("allocation request without an op in B3");
+      end else begin
+        io.alloc_seen  = 1'b1;
+        io.alloc       = alloc;
+        io.has_ans     = 1'b1;
+        io.ans         = answer(alloc);
+        ans_next_valid = 1'b1;
+        ans_next       = io.ans;
+        ans_next_rsv   = alloc.need_wb;
+        if (alloc.need_wb) rsv_at[cyc-1] = 1;
+      end
+    end
+
+    if (free_valid) begin
+      io = find_inflight(cyc - FREE_STAGE);
+      if (io == null || io.req != null) begin
+        fail("MSHR free pulse without a fill in B3");
+      end else if (int'(free_idx) != io.mshr_idx) begin
+        fail($sformatf("MSHR free of %0d, fill holds %0d", free_idx, io.mshr_idx));
+      end else begin
+        mshr[io.mshr_idx].busy = 1'b0;
+      end
+    end
+
+    if (rsp_valid) begin
+      process_record();
+    end else if (stat.valid) begin
+      fail("statistics event without a result");
+    end
+    if (inflight.size() != 0 && inflight[0].cycle < cyc - RECORD_STAGE) begin
+      fail($sformatf("op issued at %0d gave no result", inflight[0].cycle));
+      void'(inflight.pop_front());
+    end
+
+    // Staging sink
+    stage_ready = stage_valid && chance(stage_ready_pct);
+    if (stage_valid && stage_ready) begin
+      sink_pop();
+      pop_at[cyc] = 1;
+    end
+
+    load_at[cyc] = at(load_at, cyc - 1) + at(rsv_at, cyc - 1) - at(rel_at, cyc - 1) -
+        at(pop_at, cyc - 1);
+
+    issue_step();
+
+    if (cyc > max_cycles) begin
+      fail("cycle watchdog expired");
+      $display("FAIL watchdog");
+      $finish;
+    end
+  endfunction
+
+  function automatic void sink_pop();
+    int e;
+    e = int'(stage.idx);
+    if (!wbe[e].busy || !stage_exp[e].valid) begin
+      fail($sformatf("staging line for writeback entry %0d not expected", e));
+      return;
+    end
+    if (stage.strb != stage_exp[e].strb) fail($sformatf("staging strobes of entry %0d", e));
+    if (merge_bytes('0, stage.data, stage.strb) !=
+        merge_bytes('0, stage_exp[e].data, stage_exp[e].strb)) begin
+      fail($sformatf("staging data of entry %0d (line %h)", e, stage_exp[e].line));
+    end
+    if (stage.poison != stage_exp[e].poison) fail($sformatf("staging poison of entry %0d", e));
+    if (stage_exp[e].bypass) begin
+      dram[stage_exp[e].line] = merge_bytes(dram_get(stage_exp[e].line), stage.data, stage.strb);
+    end else begin
+      dram[stage_exp[e].line] = stage.data;
+      dram_poison[stage_exp[e].line] = stage.poison;
+    end
+    stage_exp[e].valid = 1'b0;
+    wbe[e].busy = 1'b0;
+    stage_pops++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && env_on) env_step();
+  end
+
+  `include "tb_bank_tests.svh"
+
+  // MAIN
+  string test_name;
+  int    seed;
+
+  initial begin
+    errors          = 0;
+    req_count       = 0;
+    stage_pops      = 0;
+    env_on          = 1'b0;
+    op_valid        = 1'b0;
+    op              = '0;
+    ans_valid       = 1'b0;
+    ans             = '0;
+    stage_ready     = 1'b0;
+    ans_next_valid  = 1'b0;
+    mshr_limit      = NUM_MSHR;
+    wb_limit        = NUM_WB;
+    refuse_next     = 0;
+    p_refuse        = 0;
+    p_error         = 0;
+    p_fill_err      = 0;
+    p_poison        = 0;
+    fill_lat_min    = 6;
+    fill_lat_max    = 30;
+    hold_fills      = 1'b0;
+    stage_ready_pct = 70;
+    retry_delay_min = 1;
+    retry_delay_max = 6;
+    max_cycles      = 200000;
+    for (int p = 0; p < NUM_PORTS; p++) rtag_busy[p] = '0;
+    for (int m = 0; m < NUM_MSHR; m++) mshr[m] = '{default: '0};
+    for (int e = 0; e < NUM_WB; e++) begin
+      wbe[e] = '{default: '0};
+      stage_exp[e] = '{default: '0};
+    end
+    model_reset();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "bank_random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    // Split-mix of the seed so that neighbouring seeds start far apart
+    rng_state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15;
+    rng_state = (rng_state ^ (rng_state >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    rng_state = (rng_state ^ (rng_state >> 27)) * 64'h94D0_49BB_1331_11EB;
+    rng_state = rng_state ^ (rng_state >> 31);
+    if (rng_state == '0) rng_state = 64'd1;
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_init();
+    env_on = 1'b1;
+
+    $display("TEST %s seed %0d", test_name, seed);
+    case (test_name)
+      "bank_same_set_race": test_same_set_race();
+      "bank_fullwrite_park": test_fullwrite_park();
+      "bank_victim_refused": test_victim_refused();
+      "bank_pending_victim": test_pending_victim();
+      "bank_random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    drain();
+
+    if (errors == 0) $display("PASS %s seed %0d (%0d requests, %0d cycles)", test_name, seed,
+                              req_count, cyc);
+    else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+    $finish;
+  end
+
+  // Tag init takes one cycle per set and nothing may be issued before it ends.
+  task automatic check_init();
+    int start;
+    start = cyc;
+    while (!init_done) begin
+      @(posedge clk);
+      if (cyc - start > TAG_INIT_CYCLES + 4) begin
+        fail("tag init did not finish");
+        return;
+      end
+    end
+    if (cyc - start < TAG_INIT_CYCLES - 1) fail($sformatf("tag init took %0d cycles", cyc - start));
+  endtask
+
+  // Wait until every request, fill and staging line is finished.
+  task automatic drain();
+    int idle;
+    idle = 0;
+    while (idle < 20) begin
+      @(posedge clk);
+      idle = (all_done() && inflight.size() == 0 && !stage_valid && !mshr_busy()) ? idle + 1 : 0;
+    end
+    for (int e = 0; e < NUM_WB; e++) if (wbe[e].busy) fail($sformatf("writeback entry %0d open", e));
+  endtask
+
+  function automatic bit all_done();
+    foreach (all_reqs[i]) if (all_reqs[i].state != ST_DONE) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit mshr_busy();
+    for (int m = 0; m < NUM_MSHR; m++) if (mshr[m].busy) return 1'b1;
+    return 1'b0;
+  endfunction
+
+endmodule

@@ -1,0 +1,1556 @@
+// Unit testbench of the MSHR unit with models of the banks, the writeback buffer and DRAM.
+module tb_mshr;
+  import gyb_pkg::*;
+
+  localparam longint NEVER = 64'h7fff_ffff_ffff;
+  localparam longint WATCHDOG_CYCLES = 600_000;
+  localparam longint HANG_CYCLES = 40_000;
+  localparam int NUM_KINDS = 6;
+
+  // PHASES OF A MODEL ENTRY
+  localparam int P_IDLE = 0;
+  localparam int P_QUERY = 1;  // forwarding query expected
+  localparam int P_AR = 2;
+  localparam int P_DRAM = 3;
+  localparam int P_FWD = 4;  // forwarded line on its way
+  localparam int P_DONE = 5;  // forwarded or held, fill expected
+  localparam int P_FILLED = 6;  // fill taken, free pending
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+  logic rst_n;
+  longint cyc = 0;
+
+  // DUT PORTS
+  cfg_t                        cfg;
+  cfg_cmd_t                    cmd;
+  logic        [NUM_BANKS-1:0] alloc_valid;
+  alloc_req_t  [NUM_BANKS-1:0] alloc;
+  logic        [NUM_BANKS-1:0] ans_valid;
+  alloc_ans_t  [NUM_BANKS-1:0] ans;
+  logic        [NUM_BANKS-1:0] wb_open_valid;
+  wb_open_t    [NUM_BANKS-1:0] wb_open;
+  logic        [   NUM_WB-1:0] wb_free;
+  logic        [NUM_BANKS-1:0] mshr_free_valid;
+  mshr_idx_t   [NUM_BANKS-1:0] mshr_free_idx;
+  logic        [NUM_BANKS-1:0] fill_valid;
+  fill_op_t    [NUM_BANKS-1:0] fill;
+  logic        [NUM_BANKS-1:0] fill_ready;
+  logic        [NUM_BANKS-1:0] fwdq_valid;
+  fwd_query_t  [NUM_BANKS-1:0] fwdq;
+  fwd_ans_e    [NUM_BANKS-1:0] fwd_ans;
+  logic                        fwd_valid;
+  fwd_line_t                   fwd;
+  logic                        wb_done;
+  logic                        rd_valid;
+  dram_rd_t                    rd;
+  logic                        rd_ready;
+  logic                        rbeat_valid;
+  dram_rbeat_t                 rbeat;
+  logic                        free_evt;
+  logic        [ NUM_MSHR-1:0] busy;
+  logic        [ NUM_MSHR-1:0] unusable;
+  logic                        rd_timeout_evt;
+  logic                        rd_error_evt;
+
+  gyb_mshr u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_cfg            (cfg),
+    .i_cmd            (cmd),
+    .i_alloc_valid    (alloc_valid),
+    .i_alloc          (alloc),
+    .o_ans_valid      (ans_valid),
+    .o_ans            (ans),
+    .o_wb_open_valid  (wb_open_valid),
+    .o_wb_open        (wb_open),
+    .i_wb_free        (wb_free),
+    .i_mshr_free_valid(mshr_free_valid),
+    .i_mshr_free_idx  (mshr_free_idx),
+    .o_fill_valid     (fill_valid),
+    .o_fill           (fill),
+    .i_fill_ready     (fill_ready),
+    .o_fwdq_valid     (fwdq_valid),
+    .o_fwdq           (fwdq),
+    .i_fwd_ans        (fwd_ans),
+    .i_fwd_valid      (fwd_valid),
+    .i_fwd            (fwd),
+    .i_wb_done        (wb_done),
+    .o_rd_valid       (rd_valid),
+    .o_rd             (rd),
+    .i_rd_ready       (rd_ready),
+    .i_rbeat_valid    (rbeat_valid),
+    .i_rbeat          (rbeat),
+    .o_free_evt       (free_evt),
+    .o_busy           (busy),
+    .o_unusable       (unusable),
+    .o_rd_timeout_evt (rd_timeout_evt),
+    .o_rd_error_evt   (rd_error_evt)
+  );
+
+  // RANDOM NUMBERS
+  longint unsigned rng_state;
+
+  function automatic longint unsigned rnd64();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic int below(int n);
+    if (n <= 0) return 0;
+    return int'(rnd64() % 64'(n));
+  endfunction
+
+  function automatic int range(int lo, int hi);
+    return lo + below(hi - lo + 1);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return below(100) < pct;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t l;
+    for (int k = 0; k < LINE_W / 64; k++) l[k*64+:64] = rnd64();
+    return l;
+  endfunction
+
+  // DRAM CONTENTS
+  function automatic logic [63:0] mix64(logic [63:0] x);
+    x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic line_t mem_line(line_addr_t a);
+    line_t l;
+    for (int k = 0; k < LINE_W / 64; k++) l[k*64+:64] = mix64((64'(a) << 3) + 64'(k) + 64'h5eed);
+    return l;
+  endfunction
+
+  // KNOBS
+  string test_name;
+  int seed;
+  bit traffic_on;
+  int req_pct;
+  int kind_w[NUM_KINDS];  // MISS, FULLW, SECONDARY, VICPEND, BYPASS_RD, BYPASS_WR
+  int lines_per_bank;  // 0: every request on a new line
+  int wb_pct;
+  int part_count;
+  int flood_part;  // -1: off; otherwise the partition that floods
+  int flood_other_pct;
+  int fwd_w[4];  // NONE, DATA, WAIT, HELD
+  int same_fwd_pct;
+  int fwd_delay_max;
+  int wb_done_pct;
+  int wb_free_min;
+  int wb_free_max;
+  int fill_ready_pct;
+  int free_min;
+  int free_max;
+  int ar_ready_pct;
+  int r_pct;
+  int lat_min;
+  int lat_max;
+  int err_pct;
+  int poison_pct;
+  int drop_pct;
+  int late_pct;
+  int late_min;
+  int late_max;
+  bit hold_new;
+  bit release_req;
+
+  // MODEL STATE
+  bit         m_busy          [NUM_MSHR];
+  int         m_phase         [NUM_MSHR];
+  line_addr_t m_line          [NUM_MSHR];
+  int         m_gen           [NUM_MSHR];
+  part_t      m_part          [NUM_MSHR];
+  set_t       m_set           [NUM_MSHR];
+  way_t       m_way           [NUM_MSHR];
+  bit         m_install       [NUM_MSHR];
+  bit         m_pwrite        [NUM_MSHR];
+  port_t      m_pport         [NUM_MSHR];
+  req_tag_t   m_prtag         [NUM_MSHR];
+  strb_t      m_pstrb         [NUM_MSHR];
+  bit         m_held          [NUM_MSHR];
+  line_t      m_fwd_data      [NUM_MSHR];
+  bit         m_fwd_poison    [NUM_MSHR];
+  longint     m_grant_at      [NUM_MSHR];
+  longint     m_ar_at         [NUM_MSHR];
+  bit         m_complete      [NUM_MSHR];
+  longint     m_complete_at   [NUM_MSHR];
+  bit         m_exp_err       [NUM_MSHR];
+  bit         m_exp_poison    [NUM_MSHR];
+  bit         m_orphan        [NUM_MSHR][8];
+  bit         w_busy          [NUM_WB];
+  part_t      w_part          [NUM_WB];
+
+  typedef struct {
+    int serial;
+    int idx;
+    int gen;
+    line_addr_t addr;
+    longint ready_at;
+    int sent;
+    bit err[2];
+    bit poison[2];
+    bit drop;
+  } dram_rsp_t;
+
+  typedef struct {
+    int idx;
+    longint due;
+  } due_t;
+
+  typedef struct {
+    int idx;
+    int gen;
+    bit set;
+  } orphan_evt_t;
+
+  typedef struct {
+    int idx;
+    line_t data;
+    bit poison;
+    longint due;
+  } fwd_item_t;
+
+  dram_rsp_t   rsp_q            [$];
+  due_t        free_q           [NUM_BANKS][$];
+  due_t        wb_free_q        [$];
+  fwd_item_t   fwd_q            [$];
+  int          next_serial;
+  longint      next_tag;
+
+  // Events of one cycle, applied to the decision state one cycle later
+  int          cur_mfree        [$];
+  int          cur_wfree        [$];
+  orphan_evt_t cur_orphan       [$];
+  bit          cur_release;
+  int          sav_mfree        [$];
+  int          sav_wfree        [$];
+  orphan_evt_t sav_orphan       [$];
+  bit          sav_release;
+
+  // Requests of the previous cycle and directed requests
+  logic        [NUM_BANKS-1:0] req_prev_valid;
+  alloc_req_t  [NUM_BANKS-1:0] req_prev;
+  bit          prev_free_any;
+  bit          dir_valid        [NUM_BANKS];
+  alloc_req_t  dir_req          [NUM_BANKS];
+  bit          last_ans_new     [NUM_BANKS];
+  alloc_ans_t  last_ans         [NUM_BANKS];
+
+  // Driven items
+  fwd_ans_e    [NUM_BANKS-1:0] fwd_ans_r;
+  bit          same_fwd_en_r;
+  line_t       same_fwd_line_r;
+  bit          same_fwd_poison_r;
+  bit          fwd_send_valid_r;
+  fwd_line_t   fwd_send_r;
+  int          drv_rsp_serial;
+  int          drv_rsp_beat;
+  int          same_fwd_port;
+
+  // STATISTICS
+  int errors = 0;
+  int n_grant, n_park, n_retry, n_error_ans;
+  int n_fill, n_fill_fwd, n_fill_held, n_fill_dram;
+  int n_to_model, n_err_model, n_ambig, n_to_dut, n_err_dut, n_late_beats;
+  int n_part_grant[NUM_PARTS];
+  int n_part_retry[NUM_PARTS];
+  int n_rsv_violation;
+  int n_error_after_release;
+  bit released;
+  longint n_inflight_sum;
+  longint n_window_fills;
+  longint window_start;
+  longint window_end;
+  longint ar_lat_sum;
+  int ar_lat_n;
+  int ar_lat_max;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cyc, msg);
+  endtask
+
+  // FORWARD ANSWER AND SAME-CYCLE LINE
+  always_comb begin
+    fwd_ans       = fwd_ans_r;
+    fwd_valid     = fwd_send_valid_r;
+    fwd           = fwd_send_r;
+    same_fwd_port = -1;
+    if (!fwd_send_valid_r && same_fwd_en_r) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (same_fwd_port < 0 && fwdq_valid[b] && fwd_ans_r[b] == FWD_DATA) begin
+          same_fwd_port = b;
+          fwd_valid     = 1'b1;
+          fwd.idx       = fwdq[b].idx;
+          fwd.data      = same_fwd_line_r;
+          fwd.poison    = same_fwd_poison_r;
+        end
+      end
+    end
+  end
+
+  // MODEL QUERIES
+  function automatic int cam_find(line_addr_t a);
+    for (int i = 0; i < NUM_MSHR; i++) if (m_busy[i] && m_line[i] == a) return i;
+    return -1;
+  endfunction
+
+  function automatic int way_find(int b, set_t s, way_t w);
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && m_install[i] && int'(line_bank(m_line[i])) == b && m_set[i] == s
+          && m_way[i] == w) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit fully_orphaned(int i);
+    for (int g = 0; g < 8; g++) if (!m_orphan[i][g]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Timed out in the design but not yet seen through its fill op
+  function automatic bit timeout_pending(int i);
+    int t;
+    t = int'(cfg.rd_timeout);
+    if (!m_busy[i] || m_phase[i] != P_DRAM || t == 0) return 1'b0;
+    if (cyc <= m_ar_at[i] + t) return 1'b0;
+    return !m_complete[i] || m_complete_at[i] > m_ar_at[i] + t;
+  endfunction
+
+  // Orphans seen through a fill op reach the model one cycle late
+  function automatic bit orphan_on_way(int i, int g);
+    foreach (sav_orphan[k]) begin
+      if (sav_orphan[k].set && sav_orphan[k].idx == i && sav_orphan[k].gen == g) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit unusable_hi(int i);
+    for (int g = 0; g < 8; g++) begin
+      if (!m_orphan[i][g] && !orphan_on_way(i, g) && !(timeout_pending(i) && g == m_gen[i]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int next_gen_model(int i);
+    for (int s = 1; s <= 8; s++) begin
+      int g;
+      g = (m_gen[i] + s) % 8;
+      if (!m_orphan[i][g]) return g;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_rsp(int serial);
+    for (int k = 0; k < rsp_q.size(); k++) if (rsp_q[k].serial == serial) return k;
+    return -1;
+  endfunction
+
+  // ANSWERS
+  // Every request gets one answer the next cycle. Grants are checked for the rule as a whole
+  // (reserved grants first, the rest within the slack); a RETRY is wrong when both resources
+  // it needed were still grantable after every grant of its cycle.
+  task automatic check_answers();
+    int held_m[NUM_PARTS];
+    int held_w[NUM_PARTS];
+    int unused_m[NUM_PARTS];
+    int unused_w[NUM_PARTS];
+    int g_m[NUM_PARTS];
+    int g_w[NUM_PARTS];
+    int free_m;
+    int free_w;
+    int slack_m;
+    int slack_w;
+    int sum_m;
+    int sum_w;
+    int shared_m;
+    int shared_w;
+    int total_m;
+    int total_w;
+    bit lo;
+    bit hi;
+    bit taken_m[NUM_MSHR];
+    bit taken_w[NUM_WB];
+    bit refused[NUM_BANKS];
+    bit rneed_m[NUM_BANKS];
+    bit rneed_w[NUM_BANKS];
+    bit exp_wb_open[NUM_BANKS];
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      held_m[p] = 0;
+      held_w[p] = 0;
+      g_m[p] = 0;
+      g_w[p] = 0;
+    end
+    free_m = 0;
+    free_w = 0;
+    lo = 1'b1;
+    hi = 1'b1;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      taken_m[i] = 1'b0;
+      if (m_busy[i]) held_m[m_part[i]]++;
+      else if (!fully_orphaned(i)) free_m++;
+      if (!fully_orphaned(i)) lo = 1'b0;
+      if (!unusable_hi(i)) hi = 1'b0;
+    end
+    for (int e = 0; e < NUM_WB; e++) begin
+      taken_w[e] = 1'b0;
+      if (w_busy[e]) held_w[w_part[e]]++;
+      else free_w++;
+    end
+    sum_m = 0;
+    sum_w = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      unused_m[p] = int'(cfg.table_active[p].mshr_rsv) > held_m[p]
+                    ? int'(cfg.table_active[p].mshr_rsv) - held_m[p] : 0;
+      unused_w[p] = int'(cfg.table_active[p].wb_rsv) > held_w[p]
+                    ? int'(cfg.table_active[p].wb_rsv) - held_w[p] : 0;
+      sum_m += unused_m[p];
+      sum_w += unused_w[p];
+    end
+    slack_m = free_m - sum_m;
+    slack_w = free_w - sum_w;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      alloc_req_t r;
+      alloc_ans_t a;
+      int cam;
+      int vic;
+      bit resource;
+      refused[b] = 1'b0;
+      rneed_m[b] = 1'b0;
+      rneed_w[b] = 1'b0;
+      exp_wb_open[b] = 1'b0;
+      if (ans_valid[b] !== req_prev_valid[b]) begin
+        fail($sformatf("bank %0d answer valid %0b for request valid %0b", b, ans_valid[b],
+                       req_prev_valid[b]));
+        continue;
+      end
+      if (!req_prev_valid[b]) continue;
+      r = req_prev[b];
+      a = ans[b];
+      last_ans[b] = a;
+      last_ans_new[b] = 1'b1;
+      cam = cam_find(r.addr);
+      vic = way_find(b, r.set, r.way);
+      resource = 1'b0;
+      case (r.kind)
+        ALLOC_MISS, ALLOC_BYPASS_RD: begin
+          if (cam >= 0) begin
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(m_gen[cam]))
+              fail($sformatf("bank %0d miss on a CAM line: want PARK(%0d) got %s", b, cam,
+                             a.ans.name()));
+          end else if (lo) begin
+            if (a.ans != ANS_ERROR) fail($sformatf("bank %0d no usable MSHR: want ERROR got %s",
+                                                   b, a.ans.name()));
+          end else if (hi) begin
+            if (a.ans != ANS_ERROR && a.ans != ANS_RETRY)
+              fail($sformatf("bank %0d: want ERROR or RETRY got %s", b, a.ans.name()));
+          end else begin
+            resource   = 1'b1;
+            rneed_m[b] = 1'b1;
+            rneed_w[b] = r.kind == ALLOC_MISS && r.need_wb;
+          end
+        end
+        ALLOC_FULLW: begin
+          if (cam >= 0) begin
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam))
+              fail($sformatf("bank %0d full write on a CAM line: want PARK got %s", b,
+                             a.ans.name()));
+          end else begin
+            resource   = 1'b1;
+            rneed_w[b] = r.need_wb;
+          end
+        end
+        ALLOC_BYPASS_WR: begin
+          resource   = 1'b1;
+          rneed_w[b] = 1'b1;
+        end
+        ALLOC_SECONDARY: begin
+          if (cam >= 0) begin
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(m_gen[cam]))
+              fail($sformatf("bank %0d secondary: want PARK(%0d) got %s", b, cam, a.ans.name()));
+          end else if (a.ans != ANS_RETRY) begin
+            fail($sformatf("bank %0d secondary without MSHR: want RETRY got %s", b, a.ans.name()));
+          end
+        end
+        ALLOC_VICPEND: begin
+          if (vic >= 0) begin
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(vic) || a.mref.gen != gen_t'(m_gen[vic]))
+              fail($sformatf("bank %0d victim pending: want PARK(%0d) got %s", b, vic,
+                             a.ans.name()));
+          end else if (a.ans != ANS_RETRY) begin
+            fail($sformatf("bank %0d victim not pending: want RETRY got %s", b, a.ans.name()));
+          end
+        end
+        default: fail("bad request kind driven");
+      endcase
+
+      case (a.ans)
+        ANS_GRANT: n_grant++;
+        ANS_PARK: n_park++;
+        ANS_RETRY: n_retry++;
+        default: n_error_ans++;
+      endcase
+      if (a.ans == ANS_ERROR && released) n_error_after_release++;
+
+      if (resource) begin
+        if (a.ans == ANS_GRANT) begin
+          n_part_grant[r.part]++;
+          if (rneed_m[b]) begin
+            int i;
+            i = int'(a.mref.idx);
+            if (m_busy[i] || fully_orphaned(i) || taken_m[i]) begin
+              fail($sformatf("bank %0d granted MSHR %0d that is not free", b, i));
+            end else if (int'(a.mref.gen) != next_gen_model(i)) begin
+              fail($sformatf("bank %0d MSHR %0d generation %0d, want %0d", b, i, a.mref.gen,
+                             next_gen_model(i)));
+            end
+            taken_m[i] = 1'b1;
+            g_m[r.part]++;
+            m_busy[i]       = 1'b1;
+            m_phase[i]      = P_QUERY;
+            m_line[i]       = r.addr;
+            m_gen[i]        = int'(a.mref.gen);
+            m_part[i]       = r.part;
+            m_set[i]        = r.set;
+            m_way[i]        = r.way;
+            m_install[i]    = r.kind == ALLOC_MISS;
+            m_pwrite[i]     = r.is_write;
+            m_pport[i]      = r.port;
+            m_prtag[i]      = r.rtag;
+            m_pstrb[i]      = r.is_write ? r.strb : '0;
+            m_held[i]       = 1'b0;
+            m_grant_at[i]   = cyc;
+            m_complete[i]   = 1'b0;
+          end
+          if (a.wb_valid != rneed_w[b]) begin
+            fail($sformatf("bank %0d writeback entry %0b, want %0b", b, a.wb_valid, rneed_w[b]));
+          end else if (rneed_w[b]) begin
+            int e;
+            e = int'(a.wb_idx);
+            if (w_busy[e] || taken_w[e]) fail($sformatf("bank %0d granted busy WB %0d", b, e));
+            taken_w[e] = 1'b1;
+            g_w[r.part]++;
+            w_busy[e] = 1'b1;
+            w_part[e] = r.part;
+            wb_free_q.push_back('{idx: e, due: cyc + longint'(range(wb_free_min, wb_free_max))});
+            exp_wb_open[b] = 1'b1;
+          end
+        end else if (a.ans == ANS_RETRY) begin
+          refused[b] = 1'b1;
+          n_part_retry[r.part]++;
+        end else begin
+          fail($sformatf("bank %0d: want GRANT or RETRY got %s", b, a.ans.name()));
+        end
+      end
+    end
+
+    // Grants of the cycle as a whole
+    shared_m = 0;
+    shared_w = 0;
+    total_m  = 0;
+    total_w  = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      shared_m += g_m[p] > unused_m[p] ? g_m[p] - unused_m[p] : 0;
+      shared_w += g_w[p] > unused_w[p] ? g_w[p] - unused_w[p] : 0;
+      total_m += g_m[p];
+      total_w += g_w[p];
+    end
+    if (total_m > free_m || (shared_m > 0 && shared_m > slack_m))
+      fail($sformatf("MSHR grants break the reservations (%0d grants, %0d shared, slack %0d)",
+                     total_m, shared_m, slack_m));
+    if (total_w > free_w || (shared_w > 0 && shared_w > slack_w))
+      fail($sformatf("WB grants break the reservations (%0d grants, %0d shared, slack %0d)",
+                     total_w, shared_w, slack_w));
+
+    // Refusals against what is left
+    free_m -= total_m;
+    free_w -= total_w;
+    slack_m -= shared_m;
+    slack_w -= shared_w;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (refused[b]) begin
+        part_t p;
+        bit ok_m;
+        bit ok_w;
+        p = req_prev[b].part;
+        ok_m = !rneed_m[b] || (free_m > 0 && (unused_m[p] - g_m[p] > 0 || slack_m > 0));
+        ok_w = !rneed_w[b] || (free_w > 0 && (unused_w[p] - g_w[p] > 0 || slack_w > 0));
+        if (ok_m && ok_w) fail($sformatf("bank %0d RETRY although entries were left", b));
+        if (rneed_m[b] && unused_m[p] - g_m[p] > 0 && free_m > 0
+            && (!rneed_w[b] || (unused_w[p] - g_w[p] > 0 && free_w > 0))) begin
+          n_rsv_violation++;
+        end
+      end
+    end
+
+    // Writeback entries opened with the answer
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wb_open_valid[b] !== exp_wb_open[b]) begin
+        fail($sformatf("bank %0d wb_open valid %0b, want %0b", b, wb_open_valid[b],
+                       exp_wb_open[b]));
+      end else if (exp_wb_open[b]) begin
+        alloc_req_t r;
+        bit bypass;
+        r = req_prev[b];
+        bypass = r.kind == ALLOC_BYPASS_WR;
+        if (wb_open[b].idx != ans[b].wb_idx || wb_open[b].charge != r.part
+            || wb_open[b].partial != bypass
+            || wb_open[b].addr != (bypass ? r.addr : r.victim_addr))
+          fail($sformatf("bank %0d wb_open fields", b));
+      end
+    end
+  endtask
+
+  // EVENTS OF THE PREVIOUS CYCLE
+  task automatic apply_events();
+    foreach (sav_mfree[k]) begin
+      int i;
+      i = sav_mfree[k];
+      m_busy[i]  = 1'b0;
+      m_phase[i] = P_IDLE;
+    end
+    foreach (sav_wfree[k]) w_busy[sav_wfree[k]] = 1'b0;
+    if (sav_release) begin
+      for (int i = 0; i < NUM_MSHR; i++) for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
+    end
+    foreach (sav_orphan[k]) begin
+      if (!sav_orphan[k].set) m_orphan[sav_orphan[k].idx][sav_orphan[k].gen] = 1'b0;
+    end
+    foreach (sav_orphan[k]) begin
+      if (sav_orphan[k].set) m_orphan[sav_orphan[k].idx][sav_orphan[k].gen] = 1'b1;
+    end
+  endtask
+
+  task automatic save_events();
+    sav_mfree   = cur_mfree;
+    sav_wfree   = cur_wfree;
+    sav_orphan  = cur_orphan;
+    sav_release = cur_release;
+    cur_mfree.delete();
+    cur_wfree.delete();
+    cur_orphan.delete();
+    cur_release = 1'b0;
+  endtask
+
+  // STATUS OUTPUTS
+  task automatic check_status();
+    int held_m[NUM_PARTS];
+    int held_w[NUM_PARTS];
+    int sum_m;
+    int sum_w;
+    bit any_unusable;
+    any_unusable = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      held_m[p] = 0;
+      held_w[p] = 0;
+    end
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (busy[i] !== m_busy[i]) fail($sformatf("o_busy[%0d] = %0b, model %0b", i, busy[i],
+                                                m_busy[i]));
+      if (fully_orphaned(i) && !unusable[i]) fail($sformatf("o_unusable[%0d] low", i));
+      if (unusable[i] && !unusable_hi(i)) fail($sformatf("o_unusable[%0d] high", i));
+      if (unusable[i]) any_unusable = 1'b1;
+      if (m_busy[i]) held_m[m_part[i]]++;
+    end
+    for (int e = 0; e < NUM_WB; e++) if (w_busy[e]) held_w[w_part[e]]++;
+    if (free_evt !== prev_free_any) fail("o_free_evt does not follow the frees");
+
+    // With every entry usable, the held entries and the unused reservations fit the pool
+    sum_m = 0;
+    sum_w = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      sum_m += held_m[p] > int'(cfg.table_active[p].mshr_rsv) ? held_m[p]
+             : int'(cfg.table_active[p].mshr_rsv);
+      sum_w += held_w[p] > int'(cfg.table_active[p].wb_rsv) ? held_w[p]
+             : int'(cfg.table_active[p].wb_rsv);
+    end
+    if (!any_unusable && sum_m > NUM_MSHR) fail("MSHR reservations overrun");
+    if (sum_w > NUM_WB) fail("WB reservations overrun");
+  endtask
+
+  // FORWARDING QUERIES AND LINES
+  task automatic observe_queries();
+    bit seen[NUM_MSHR];
+    foreach (seen[i]) seen[i] = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int i;
+      if (!fwdq_valid[b]) continue;
+      i = int'(fwdq[b].idx);
+      if (seen[i]) fail($sformatf("two queries for MSHR %0d", i));
+      seen[i] = 1'b1;
+      if (!m_busy[i] || m_phase[i] != P_QUERY || fwdq[b].addr != m_line[i]
+          || int'(line_bank(m_line[i])) != b) begin
+        fail($sformatf("unexpected query port %0d MSHR %0d phase %0d", b, i, m_phase[i]));
+        continue;
+      end
+      case (fwd_ans[b])
+        FWD_NONE: m_phase[i] = P_AR;
+        FWD_DATA: begin
+          if (same_fwd_port == b) begin
+            m_phase[i]      = P_DONE;
+            m_fwd_data[i]   = fwd.data;
+            m_fwd_poison[i] = fwd.poison;
+          end else begin
+            fwd_item_t item;
+            item.idx    = i;
+            item.data   = random_line();
+            item.poison = chance(10);
+            item.due    = cyc + longint'(range(1, fwd_delay_max));
+            m_fwd_data[i]   = item.data;
+            m_fwd_poison[i] = item.poison;
+            m_phase[i]      = P_FWD;
+            fwd_q.push_back(item);
+          end
+        end
+        FWD_WAIT: ;
+        default: begin
+          m_phase[i] = P_DONE;
+          m_held[i]  = 1'b1;
+        end
+      endcase
+    end
+    if (fwd_send_valid_r) begin
+      int i;
+      i = int'(fwd_send_r.idx);
+      if (m_phase[i] != P_FWD) fail($sformatf("forwarded line for MSHR %0d in phase %0d", i,
+                                              m_phase[i]));
+      m_phase[i] = P_DONE;
+    end
+  endtask
+
+  // DOWNSTREAM READS
+  task automatic observe_ar();
+    int i;
+    int g;
+    dram_rsp_t r;
+    if (!(rd_valid && rd_ready)) return;
+    i = int'(rd.id[MSHR_W-1:0]);
+    g = int'(rd.id[M_ID_W-1:MSHR_W]);
+    if (!m_busy[i] || m_phase[i] != P_AR || g != m_gen[i] || rd.addr != m_line[i]
+        || rd.part != m_part[i]) begin
+      fail($sformatf("unexpected read id %0h addr %0h", rd.id, rd.addr));
+      return;
+    end
+    ar_lat_sum += cyc - m_grant_at[i];
+    ar_lat_n++;
+    if (int'(cyc - m_grant_at[i]) > ar_lat_max) ar_lat_max = int'(cyc - m_grant_at[i]);
+    m_phase[i]    = P_DRAM;
+    m_ar_at[i]    = cyc;
+    m_complete[i] = 1'b0;
+    r.serial = next_serial++;
+    r.idx = i;
+    r.gen = g;
+    r.addr = rd.addr;
+    r.sent = 0;
+    r.drop = chance(drop_pct);
+    r.err[0] = chance(err_pct);
+    r.err[1] = chance(err_pct);
+    r.poison[0] = chance(poison_pct);
+    r.poison[1] = chance(poison_pct);
+    if (r.drop || hold_new) r.ready_at = NEVER;
+    else if (chance(late_pct)) r.ready_at = cyc + longint'(int'(cfg.rd_timeout) + range(late_min, late_max));
+    else r.ready_at = cyc + longint'(range(lat_min, lat_max));
+    m_exp_err[i]    = r.err[0] | r.err[1];
+    m_exp_poison[i] = r.poison[0] | r.poison[1];
+    rsp_q.push_back(r);
+  endtask
+
+  // The beat driven this cycle
+  task automatic observe_beat();
+    int k;
+    int i;
+    int g;
+    bit last;
+    if (!rbeat_valid) return;
+    k = find_rsp(drv_rsp_serial);
+    if (k < 0) begin
+      fail("beat without a response record");
+      return;
+    end
+    i = rsp_q[k].idx;
+    g = rsp_q[k].gen;
+    last = drv_rsp_beat == 1;
+    if (m_busy[i] && m_gen[i] == g && m_phase[i] == P_DRAM) begin
+      if (last) begin
+        m_complete[i]    = 1'b1;
+        m_complete_at[i] = cyc;
+      end
+    end else begin
+      n_late_beats++;
+      if (last) begin
+        if (!m_orphan[i][g]) fail($sformatf("late response %0d.%0d was not orphaned", i, g));
+        cur_orphan.push_back('{idx: i, gen: g, set: 1'b0});
+      end
+    end
+    if (last) rsp_q.delete(k);
+  endtask
+
+  // FILL OPS
+  task automatic observe_fills();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fill_op_t f;
+      int i;
+      if (!(fill_valid[b] && fill_ready[b])) continue;
+      f = fill[b];
+      i = int'(f.mref.idx);
+      n_fill++;
+      if (cyc >= window_start && cyc < window_end) n_window_fills++;
+      if (!m_busy[i] || int'(f.mref.gen) != m_gen[i]) begin
+        fail($sformatf("fill for MSHR %0d.%0d that is not live", i, f.mref.gen));
+        continue;
+      end
+      if (f.addr != m_line[i] || int'(line_bank(f.addr)) != b || f.set != m_set[i]
+          || f.way != m_way[i] || f.owner != m_part[i] || !f.prim_valid
+          || f.prim_write != m_pwrite[i] || f.prim_port != m_pport[i]
+          || f.prim_rtag != m_prtag[i] || f.prim_strb != m_pstrb[i])
+        fail($sformatf("fill fields of MSHR %0d", i));
+      case (m_phase[i])
+        P_DONE: begin
+          if (m_held[i]) begin
+            n_fill_held++;
+            if (f.resp != RESP_SLVERR || f.install) fail($sformatf("held fill of MSHR %0d", i));
+          end else begin
+            n_fill_fwd++;
+            if (f.resp != RESP_OKAY || f.install != m_install[i] || f.data != m_fwd_data[i]
+                || f.poison != m_fwd_poison[i])
+              fail($sformatf("forwarded fill of MSHR %0d", i));
+          end
+        end
+        P_DRAM: begin
+          n_fill_dram++;
+          if (f.resp == RESP_OKAY) begin
+            if (!m_complete[i] || m_exp_err[i]) fail($sformatf("fill of MSHR %0d before its data", i));
+            else if (f.data != mem_line(m_line[i]) || f.poison != m_exp_poison[i]
+                     || f.install != m_install[i])
+              fail($sformatf("fill data of MSHR %0d line %0h", i, m_line[i]));
+          end else if (f.resp == RESP_SLVERR) begin
+            int t;
+            bit timeout_ok;
+            bit error_ok;
+            t = int'(cfg.rd_timeout);
+            timeout_ok = t != 0 && cyc > m_ar_at[i] + t
+                         && (!m_complete[i] || m_complete_at[i] > m_ar_at[i] + t);
+            error_ok = m_complete[i] && m_exp_err[i];
+            if (f.install) fail($sformatf("error fill of MSHR %0d installs", i));
+            if (!timeout_ok && !error_ok) fail($sformatf("unexpected SLVERR fill of MSHR %0d", i));
+            else if (timeout_ok && error_ok) n_ambig++;
+            else if (timeout_ok) n_to_model++;
+            else n_err_model++;
+            if (timeout_ok && !m_complete[i]) begin
+              cur_orphan.push_back('{idx: i, gen: m_gen[i], set: 1'b1});
+            end
+          end else begin
+            fail($sformatf("fill of MSHR %0d with response %0d", i, f.resp));
+          end
+        end
+        default: fail($sformatf("fill of MSHR %0d in phase %0d", i, m_phase[i]));
+      endcase
+      m_phase[i] = P_FILLED;
+      free_q[b].push_back('{idx: i, due: cyc + longint'(range(free_min, free_max))});
+    end
+  endtask
+
+  task automatic observe_frees();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (mshr_free_valid[b]) cur_mfree.push_back(int'(mshr_free_idx[b]));
+    end
+    for (int e = 0; e < NUM_WB; e++) if (wb_free[e]) cur_wfree.push_back(e);
+    cur_release = cmd.release_rd_orphans;
+    if (rd_timeout_evt) n_to_dut++;
+    if (rd_error_evt) n_err_dut++;
+  endtask
+
+  task automatic hang_check();
+    int inflight;
+    inflight = 0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && cyc - m_grant_at[i] > HANG_CYCLES)
+        fail($sformatf("MSHR %0d busy for %0d cycles", i, cyc - m_grant_at[i]));
+      if (m_busy[i] && m_phase[i] == P_DRAM && !m_complete[i]) inflight++;
+    end
+    if (cyc >= window_start && cyc < window_end) n_inflight_sum += inflight;
+    if (cyc > WATCHDOG_CYCLES) begin
+      fail("watchdog");
+      $display("FAIL %s seed %0d: watchdog", test_name, seed);
+      $fatal(1);
+    end
+  endtask
+
+  // BANK REQUESTS
+  function automatic alloc_req_t make_req(int b);
+    alloc_req_t r;
+    int kind;
+    int sum;
+    int pick;
+    longint tag;
+    logic [63:0] victim_tag;
+    r = '0;
+    sum = 0;
+    for (int k = 0; k < NUM_KINDS; k++) sum += kind_w[k];
+    pick = below(sum);
+    kind = 0;
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      if (pick < kind_w[k]) begin
+        kind = k;
+        break;
+      end
+      pick -= kind_w[k];
+    end
+    if (flood_part >= 0) r.part = part_t'(chance(flood_other_pct) ? 1 : flood_part);
+    else r.part = part_t'(below(part_count));
+    if (lines_per_bank == 0) begin
+      tag = next_tag;
+      next_tag++;
+    end else begin
+      tag = longint'(below(lines_per_bank));
+    end
+    r.addr = line_addr_t'({tag[TAG_W-1:0], bank_t'(b)});
+    r.set = line_index(r.addr);
+    r.way = way_t'(below(4));
+    r.need_wb = chance(wb_pct);
+    victim_tag = rnd64();
+    r.victim_addr = line_addr_t'({victim_tag[TAG_W-1:0], bank_t'(b)});
+    r.victim_owner = r.part;
+    r.port = port_t'(below(NUM_PORTS));
+    r.rtag = req_tag_t'(below(32));
+    r.is_write = chance(40);
+    r.strb = r.is_write ? strb_t'(rnd64()) : '0;
+    case (kind)
+      0: r.kind = ALLOC_MISS;
+      1: r.kind = ALLOC_FULLW;
+      2: r.kind = ALLOC_SECONDARY;
+      3: r.kind = ALLOC_VICPEND;
+      4: r.kind = ALLOC_BYPASS_RD;
+      default: r.kind = ALLOC_BYPASS_WR;
+    endcase
+    if (r.kind == ALLOC_SECONDARY || r.kind == ALLOC_VICPEND) begin
+      if (chance(70)) begin
+        int cand[$];
+        for (int i = 0; i < NUM_MSHR; i++) begin
+          if (m_busy[i] && int'(line_bank(m_line[i])) == b
+              && (r.kind == ALLOC_SECONDARY || m_install[i]))
+            cand.push_back(i);
+        end
+        if (cand.size() > 0) begin
+          int i;
+          i = cand[below(cand.size())];
+          r.addr = m_line[i];
+          r.set  = m_set[i];
+          r.way  = m_way[i];
+        end
+      end
+    end
+    if (r.kind == ALLOC_FULLW) begin
+      r.is_write = 1'b1;
+      r.strb = '1;
+    end
+    if (r.kind == ALLOC_BYPASS_RD) begin
+      r.is_write = 1'b0;
+      r.strb = '0;
+      r.need_wb = 1'b0;
+    end
+    if (r.kind == ALLOC_BYPASS_WR) r.is_write = 1'b1;
+    // A bank never chooses a pending way as the victim of a miss
+    if (r.kind == ALLOC_MISS) begin
+      bit pending;
+      pending = way_find(b, r.set, r.way) >= 0;
+      if (alloc_valid[b] && alloc[b].kind == ALLOC_MISS && alloc[b].set == r.set
+          && alloc[b].way == r.way)
+        pending = 1'b1;
+      if (pending) r.kind = ALLOC_VICPEND;
+    end
+    return r;
+  endfunction
+
+  function automatic fwd_ans_e pick_fwd();
+    int sum;
+    int pick;
+    sum = fwd_w[0] + fwd_w[1] + fwd_w[2] + fwd_w[3];
+    pick = below(sum);
+    if (pick < fwd_w[0]) return FWD_NONE;
+    pick -= fwd_w[0];
+    if (pick < fwd_w[1]) return FWD_DATA;
+    pick -= fwd_w[1];
+    if (pick < fwd_w[2]) return FWD_WAIT;
+    return FWD_HELD;
+  endfunction
+
+  // NEXT INPUTS
+  task automatic drive_next();
+    longint nxt;
+    nxt = cyc + 1;
+    req_prev_valid = alloc_valid;
+    req_prev = alloc;
+    prev_free_any = |mshr_free_valid || |wb_free;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (dir_valid[b]) begin
+        alloc_valid[b] <= 1'b1;
+        alloc[b]       <= dir_req[b];
+        dir_valid[b] = 1'b0;
+      end else if (traffic_on && chance(req_pct)) begin
+        alloc_valid[b] <= 1'b1;
+        alloc[b]       <= make_req(b);
+      end else begin
+        alloc_valid[b] <= 1'b0;
+        alloc[b]       <= '0;
+      end
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int pick;
+      pick = -1;
+      foreach (free_q[b][k]) begin
+        if (pick < 0 && free_q[b][k].due <= nxt) pick = k;
+      end
+      if (pick >= 0) begin
+        mshr_free_valid[b] <= 1'b1;
+        mshr_free_idx[b]   <= mshr_idx_t'(free_q[b][pick].idx);
+        free_q[b].delete(pick);
+      end else begin
+        mshr_free_valid[b] <= 1'b0;
+        mshr_free_idx[b]   <= '0;
+      end
+      fill_ready[b] <= chance(fill_ready_pct);
+    end
+
+    begin
+      logic [NUM_WB-1:0] frees;
+      frees = '0;
+      for (int k = wb_free_q.size() - 1; k >= 0; k--) begin
+        if (wb_free_q[k].due <= nxt && !frees[wb_free_q[k].idx]) begin
+          frees[wb_free_q[k].idx] = 1'b1;
+          wb_free_q.delete(k);
+        end
+      end
+      wb_free <= frees;
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= pick_fwd();
+    same_fwd_en_r     <= chance(same_fwd_pct);
+    same_fwd_line_r   <= random_line();
+    same_fwd_poison_r <= chance(10);
+
+    begin
+      int pick;
+      pick = -1;
+      foreach (fwd_q[k]) begin
+        if (pick < 0 && fwd_q[k].due <= nxt) pick = k;
+      end
+      if (pick >= 0) begin
+        fwd_send_valid_r   <= 1'b1;
+        fwd_send_r.idx     <= mshr_idx_t'(fwd_q[pick].idx);
+        fwd_send_r.data    <= fwd_q[pick].data;
+        fwd_send_r.poison  <= fwd_q[pick].poison;
+        fwd_q.delete(pick);
+      end else begin
+        fwd_send_valid_r <= 1'b0;
+      end
+    end
+
+    wb_done  <= chance(wb_done_pct);
+    rd_ready <= chance(ar_ready_pct);
+
+    begin
+      int cand[$];
+      rbeat_valid <= 1'b0;
+      if (chance(r_pct)) begin
+        foreach (rsp_q[k]) if (rsp_q[k].ready_at <= nxt && rsp_q[k].sent < 2) cand.push_back(k);
+      end
+      if (cand.size() > 0) begin
+        int k;
+        int beat;
+        line_t data;
+        k = cand[below(cand.size())];
+        data = mem_line(rsp_q[k].addr);
+        beat = rsp_q[k].sent;
+        rsp_q[k].sent++;
+        drv_rsp_serial     = rsp_q[k].serial;
+        drv_rsp_beat       = beat;
+        rbeat_valid        <= 1'b1;
+        rbeat.id           <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
+        rbeat.data         <= data[beat*M_DATA_W+:M_DATA_W];
+        rbeat.resp         <= rsp_q[k].err[beat] ? (chance(50) ? RESP_SLVERR : RESP_DECERR)
+                                                 : RESP_OKAY;
+        rbeat.last         <= beat == 1;
+        rbeat.poison       <= rsp_q[k].poison[beat];
+      end
+    end
+
+    cmd.release_rd_orphans <= release_req;
+    cmd.release_wr_holds   <= 1'b0;
+    release_req = 1'b0;
+  endtask
+
+  // CYCLE
+  bit debug;
+  initial debug = $test$plusargs("debug");
+
+  always @(posedge clk) begin
+    if (rst_n && debug) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (alloc_valid[b]) $display("%0d req b%0d %s %h", cyc, b, alloc[b].kind.name(), alloc[b].addr);
+        if (ans_valid[b]) $display("%0d ans b%0d %s %0d.%0d", cyc, b, ans[b].ans.name(), ans[b].mref.idx, ans[b].mref.gen);
+        if (fwdq_valid[b]) $display("%0d query b%0d %0d %s", cyc, b, fwdq[b].idx, fwd_ans[b].name());
+        if (fill_valid[b] && fill_ready[b]) $display("%0d fill b%0d %0d", cyc, b, fill[b].mref.idx);
+        if (mshr_free_valid[b]) $display("%0d free b%0d %0d", cyc, b, mshr_free_idx[b]);
+      end
+      $display("%0d busy %h", cyc, busy);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_answers();
+      apply_events();
+      check_status();
+      observe_queries();
+      observe_ar();
+      observe_beat();
+      observe_fills();
+      observe_frees();
+      hang_check();
+      save_events();
+      drive_next();
+    end
+    cyc++;
+  end
+
+  // SETUP
+  task automatic defaults();
+    traffic_on = 1'b0;
+    req_pct = 40;
+    kind_w = '{45, 10, 12, 10, 12, 11};
+    lines_per_bank = 16;
+    wb_pct = 30;
+    part_count = 4;
+    flood_part = -1;
+    flood_other_pct = 0;
+    fwd_w = '{70, 10, 14, 6};
+    same_fwd_pct = 20;
+    fwd_delay_max = 12;
+    wb_done_pct = 8;
+    wb_free_min = 5;
+    wb_free_max = 60;
+    fill_ready_pct = 60;
+    free_min = 1;
+    free_max = 6;
+    ar_ready_pct = 80;
+    r_pct = 85;
+    lat_min = 20;
+    lat_max = 120;
+    err_pct = 3;
+    poison_pct = 3;
+    drop_pct = 0;
+    late_pct = 0;
+    late_min = 100;
+    late_max = 300;
+    hold_new = 1'b0;
+    release_req = 1'b0;
+    cfg = '0;
+    cfg.rd_timeout = 16'd800;
+    window_start = NEVER;
+    window_end = NEVER;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    alloc_valid <= '0;
+    alloc <= '0;
+    wb_free <= '0;
+    mshr_free_valid <= '0;
+    mshr_free_idx <= '0;
+    fill_ready <= '0;
+    for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= FWD_NONE;
+    same_fwd_en_r <= 1'b0;
+    same_fwd_line_r <= '0;
+    same_fwd_poison_r <= 1'b0;
+    fwd_send_valid_r <= 1'b0;
+    fwd_send_r <= '0;
+    wb_done <= 1'b0;
+    rd_ready <= 1'b0;
+    rbeat_valid <= 1'b0;
+    rbeat <= '0;
+    cmd <= '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      m_busy[i] = 1'b0;
+      m_phase[i] = P_IDLE;
+      m_gen[i] = 0;
+      for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
+    end
+    for (int e = 0; e < NUM_WB; e++) w_busy[e] = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      free_q[b].delete();
+      dir_valid[b] = 1'b0;
+      last_ans_new[b] = 1'b0;
+    end
+    rsp_q.delete();
+    wb_free_q.delete();
+    fwd_q.delete();
+    cur_mfree.delete();
+    cur_wfree.delete();
+    cur_orphan.delete();
+    sav_mfree.delete();
+    sav_wfree.delete();
+    sav_orphan.delete();
+    cur_release = 1'b0;
+    sav_release = 1'b0;
+    req_prev_valid = '0;
+    prev_free_any = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // DIRECTED HELPERS
+  task automatic request(int b, alloc_req_t r, output alloc_ans_t a);
+    int waited;
+    @(negedge clk);
+    dir_valid[b] = 1'b1;
+    dir_req[b] = r;
+    last_ans_new[b] = 1'b0;
+    waited = 0;
+    while (!last_ans_new[b]) begin
+      @(negedge clk);
+      if (++waited > 10) begin
+        fail("no answer to a directed request");
+        break;
+      end
+    end
+    a = last_ans[b];
+  endtask
+
+  function automatic alloc_req_t miss_req(int b, longint tag, alloc_kind_e kind);
+    alloc_req_t r;
+    r = '0;
+    r.kind = kind;
+    r.addr = line_addr_t'({tag[TAG_W-1:0], bank_t'(b)});
+    r.set = line_index(r.addr);
+    r.way = way_t'(tag[1:0]);
+    r.part = part_t'(0);
+    r.port = port_t'(b);
+    r.rtag = req_tag_t'(tag);
+    r.is_write = kind == ALLOC_FULLW;
+    r.strb = kind == ALLOC_FULLW ? '1 : '0;
+    return r;
+  endfunction
+
+  task automatic wait_phase(int i, int phase, int limit);
+    int waited;
+    waited = 0;
+    while (m_phase[i] != phase) begin
+      @(negedge clk);
+      if (++waited > limit) begin
+        fail($sformatf("MSHR %0d did not reach phase %0d", i, phase));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_idle(int i, int limit);
+    int waited;
+    waited = 0;
+    while (m_busy[i]) begin
+      @(negedge clk);
+      if (++waited > limit) begin
+        fail($sformatf("MSHR %0d not freed", i));
+        break;
+      end
+    end
+  endtask
+
+  function automatic int rsp_of(int i, int g);
+    foreach (rsp_q[k]) if (rsp_q[k].idx == i && rsp_q[k].gen == g) return rsp_q[k].serial;
+    return -1;
+  endfunction
+
+  task automatic release_rsp(int serial);
+    int k;
+    k = find_rsp(serial);
+    if (k >= 0) rsp_q[k].ready_at = cyc;
+  endtask
+
+  function automatic int model_busy_count();
+    int n;
+    n = 0;
+    for (int i = 0; i < NUM_MSHR; i++) if (m_busy[i]) n++;
+    return n;
+  endfunction
+
+  // Stops traffic and waits until every entry, writeback entry and response is done
+  task automatic drain();
+    int waited;
+    bit done;
+    traffic_on = 1'b0;
+    hold_new = 1'b0;
+    waited = 0;
+    done = 1'b0;
+    while (!done) begin
+      @(negedge clk);
+      foreach (rsp_q[k]) if (!rsp_q[k].drop && rsp_q[k].ready_at == NEVER) rsp_q[k].ready_at = cyc;
+      done = model_busy_count() == 0 && wb_free_q.size() == 0 && fwd_q.size() == 0;
+      foreach (w_busy[e]) if (w_busy[e]) done = 1'b0;
+      foreach (rsp_q[k]) if (!rsp_q[k].drop) done = 1'b0;
+      if (++waited > 60000) begin
+        fail("drain did not finish");
+        break;
+      end
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  // TESTS
+  task automatic run_random(int cycles);
+    traffic_on = 1'b1;
+    repeat (cycles) @(negedge clk);
+    drain();
+  endtask
+
+  task automatic test_unique();
+    kind_w = '{50, 8, 20, 10, 8, 4};
+    lines_per_bank = 4;
+    req_pct = 70;
+    fill_ready_pct = 50;
+    run_random(30000);
+    if (n_park < 1000) fail($sformatf("only %0d PARK answers", n_park));
+  endtask
+
+  task automatic test_reservation();
+    cfg.table_active[1].mshr_rsv = 5'd8;
+    cfg.table_active[1].wb_rsv = 4'd4;
+    kind_w = '{100, 0, 0, 0, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 100;
+    flood_part = 2;
+    flood_other_pct = 1;
+    wb_pct = 50;
+    fwd_w = '{100, 0, 0, 0};
+    lat_min = 100;
+    lat_max = 150;
+    err_pct = 0;
+    wb_free_min = 80;
+    wb_free_max = 200;
+    fill_ready_pct = 80;
+    run_random(20000);
+    $display("partition 1: %0d grants, %0d retries; partition 2: %0d grants, %0d retries",
+             n_part_grant[1], n_part_retry[1], n_part_grant[2], n_part_retry[2]);
+    if (n_rsv_violation != 0) fail($sformatf("%0d refusals inside a reservation", n_rsv_violation));
+    if (n_part_retry[2] < 1000) fail("the flooding partition was never refused");
+    if (n_part_grant[1] < 400) fail("the reserved partition got too few grants");
+  endtask
+
+  task automatic test_timeout_reuse();
+    alloc_ans_t a;
+    longint tag;
+    cfg.rd_timeout = 16'd100;
+    fwd_w = '{100, 0, 0, 0};
+    fill_ready_pct = 100;
+    free_min = 2;
+    free_max = 4;
+    err_pct = 0;
+    poison_pct = 0;
+    r_pct = 100;
+    hold_new = 1'b1;
+    tag = 1000;
+    for (int round = 0; round < 6; round++) begin
+      int m0;
+      int g0;
+      int late;
+      int mk;
+      int gk;
+      int fresh;
+      int to_before;
+      to_before = n_to_model;
+      request(0, miss_req(0, tag++, ALLOC_MISS), a);
+      if (a.ans != ANS_GRANT) begin
+        fail("late read not granted");
+        return;
+      end
+      m0 = int'(a.mref.idx);
+      g0 = int'(a.mref.gen);
+      wait_phase(m0, P_DRAM, 50);
+      late = rsp_of(m0, g0);
+      wait_idle(m0, 400);
+      if (n_to_model != to_before + 1) fail("the held read did not time out");
+      mk = -1;
+      gk = -1;
+      for (int k = 0; k < 40 && mk != m0; k++) begin
+        request(0, miss_req(0, tag++, ALLOC_MISS), a);
+        if (a.ans != ANS_GRANT) continue;
+        mk = int'(a.mref.idx);
+        gk = int'(a.mref.gen);
+        wait_phase(mk, P_DRAM, 50);
+        if (mk != m0) begin
+          release_rsp(rsp_of(mk, gk));
+          wait_idle(mk, 400);
+        end
+      end
+      if (mk != m0) begin
+        fail("timed-out MSHR never reused");
+        return;
+      end
+      if (gk == g0) fail("reused MSHR kept the orphaned generation");
+      fresh = rsp_of(m0, gk);
+      if (round % 2 == 0) begin
+        release_rsp(late);
+        while (find_rsp(late) >= 0) @(negedge clk);
+        repeat (3) @(negedge clk);
+        if (m_phase[m0] != P_DRAM) fail("late beats completed the reused MSHR");
+        if (unusable[m0]) fail("reused MSHR unusable");
+        release_rsp(fresh);
+      end else begin
+        release_rsp(late);
+        release_rsp(fresh);
+        while (find_rsp(late) >= 0) @(negedge clk);
+      end
+      wait_idle(m0, 400);
+      repeat (3) @(negedge clk);
+      for (int g = 0; g < 8; g++) if (m_orphan[m0][g]) fail("orphan left after the late response");
+    end
+    if (n_late_beats < 12) fail($sformatf("only %0d late beats", n_late_beats));
+    drain();
+  endtask
+
+  task automatic test_orphans();
+    alloc_ans_t a;
+    int waited;
+    cfg.rd_timeout = 16'd24;
+    drop_pct = 100;
+    fwd_w = '{100, 0, 0, 0};
+    kind_w = '{70, 5, 5, 5, 15, 0};
+    lines_per_bank = 0;
+    req_pct = 60;
+    err_pct = 0;
+    fill_ready_pct = 100;
+    traffic_on = 1'b1;
+    waited = 0;
+    while (!(&unusable) || n_error_ans < 20) begin
+      @(negedge clk);
+      if (++waited > 40000) begin
+        fail("MSHRs never became unusable");
+        break;
+      end
+    end
+    traffic_on = 1'b0;
+    repeat (8) @(negedge clk);
+    if (!(&unusable)) fail("o_unusable not all set");
+    request(1, miss_req(1, 77, ALLOC_BYPASS_RD), a);
+    if (a.ans != ANS_ERROR) fail("bypass read without usable MSHR not answered ERROR");
+    request(2, miss_req(2, 78, ALLOC_MISS), a);
+    if (a.ans != ANS_ERROR) fail("miss without usable MSHR not answered ERROR");
+    request(3, miss_req(3, 79, ALLOC_FULLW), a);
+    if (a.ans != ANS_GRANT) fail("full write miss refused while MSHRs are unusable");
+    waited = 0;
+    while (model_busy_count() != 0) begin
+      @(negedge clk);
+      if (++waited > 2000) begin
+        fail("entries stay busy");
+        break;
+      end
+    end
+    if (n_to_dut != n_to_model) fail($sformatf("%0d timeout events, model %0d", n_to_dut,
+                                                n_to_model));
+    if (n_to_model < NUM_MSHR * 8) fail("fewer timeouts than generations");
+    release_req = 1'b1;
+    released = 1'b1;
+    repeat (3) @(negedge clk);
+    if (unusable != '0) fail("o_unusable not cleared by the release");
+    drop_pct = 0;
+    cfg.rd_timeout = 16'd800;
+    run_random(3000);
+    if (n_error_after_release != 0) fail("ERROR answers after the release");
+  endtask
+
+  task automatic test_bandwidth();
+    kind_w = '{100, 0, 0, 0, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 100;
+    wb_pct = 0;
+    part_count = 1;
+    fwd_w = '{100, 0, 0, 0};
+    fill_ready_pct = 100;
+    free_min = 4;
+    free_max = 4;
+    ar_ready_pct = 100;
+    r_pct = 100;
+    lat_min = 58;
+    lat_max = 58;
+    err_pct = 0;
+    poison_pct = 0;
+    window_start = cyc + 1000;
+    window_end = cyc + 5000;
+    run_random(5000);
+    $display("MEASURE mshr_fill_rate %0.3f lines/cycle",
+             real'(n_window_fills) / real'(window_end - window_start));
+    $display("MEASURE mshr_reads_in_flight %0.1f",
+             real'(n_inflight_sum) / real'(window_end - window_start));
+    $display("MEASURE mshr_grant_to_ar min 1 avg %0.2f max %0d cycles",
+             real'(ar_lat_sum) / real'(ar_lat_n), ar_lat_max);
+  endtask
+
+  task automatic test_random();
+    cfg.table_active[0].mshr_rsv = 5'(range(0, 6));
+    cfg.table_active[1].mshr_rsv = 5'(range(0, 6));
+    cfg.table_active[2].mshr_rsv = 5'(range(0, 4));
+    cfg.table_active[0].wb_rsv = 4'(range(0, 3));
+    cfg.table_active[1].wb_rsv = 4'(range(0, 3));
+    cfg.table_active[3].wb_rsv = 4'(range(0, 3));
+    cfg.rd_timeout = 16'd500;
+    req_pct = range(20, 90);
+    lines_per_bank = range(4, 40);
+    drop_pct = 1;
+    late_pct = 2;
+    late_min = 100;
+    late_max = 400;
+    fill_ready_pct = range(30, 100);
+    ar_ready_pct = range(40, 100);
+    run_random(40000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mshr_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9E3779B97F4A7C15 ^ longint'(seed) * 64'hD1B54A32D192ED03;
+    if (rng_state == 0) rng_state = 1;
+    defaults();
+    reset_all();
+    case (test_name)
+      "mshr_unique": test_unique();
+      "mshr_reservation": test_reservation();
+      "mshr_timeout_reuse": test_timeout_reuse();
+      "mshr_orphans": test_orphans();
+      "mshr_bandwidth": test_bandwidth();
+      "mshr_random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (n_to_dut + n_err_dut != n_to_model + n_err_model + n_ambig || n_to_dut < n_to_model
+        || n_err_dut < n_err_model)
+      fail($sformatf("events: %0d timeouts %0d errors, model %0d timeouts %0d errors %0d either",
+                     n_to_dut, n_err_dut, n_to_model, n_err_model, n_ambig));
+    $display("%s seed %0d: %0d cycles, grant %0d, park %0d, retry %0d, error %0d", test_name,
+             seed, cyc, n_grant, n_park, n_retry, n_error_ans);
+    $display("fills %0d (dram %0d, forwarded %0d, held %0d), timeouts %0d, errors %0d, late beats %0d",
+             n_fill, n_fill_dram, n_fill_fwd, n_fill_held, n_to_model, n_err_model, n_late_beats);
+    if (errors != 0) begin
+      $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+      $fatal(1);
+    end
+    $display("PASS %s seed %0d", test_name, seed);
+    $finish;
+  end
+
+endmodule

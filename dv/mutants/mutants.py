@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs: draws one-line RTL faults into mutants.tsv and runs them on copies."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+UNITS = os.path.join(ROOT, "dv", "mutants", "units.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list, tried in this order from a rotating start
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
+    (" < ", " <= "), (" > ", " >= "), (" + ", " - "), (" - ", " + "),
+    ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" & ", " | "), (" | ", " & "),
+    ("!", ""), ("~", ""),
+]
+CONTROL = re.compile(r"valid|ready|state|grant|hit|pend|busy|free|credit|hold|retry|park|wake|"
+                     r"last|done|cnt|count|full|empty|sel|req|ack|en\b|_we\b")
+SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|module|endmodule|import|"
+                  r"assert|assume|cover|`|\$|function|endfunction|end|begin|case|default)")
+
+
+def read_units():
+    units = {}
+    with open(UNITS) as f:
+        for row in csv.reader(f, delimiter="\t"):
+            if not row or row[0].startswith("#"):
+                continue
+            units[row[0]] = {"files": row[1].split(","), "test": row[2], "enabled": row[3] == "yes"}
+    return units
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as f:
+        return list(csv.DictReader(f, delimiter="\t"))
+
+
+def in_assert_block(lines, idx):
+    for j in range(idx, -1, -1):
+        if "`ifndef SYNTHESIS" in lines[j]:
+            return True
+        if re.match(r"\s*`endif", lines[j]):
+            return False
+    return False
+
+
+def candidates(path):
+    lines = open(os.path.join(ROOT, path)).read().split("\n")
+    out = []
+    for i, text in enumerate(lines):
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code) or in_assert_block(lines, i):
+            continue
+        if any(op in code for op, _ in OPERATORS):
+            kind = "control" if CONTROL.search(code) else "data"
+            out.append((path, i + 1, kind, code))
+    return out
+
+
+def mutate(code, row_id):
+    ops = [(o, n) for o, n in OPERATORS if o in code]
+    old, new = ops[row_id % len(ops)]
+    return code.replace(old, new, 1)
+
+
+def shuf(items, count, seed):
+    text = "\n".join(str(i) for i in range(len(items)))
+    src = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    with open("/tmp/gyb_mutant_seed", "wb") as f:
+        f.write(src)
+    res = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/gyb_mutant_seed"],
+                         input=text, capture_output=True, text=True, check=True)
+    return [items[int(x)] for x in res.stdout.split()]
+
+
+def draw(args):
+    units = read_units()
+    rows = read_table()
+    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    for name in args.units.split(","):
+        unit = units[name]
+        pool = [c for f in unit["files"] for c in candidates(f)]
+        half = args.count // 2
+        picked = shuf([c for c in pool if c[2] == "control"], args.count - half, args.seed)
+        picked += shuf([c for c in pool if c[2] == "data"], half, args.seed)
+        for path, line, kind, code in picked:
+            rows.append({"id": str(next_id), "unit": name, "file": path, "line": str(line),
+                         "kind": kind, "old": code.strip(), "new": mutate(code, next_id).strip(),
+                         "test": unit["test"]})
+            next_id += 1
+    with open(TABLE, "w", newline="") as f:
+        w = csv.DictWriter(f, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        w.writeheader()
+        w.writerows(rows)
+
+
+def run_one(row, build, jobs):
+    work = os.path.join(build, "m" + row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    idx = int(row["line"]) - 1
+    if idx >= len(lines) or lines[idx].split("//")[0].strip() != row["old"]:
+        return "FAIL", "line no longer matches the table"
+    lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
+    open(path, "w").write("\n".join(lines))
+    env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"))
+    res = subprocess.run([os.path.join(work, "dv", "run_tests.sh"), row["test"]],
+                         capture_output=True, text=True, env=env)
+    out = res.stdout
+    if "FAIL build-" in out:
+        return "FAIL", "mutant does not build"
+    if re.search(r"^FAIL ", out, re.M):
+        shutil.rmtree(work, ignore_errors=True)
+        return "PASS", "killed"
+    if re.search(r"^PASS ", out, re.M):
+        return "FAIL", "survived"
+    return "FAIL", "test did not run"
+
+
+def run(args):
+    units = read_units()
+    rows = [r for r in read_table() if units.get(r["unit"], {}).get("enabled")]
+    skipped = sorted({r["unit"] for r in read_table()} - {r["unit"] for r in rows})
+    if skipped:
+        print(f"# mutants of {', '.join(skipped)} not run: those units' own tests do not pass yet")
+    if not rows:
+        print("FAIL mutants (no enabled rows)")
+        return
+    for row in rows:
+        verdict, why = run_one(row, args.build, args.jobs)
+        print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
+        sys.stdout.flush()
+
+
+def main():
+    p = argparse.ArgumentParser()
+    sub = p.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--units", required=True)
+    d.add_argument("--count", type=int, default=6)
+    d.add_argument("--seed", default="gybe")
+    r = sub.add_parser("run")
+    r.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    r.add_argument("--jobs", type=int, default=2)
+    args = p.parse_args()
+    draw(args) if args.cmd == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,255 @@
+// Transaction-level reference model: shadow memory and per-access hit prediction.
+class gyb_ref_model;
+  // SHADOW MEMORY
+  bit [7:0]    mem        [bit [ADDR_W-1:0]];
+  bit [7:0]    base_mem   [bit [ADDR_W-1:0]];  // DRAM contents at the last reset
+  int unsigned busy       [bit [ADDR_W-1:0]];
+  int unsigned epoch      [bit [ADDR_W-1:0]];
+  int unsigned changed_at [bit [ADDR_W-1:0]];
+  bit          unknown    [bit [ADDR_W-1:0]];
+  bit          err_line   [bit [LINE_ADDR_W-1:0]];
+
+  // PARTITIONS
+  bit                  predict     [NUM_PARTS];
+  bit [SET_W-1:0]      region_base [NUM_PARTS];
+  int unsigned         region_size [NUM_PARTS];
+  bit [NUM_WAYS-1:0]   way_mask    [NUM_PARTS];
+
+  // CACHE STATE OF PREDICTED REGIONS
+  bit [LINE_ADDR_W-1:0] way_line  [NUM_BANKS][NUM_SETS][NUM_WAYS];
+  bit                   way_valid [NUM_BANKS][NUM_SETS][NUM_WAYS];
+  bit [PLRU_W-1:0]      plru      [NUM_BANKS][NUM_SETS];
+
+  // STATISTICS
+  longint unsigned bytes_checked;
+  longint unsigned bytes_skipped;
+  longint unsigned outcomes_checked;
+  longint unsigned predicted_hits;
+  longint unsigned predicted_misses;
+
+  function new();
+    clear_cache();
+  endfunction
+
+  function void clear_cache();
+    foreach (way_valid[b, s, w]) way_valid[b][s][w] = 1'b0;
+    foreach (plru[b, s]) plru[b][s] = '0;
+  endfunction
+
+  // Cache contents are discarded, so DRAM becomes the reference
+  function void on_reset();
+    bit [ADDR_W-1:0] a;
+    mem.delete();
+    busy.delete();
+    unknown.delete();
+    base_mem.delete();
+    foreach (dram_mem[k]) begin
+      for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
+        a = {k, 5'(i)};
+        base_mem[a] = dram_mem[k][8*i+:8];
+      end
+    end
+    clear_cache();
+  endfunction
+
+  function bit [7:0] expect_byte(bit [ADDR_W-1:0] a);
+    if (mem.exists(a)) return mem[a];
+    if (base_mem.exists(a)) return base_mem[a];
+    return dram_init_byte(a);
+  endfunction
+
+  function void mark_line_err(bit [LINE_ADDR_W-1:0] line);
+    err_line[line] = 1'b1;
+  endfunction
+
+  // Lost write data: the line's bytes are no longer known
+  function void mark_line_unknown(bit [LINE_ADDR_W-1:0] line);
+    for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
+    err_line[line] = 1'b1;
+  endfunction
+
+  function bit any_line_err(gyb_axi_txn t);
+    foreach (t.lines[k]) if (err_line.exists(t.lines[k])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // WRITES
+  function void write_begin(gyb_axi_txn t);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    if (t.expect_err) return;
+    for (int unsigned i = 0; i < t.beats(); i++) begin
+      t.beat_bytes(i, lo, hi);
+      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+        if (t.wstrb[i][a[3:0]]) begin
+          busy[a] = (busy.exists(a) ? busy[a] : 0) + 1;
+          epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
+        end
+      end
+    end
+  endfunction
+
+  function void write_end(gyb_axi_txn t, bit [1:0] resp, int unsigned now);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    if (t.expect_err) return;
+    for (int unsigned i = 0; i < t.beats(); i++) begin
+      t.beat_bytes(i, lo, hi);
+      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+        if (t.wstrb[i][a[3:0]]) begin
+          if (busy.exists(a) && busy[a] > 0) busy[a] = busy[a] - 1;
+          epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
+          changed_at[a] = now;
+          if (resp == 2'b00) begin
+            mem[a] = t.wdata[i][8*a[3:0]+:8];
+            if (unknown.exists(a)) unknown.delete(a);
+          end else begin
+            unknown[a] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // READS
+  function void read_begin(gyb_axi_txn t, int unsigned now);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    bit stable;
+    if (t.expect_err) return;
+    for (int unsigned i = 0; i < t.beats(); i++) begin
+      t.beat_bytes(i, lo, hi);
+      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+        stable = !(busy.exists(a) && busy[a] > 0) && !unknown.exists(a)
+               && !(changed_at.exists(a) && changed_at[a] == now);
+        t.rd_stable[a] = stable;
+        t.rd_epoch[a] = epoch.exists(a) ? epoch[a] : 0;
+      end
+    end
+  endfunction
+
+  // Returns an empty string when the beat is as predicted
+  function string check_read_beat(gyb_axi_txn t, int unsigned i, bit [S_DATA_W-1:0] data,
+                                  bit [1:0] resp);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    bit [7:0] want;
+    t.beat_bytes(i, lo, hi);
+    if (t.expect_err) begin
+      if (resp != 2'b10) return $sformatf("beat %0d resp %0d, expected SLVERR", i, resp);
+      return "";
+    end
+    if (resp != 2'b00) begin
+      if (resp == 2'b10 && err_line.exists(lo[ADDR_W-1:OFFSET_W])) return "";
+      return $sformatf("beat %0d resp %0d, expected OKAY", i, resp);
+    end
+    for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+      if (t.rd_stable[a] && epoch_now(a) == t.rd_epoch[a] && !unknown.exists(a)) begin
+        want = expect_byte(a);
+        bytes_checked++;
+        if (data[8*a[3:0]+:8] != want)
+          return $sformatf("beat %0d byte %010h read %02h expected %02h", i, a,
+                           data[8*a[3:0]+:8], want);
+      end else begin
+        bytes_skipped++;
+      end
+    end
+    return "";
+  endfunction
+
+  function int unsigned epoch_now(bit [ADDR_W-1:0] a);
+    return epoch.exists(a) ? epoch[a] : 0;
+  endfunction
+
+  // PARTITIONS
+  function void set_private(int unsigned p, bit [SET_W-1:0] base, int unsigned size,
+                            bit [NUM_WAYS-1:0] mask);
+    predict[p] = 1'b1;
+    region_base[p] = base;
+    region_size[p] = size;
+    way_mask[p] = mask;
+  endfunction
+
+  function void clear_private();
+    foreach (predict[p]) predict[p] = 1'b0;
+  endfunction
+
+  function int unsigned translate(int unsigned p, bit [LINE_ADDR_W-1:0] line);
+    bit [SET_W-1:0] m;
+    bit [SET_W-1:0] index;
+    m = SET_W'((1 << region_size[p]) - 1);
+    index = line[BANK_W+:SET_W];
+    return int'((region_base[p] & ~m) | (index & m));
+  endfunction
+
+  // PSEUDO-LRU
+  function void plru_touch(int unsigned bank, int unsigned set, int unsigned way);
+    int unsigned node;
+    bit dir;
+    node = 0;
+    for (int level = 0; level < 4; level++) begin
+      dir = way[3-level];
+      plru[bank][set][node] = ~dir;
+      node = 2 * node + 1 + dir;
+    end
+  endfunction
+
+  function int unsigned plru_victim(int unsigned bank, int unsigned set, bit [NUM_WAYS-1:0] mask);
+    int unsigned node;
+    int unsigned lo;
+    int unsigned span;
+    bit left_has;
+    bit right_has;
+    bit dir;
+    node = 0;
+    lo = 0;
+    span = NUM_WAYS;
+    for (int level = 0; level < 4; level++) begin
+      left_has = 1'b0;
+      right_has = 1'b0;
+      for (int unsigned w = lo; w < lo + span / 2; w++) left_has |= mask[w];
+      for (int unsigned w = lo + span / 2; w < lo + span; w++) right_has |= mask[w];
+      if (left_has && !right_has) dir = 1'b0;
+      else if (right_has && !left_has) dir = 1'b1;
+      else dir = plru[bank][set][node];
+      if (dir) lo = lo + span / 2;
+      span = span / 2;
+      node = 2 * node + 1 + dir;
+    end
+    return lo;
+  endfunction
+
+  // One conclusive lookup of a predicted partition; pending counts as present
+  function bit lookup(int unsigned p, bit [LINE_ADDR_W-1:0] line);
+    int unsigned bank;
+    int unsigned set;
+    int victim;
+    bank = line[BANK_W-1:0];
+    set = translate(p, line);
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (way_valid[bank][set][w] && way_line[bank][set][w] == line) begin
+        plru_touch(bank, set, w);
+        predicted_hits++;
+        return 1'b1;
+      end
+    end
+    victim = -1;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (way_mask[p][w] && !way_valid[bank][set][w]) victim = w;
+    end
+    if (victim < 0) victim = plru_victim(bank, set, way_mask[p]);
+    way_valid[bank][set][victim] = 1'b1;
+    way_line[bank][set][victim] = line;
+    plru_touch(bank, set, victim);
+    predicted_misses++;
+    return 1'b0;
+  endfunction
+
+  function void predict_txn(gyb_axi_txn t);
+    t.pred_valid = 1'b0;
+    t.pred_hit.delete();
+    if (t.expect_err || !predict[t.part]) return;
+    t.pred_valid = 1'b1;
+    foreach (t.lines[k]) t.pred_hit.push_back(lookup(t.part, t.lines[k]));
+  endfunction
+endclass

@@ -1,0 +1,687 @@
+// Top-level test sequences, selected by +TEST and seeded by +SEED.
+module gyb_tb_tests
+  import gyb_pkg::*;
+  import gyb_tb_pkg::*;
+(
+  input  logic i_clk,
+  output logic o_rst_n,
+  gyb_apb_if   apb
+);
+
+  localparam bit [ADDR_W-1:0] PORT_BASE = 40'h01_0000_0000;
+  localparam bit [ADDR_W-1:0] PORT_STEP = 40'h00_0100_0000;
+
+  string        test_name;
+  string        cases_dir;
+  int unsigned  seed;
+  int unsigned  watchdog;
+  gyb_apb_host  host;
+  gyb_reg_layer regs;
+  gyb_tb_stim   stim;
+  bit           test_done;
+
+  initial o_rst_n = 1'b0;
+
+  // COMMON STEPS
+  task automatic clocks(int unsigned n);
+    repeat (n) @(posedge i_clk);
+  endtask
+
+  task automatic do_reset(int unsigned n = 8);
+    o_rst_n <= 1'b0;
+    foreach (port_q[p]) port_q[p].delete();
+    foreach (port_seq[p]) port_seq[p] = 0;
+    clocks(n);
+    o_rst_n <= 1'b1;
+    ref_model.on_reset();
+    rst_release_cycle = cycle;
+  endtask
+
+  task automatic wait_idle(int unsigned limit, string what);
+    int unsigned waited;
+    waited = 0;
+    limit = limit * idle_scale;
+    while (total_outstanding() != 0) begin
+      clocks(1);
+      waited++;
+      if (waited > limit) begin
+        tb_error($sformatf("%s: still %0d requests open after %0d cycles", what,
+                           total_outstanding(), limit));
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit [ADDR_W-1:0] port_base(int unsigned p);
+    return PORT_BASE + PORT_STEP * ADDR_W'(p);
+  endfunction
+
+  // Address of a line by (tag, set, bank)
+  function automatic bit [ADDR_W-1:0] line_addr(int unsigned tag, int unsigned set,
+                                                  int unsigned bank);
+    return {TAG_W'(tag) ^ TAG_W'(32'h0001_0000), 8'(set), 2'(bank), 6'd0} & ~ADDR_W'(63);
+  endfunction
+
+  function automatic void push(int unsigned p, gyb_axi_txn t);
+    port_q[p].push_back(t);
+  endfunction
+
+  task automatic measure(string name, real value, real target, bit at_most);
+    $display("MEASURE %s %0.3f %0.3f", name, value, target);
+    if (at_most ? value > target : value < target)
+      tb_error($sformatf("%s %0.3f misses its target %0.3f", name, value, target));
+  endtask
+
+  task automatic require_checks(longint unsigned min_bytes);
+    if (ref_model.bytes_checked < min_bytes)
+      tb_error($sformatf("only %0d bytes of read data were checked", ref_model.bytes_checked));
+  endtask
+
+  // Read back every line of a range through one port
+  task automatic read_back(int unsigned p, bit [ADDR_W-1:0] base, int unsigned bytes);
+    for (int unsigned off = 0; off < bytes; off += 256)
+      push(p, stim.make(1'b0, base + ADDR_W'(off), 16, 4, 2'b01, off / 256 % 4, 0));
+  endtask
+
+  // Private partition with reservations; fails when the register map is not known
+  task automatic configure_private(int unsigned p, bit [SET_W-1:0] base, int unsigned size,
+                                   bit [NUM_WAYS-1:0] ways, int unsigned mshr_rsv,
+                                   int unsigned wb_rsv, output bit ok);
+    bit step_ok;
+    ok = 1'b0;
+    regs.set_partition(0, 1'b1, 8'h00, 7, 16'hFFFF, 0, 0, step_ok);
+    if (!step_ok) return;
+    regs.set_partition(p, 1'b0, base, size, ways, mshr_rsv, wb_rsv, step_ok);
+    if (!step_ok) return;
+    regs.commit(step_ok);
+    if (!step_ok) return;
+    ref_model.clear_private();
+    ref_model.set_private(p, base, size, ways);
+    ok = 1'b1;
+  endtask
+
+  // Reset configuration: the pool owns every set and way, so one port's lines are predictable
+  function automatic void predict_pool();
+    ref_model.clear_private();
+    ref_model.set_private(0, 8'h00, SET_W, '1);
+  endfunction
+
+  // TESTS
+  task automatic test_smoke();
+    do_reset();
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      for (int unsigned i = 0; i < 40; i++)
+        push(p, stim.random_in(stim.rng.chance(50), port_base(p), 16384, stim.rng.below(8), 0));
+    wait_idle(200_000, "traffic");
+    for (int unsigned p = 0; p < NUM_PORTS; p++) read_back(p, port_base(p), 16384);
+    wait_idle(200_000, "read back");
+    require_checks(4 * 16384);
+  endtask
+
+  task automatic test_bad_bursts();
+    int unsigned rd0;
+    int unsigned wr0;
+    bit [ADDR_W-1:0] a;
+    gyb_axi_txn t;
+    do_reset();
+    clocks(TAG_INIT_CYCLES + 16);
+    a = port_base(0);
+    rd0 = dram_rd_count;
+    wr0 = dram_wr_count;
+    push(0, stim.make(1'b0, a, 4, 4, 2'b00, 1, 0));                 // FIXED
+    push(0, stim.make(1'b1, a + 'h100, 4, 4, 2'b00, 1, 0));
+    push(0, stim.make(1'b0, a + 'h200, 32, 4, 2'b01, 2, 0));        // 512 bytes
+    push(0, stim.make(1'b1, a + 'h400, 32, 4, 2'b01, 2, 0));
+    push(0, stim.make(1'b0, a + 'hFF0, 2, 4, 2'b01, 3, 0));         // 4 KB crossing
+    push(0, stim.make(1'b1, a + 'h1FF8, 2, 3, 2'b01, 3, 0));
+    push(0, stim.make(1'b0, a + 'h600, 3, 4, 2'b10, 4, 0));         // WRAP of 3 beats
+    push(0, stim.make(1'b1, a + 'h700, 6, 2, 2'b10, 4, 0));
+    push(0, stim.make(1'b0, a + 'h800, 1, 4, 2'b11, 5, 0));         // reserved burst type
+    wait_idle(20_000, "bad bursts");
+    foreach (port_log[0][k]) ;
+    if (dram_rd_count != rd0 || dram_wr_count != wr0)
+      tb_error($sformatf("bad bursts reached DRAM: %0d reads, %0d writes",
+                         dram_rd_count - rd0, dram_wr_count - wr0));
+
+    // Exclusive accesses are ordinary accesses answered OKAY
+    t = stim.line(1'b1, a + 'h900, 6, 0);
+    t.lock = 1'b1;
+    push(0, t);
+    t = stim.line(1'b0, a + 'h900, 7, 0);
+    t.lock = 1'b1;
+    push(0, t);
+    read_back(1, a, 'h2000);
+    wait_idle(50_000, "read back");
+    require_checks('h1000);
+  endtask
+
+  task automatic test_same_line_4ports();
+    bit [ADDR_W-1:0] lines[4];
+    bit [ADDR_W-1:0] a;
+    gyb_axi_txn t;
+    do_reset();
+    foreach (lines[k]) lines[k] = port_base(0) + ADDR_W'(k * 'h1_0000);
+    for (int unsigned i = 0; i < 150; i++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        a = lines[stim.rng.below(2)];
+        if (stim.rng.chance(50)) begin
+          if (stim.rng.chance(50)) t = stim.make(1'b1, a + ADDR_W'(16 * p), 1, 4, 2'b01, stim.rng.below(4), 0);
+          else t = stim.make(1'b1, a + ADDR_W'(16 * p), 4, 2, 2'b01, stim.rng.below(4), 0);
+        end else begin
+          if (stim.rng.chance(50)) t = stim.make(1'b0, a, 4, 4, 2'b01, stim.rng.below(4), 0);
+          else t = stim.make(1'b0, a + ADDR_W'(16 * stim.rng.below(4)), 4, 4, 2'b10, stim.rng.below(4), 0);
+        end
+        t.delay = stim.rng.below(4);
+        push(p, t);
+      end
+    end
+    wait_idle(400_000, "same line traffic");
+    for (int unsigned p = 0; p < NUM_PORTS; p++) foreach (lines[k]) push(p, stim.line(1'b0, lines[k], 9, 0));
+    wait_idle(20_000, "read back");
+    require_checks(1000);
+  endtask
+
+  task automatic test_read_write_same_line();
+    gyb_axi_txn t;
+    do_reset();
+    for (int unsigned i = 0; i < 300; i++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        t = stim.random_in(stim.rng.chance(50), port_base(0) + ADDR_W'(stim.rng.below(4) * 'h400),
+                           256, stim.rng.below(4), 0);
+        t.delay = stim.rng.below(3);
+        push(p, t);
+      end
+    end
+    wait_idle(400_000, "read and write traffic");
+    read_back(2, port_base(0), 'h1000);
+    wait_idle(20_000, "read back");
+    require_checks(2000);
+  endtask
+
+  task automatic test_same_set_race();
+    gyb_axi_txn t;
+    do_reset();
+    for (int unsigned k = 0; k < 64; k++) begin
+      push(0, stim.line(1'b0, line_addr(100 + k, k, k % 4), 1, 0));
+      t = stim.make(1'b1, line_addr(200 + k, k, k % 4) + ADDR_W'(4 * (k % 16)), 1, 2, 2'b01, 2, 0);
+      push(1, t);
+    end
+    wait_idle(100_000, "same set misses");
+
+    // A victim read by another port while a miss claims it
+    for (int unsigned w = 0; w < NUM_WAYS; w++) push(2, stim.line(1'b1, line_addr(300 + w, 77, 1), 3, 0));
+    wait_idle(50_000, "set fill");
+    for (int unsigned r = 0; r < 8; r++) begin
+      push(0, stim.line(1'b0, line_addr(400 + r, 77, 1), 1, 0));
+      for (int unsigned w = 0; w < NUM_WAYS; w++) push(1, stim.line(1'b0, line_addr(300 + w, 77, 1), 4, 0));
+    end
+    wait_idle(100_000, "victim race");
+    for (int unsigned k = 0; k < 64; k++) begin
+      push(2, stim.line(1'b0, line_addr(100 + k, k, k % 4), 5, 0));
+      push(3, stim.line(1'b0, line_addr(200 + k, k, k % 4), 5, 0));
+    end
+    wait_idle(50_000, "read back");
+    require_checks(64 * 64);
+  endtask
+
+  task automatic test_dirty_evict_4banks();
+    int unsigned wr0;
+    gyb_axi_txn t;
+    do_reset();
+    for (int unsigned i = 0; i < 20; i++)
+      for (int unsigned b = 0; b < NUM_BANKS; b++) push(b, stim.line(1'b1, line_addr(500 + i, 5, b), 1, 0));
+    wait_idle(100_000, "dirty fill");
+    wr0 = dram_wr_count;
+    for (int unsigned i = 0; i < 4; i++)
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        t = stim.make(1'b1, line_addr(600 + i, 5, b), 1, 4, 2'b01, 2, 0);
+        push(b, t);
+      end
+    wait_idle(100_000, "simultaneous evictions");
+    if (dram_wr_count - wr0 < 4 * NUM_BANKS)
+      tb_error($sformatf("only %0d writebacks for %0d dirty evictions", dram_wr_count - wr0, 4 * NUM_BANKS));
+    for (int unsigned i = 0; i < 24; i++)
+      for (int unsigned b = 0; b < NUM_BANKS; b++)
+        push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(i < 20 ? 500 + i : 580 + i, 5, b), 3, 0));
+    wait_idle(100_000, "read back");
+    require_checks(80 * 64);
+  endtask
+
+  task automatic test_park_wake_race();
+    gyb_axi_txn t;
+    do_reset();
+    for (int unsigned i = 0; i < 48; i++) push(0, stim.line(1'b0, line_addr(700 + i / 3, i / 3, 1 + i % 3), i % 8, 0));
+    wait_idle(50_000, "warm");
+    port_rready_pct[0] = 25;
+    for (int unsigned k = 0; k < 40; k++) begin
+      for (int unsigned i = 0; i < 6; i++) begin
+        int unsigned j;
+        j = stim.rng.below(48);
+        push(0, stim.line(1'b0, line_addr(700 + j / 3, j / 3, 1 + j % 3), 8 + i, 0));
+      end
+      push(0, stim.line(1'b0, line_addr(800 + k, 30 + k, 0), 20, 0));
+      t = stim.line(1'b0, line_addr(800 + k, 30 + k, 0), 21, 0);
+      t.delay = 4;
+      push(1, t);
+      t = stim.make(1'b0, line_addr(800 + k, 30 + k, 0) + 'h20, 4, 4, 2'b10, 22, 0);
+      t.delay = 4;
+      push(2, t);
+    end
+    wait_idle(200_000, "park and wake");
+    require_checks(40 * 64);
+  endtask
+
+  task automatic test_same_id_write_retry();
+    gyb_axi_txn t;
+    do_reset();
+    dram_lat_min = 300;
+    dram_lat_max = 400;
+    for (int unsigned p = 1; p < NUM_PORTS; p++)
+      for (int unsigned i = 0; i < 40; i++)
+        push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
+    for (int unsigned k = 0; k < 16; k++) begin
+      t = stim.make(1'b1, port_base(0) + ADDR_W'(k * 'h1000), 2, 4, 2'b01, 5, 0);
+      t.delay = (k == 0) ? 60 : 0;
+      push(0, t);
+      push(0, stim.make(1'b1, port_base(0) + ADDR_W'(k * 'h1000 + 16), 2, 4, 2'b01, 5, 0));
+    end
+    wait_idle(200_000, "same id writes");
+    dram_lat_min = 20;
+    dram_lat_max = 40;
+    for (int unsigned k = 0; k < 16; k++) push(0, stim.line(1'b0, port_base(0) + ADDR_W'(k * 'h1000), 1, 0));
+    wait_idle(50_000, "read back");
+    require_checks(16 * 48);
+  endtask
+
+  // Port 0 replays its task alone, then again with the other ports saturating
+  task automatic isolation_runs(int unsigned part, bit [SET_W-1:0] base, int unsigned size,
+                                bit [NUM_WAYS-1:0] ways, int unsigned count, bit slow_dram);
+    gyb_axi_txn stream[$];
+    gyb_axi_txn noise[NUM_PORTS][$];
+    string first[int unsigned];
+    int unsigned compared;
+    int unsigned differ;
+    bit ok;
+    for (int run = 0; run < 2; run++) begin
+      do_reset();
+      configure_private(part, base, size, ways, 12, 10, ok);
+      if (!ok) begin
+        tb_error("private partition could not be configured");
+        return;
+      end
+      port_ordered[0] = 1'b1;
+      port_max_out[0] = 2;
+      port_keep_log[0] = 1'b1;
+      port_log[0].delete();
+      if (run == 0) begin
+        stim.load_trace({cases_dir, "/task_control.trc"}, port_base(0), part, count, 3, stream);
+        for (int unsigned p = 1; p < NUM_PORTS; p++)
+          stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), 0, 4 * count, 0, noise[p]);
+      end
+      if (slow_dram && run == 1) begin
+        dram_lat_min = 60;
+        dram_lat_max = 300;
+      end
+      foreach (stream[k]) push(0, stream[k].clone());
+      if (run == 1) for (int unsigned p = 1; p < NUM_PORTS; p++) foreach (noise[p][k]) push(p, noise[p][k].clone());
+      while (port_q[0].size() > 0 || port_outstanding[0] > 0) clocks(64);
+      for (int unsigned p = 1; p < NUM_PORTS; p++) port_q[p].delete();
+      wait_idle(200_000, "isolation run");
+      foreach (port_log[0][k]) begin
+        if (run == 0) begin
+          first[port_log[0][k].seq] = port_log[0][k].outcome();
+        end else begin
+          compared++;
+          if (!first.exists(port_log[0][k].seq) || first[port_log[0][k].seq] != port_log[0][k].outcome()) begin
+            differ++;
+            if (differ < 10)
+              tb_error($sformatf("%s: outcome %s alone, %s under load", port_log[0][k].describe(),
+                                 first.exists(port_log[0][k].seq) ? first[port_log[0][k].seq] : "none",
+                                 port_log[0][k].outcome()));
+          end
+        end
+      end
+      dram_lat_min = 20;
+      dram_lat_max = 40;
+    end
+    tb_info($sformatf("isolation: %0d accesses compared, %0d differ, %0d outcomes checked against the model",
+                      compared, differ, ref_model.outcomes_checked));
+    if (compared < count) tb_error($sformatf("only %0d of %0d accesses compared", compared, count));
+    measure("isolation_differences", real'(differ), 0.0, 1'b1);
+  endtask
+
+  task automatic test_isolation();
+    isolation_runs(1, 8'h80, 4, 16'h00FF, 400, 1'b0);
+  endtask
+
+  task automatic test_isolation_pending();
+    isolation_runs(2, 8'hC0, 0, 16'h000F, 300, 1'b1);
+  endtask
+
+  task automatic test_fullwrite_bypass_mshr();
+    bit ok;
+    gyb_axi_txn t;
+    do_reset();
+    configure_private(2, 8'h80, 2, 16'h00F0, 4, 2, ok);
+    if (!ok) begin
+      tb_error("partition for a second mapping could not be configured");
+      return;
+    end
+    dram_lat_min = 200;
+    dram_lat_max = 200;
+    for (int unsigned k = 0; k < 16; k++) begin
+      push(1, stim.line(1'b0, line_addr(900 + k, k, k % 4), 1, 2));
+      t = stim.line(1'b1, line_addr(900 + k, k, k % 4), 2, 0);
+      t.delay = 20;
+      push(0, t);
+      push(0, stim.line(1'b0, line_addr(900 + k, k, k % 4), 3, 0));
+    end
+    wait_idle(100_000, "full writes over a second mapping");
+    require_checks(16 * 64);
+  endtask
+
+  task automatic test_miss_bandwidth();
+    int unsigned c0;
+    int unsigned l0;
+    do_reset();
+    dram_lat_min = 57;
+    dram_lat_max = 57;
+    dram_reorder = 1'b0;
+    dram_interleave = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_max_out[p] = 8;
+      for (int unsigned i = 0; i < 200; i++) push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 16, 0));
+    end
+    while (dram_r_lines < 200) clocks(1);
+    c0 = cycle;
+    l0 = dram_r_lines;
+    while (dram_r_lines < l0 + 1600 && cycle - c0 < 100_000) clocks(1);
+    measure("miss_bandwidth_lines_per_cycle", real'(dram_r_lines - l0) / real'(cycle - c0), 0.5, 1'b0);
+    wait_idle(100_000, "miss stream");
+    tb_info($sformatf("DRAM reads in flight at most %0d", dram_rd_out_max));
+    require_checks(100_000);
+  endtask
+
+  task automatic test_write_timeout_late_b();
+    bit ok;
+    bit [ADDR_W-1:0] a;
+    do_reset();
+    regs.set_timeouts(2000, 2000, ok);
+    if (!ok) begin
+      tb_error("timeouts could not be programmed");
+      return;
+    end
+    a = line_addr(1000, 9, 2);
+    dram_late_wr_line[a[ADDR_W-1:OFFSET_W]] = 1'b1;
+    dram_late_cycles = 6000;
+    push(0, stim.line(1'b1, a, 1, 0));
+    for (int unsigned w = 0; w < 20; w++) push(0, stim.line(1'b1, line_addr(1100 + w, 9, 2), 1, 0));
+    push(0, stim.line(1'b1, a, 1, 0));
+    for (int unsigned w = 0; w < 20; w++) push(0, stim.line(1'b1, line_addr(1200 + w, 9, 2), 1, 0));
+    push(0, stim.line(1'b0, a, 2, 0));
+    wait_idle(100_000, "late writeback");
+    clocks(8000);
+    push(0, stim.line(1'b0, a, 2, 0));
+    wait_idle(20_000, "read after late B");
+  endtask
+
+  task automatic test_read_timeout_reuse();
+    bit ok;
+    bit [ADDR_W-1:0] a;
+    do_reset();
+    regs.set_timeouts(1000, 1000, ok);
+    if (!ok) begin
+      tb_error("timeouts could not be programmed");
+      return;
+    end
+    dram_late_cycles = 3000;
+    for (int unsigned k = 0; k < 8; k++) begin
+      a = line_addr(1300 + k, 12, k % 4);
+      dram_late_rd_line[a[ADDR_W-1:OFFSET_W]] = 1'b1;
+      push(0, stim.line(1'b0, a, k, 0));
+    end
+    for (int unsigned i = 0; i < 200; i++) push(1, stim.make(1'b0, port_base(1) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
+    wait_idle(100_000, "timed-out reads and reuse");
+    clocks(4000);
+    for (int unsigned k = 0; k < 8; k++) push(0, stim.line(1'b0, line_addr(1300 + k, 12, k % 4), k, 0));
+    read_back(2, port_base(1), 200 * 256);
+    wait_idle(100_000, "read back");
+    if (dram_late_delivered < 8) tb_error($sformatf("only %0d late responses delivered", dram_late_delivered));
+    require_checks(100 * 256);
+  endtask
+
+  task automatic test_orphan_ids();
+    bit ok;
+    do_reset();
+    regs.set_timeouts(500, 500, ok);
+    if (!ok) begin
+      tb_error("timeouts could not be programmed");
+      return;
+    end
+    dram_drop_rd_pm = 1000;
+    dram_faults_spare_predicted = 1'b0;
+    for (int unsigned i = 0; i < 300; i++) push(0, stim.line(1'b0, port_base(0) + ADDR_W'(i * 64), i % 16, 0));
+    wait_idle(400_000, "orphaned reads");
+    dram_drop_rd_pm = 0;
+    regs.release_holds(ok);
+    for (int unsigned i = 0; i < 64; i++) push(0, stim.line(1'b0, port_base(0) + ADDR_W'('h10_0000 + i * 64), i % 16, 0));
+    wait_idle(50_000, "reads after release");
+    require_checks(64 * 64);
+  endtask
+
+  task automatic test_reset_midtraffic();
+    bit [APB_DATA_W-1:0] data;
+    bit slverr;
+    gyb_axi_txn t;
+    do_reset();
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++)
+        for (int unsigned i = 0; i < 60; i++)
+          push(p, stim.random_in(stim.rng.chance(50), port_base(p), 32768, stim.rng.below(8), 0));
+      clocks(TAG_INIT_CYCLES + 300 + stim.rng.below(2000));
+      tb_info($sformatf("reset in traffic, %0d requests open", total_outstanding()));
+      o_rst_n <= 1'b0;
+      foreach (port_q[p]) port_q[p].delete();
+      clocks(1 + stim.rng.below(4));
+      // First cycle after reset: an access on every port and on APB
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        t = stim.line(1'b0, port_base(p), 0, 0);
+        push(p, t);
+      end
+      o_rst_n <= 1'b1;
+      ref_model.on_reset();
+      rst_release_cycle = cycle;
+      host.read(12'h000, data, slverr);
+      wait_idle(100_000, "traffic after reset");
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) read_back(p, port_base(p), 32768);
+    wait_idle(100_000, "read back");
+    require_checks(4 * 32768);
+  endtask
+
+  task automatic test_hit_latency();
+    gyb_axi_txn t;
+    int unsigned worst;
+    real sum;
+    int unsigned n;
+    do_reset();
+    predict_pool();
+    for (int unsigned i = 0; i < 64; i++) push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
+    wait_idle(50_000, "warm");
+    port_max_out[0] = 1;
+    port_keep_log[0] = 1'b1;
+    port_log[0].delete();
+    for (int unsigned i = 0; i < 64; i++) push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
+    wait_idle(50_000, "unloaded hits");
+    worst = 0;
+    foreach (port_log[0][k]) if (port_log[0][k].t_first - port_log[0][k].t_accept > worst) worst = port_log[0][k].t_first - port_log[0][k].t_accept;
+    measure("hit_latency_unloaded_cycles", real'(worst), 12.0, 1'b1);
+
+    // Four ports on bank 0
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_max_out[p] = 4;
+      port_keep_log[p] = 1'b1;
+      port_log[p].delete();
+      for (int unsigned i = 0; i < 64; i++) push(p, stim.line(1'b0, line_addr(1400 + (i % 16), i % 16, 0), i % 8, 0));
+    end
+    wait_idle(50_000, "one-bank hits");
+    worst = 0;
+    sum = 0.0;
+    n = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      foreach (port_log[p][k]) begin
+        t = port_log[p][k];
+        if (t.t_first - t.t_accept > worst) worst = t.t_first - t.t_accept;
+        sum += real'(t.t_first - t.t_accept);
+        n++;
+      end
+    tb_info($sformatf("one-bank hit latency mean %0.2f over %0d reads", sum / real'(n), n));
+    measure("hit_latency_one_bank_cycles", real'(worst), 20.0, 1'b1);
+    if (ref_model.outcomes_checked == 0) tb_error("no hit outcome was checked");
+  endtask
+
+  task automatic test_hit_bandwidth();
+    int unsigned c0;
+    longint unsigned bytes;
+    do_reset();
+    predict_pool();
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      for (int unsigned i = 0; i < 16; i++) push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
+    wait_idle(50_000, "warm");
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_max_out[p] = 8;
+      port_keep_log[p] = 1'b1;
+      port_log[p].delete();
+      for (int unsigned i = 0; i < 200; i++) push(p, stim.make(1'b0, port_base(p) + ADDR_W'((i % 16) * 256), 16, 4, 2'b01, i % 8, 0));
+    end
+    clocks(200);
+    c0 = cycle;
+    clocks(2000);
+    bytes = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      foreach (port_log[p][k]) if (port_log[p][k].t_first >= c0 && port_log[p][k].t_done < c0 + 2000) bytes += 256;
+    measure("hit_bandwidth_bytes_per_cycle", real'(bytes) / 2000.0, 0.8 * 64.0, 1'b0);
+    wait_idle(100_000, "hit stream");
+    if (ref_model.outcomes_checked == 0) tb_error("no hit outcome was checked");
+  endtask
+
+  task automatic test_victim_refused();
+    do_reset();
+    for (int unsigned s = 0; s < 8; s++)
+      for (int unsigned w = 0; w < NUM_WAYS; w++)
+        for (int unsigned b = 0; b < NUM_BANKS; b++) push(b, stim.line(1'b1, line_addr(1500 + w, 40 + s, b), w % 4, 0));
+    wait_idle(200_000, "dirty sets");
+    dram_hold_b = 1'b1;
+    for (int unsigned s = 0; s < 8; s++)
+      for (int unsigned b = 0; b < NUM_BANKS; b++) push(b, stim.line(1'b1, line_addr(1600 + s, 40 + s, b), 4, 0));
+    clocks(3000);
+    dram_hold_b = 1'b0;
+    wait_idle(100_000, "evictions after held responses");
+    for (int unsigned s = 0; s < 8; s++)
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        push((b + 2) % NUM_PORTS, stim.line(1'b0, line_addr(1600 + s, 40 + s, b), 5, 0));
+        for (int unsigned w = 0; w < NUM_WAYS; w++) push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(1500 + w, 40 + s, b), 6, 0));
+      end
+    wait_idle(200_000, "read back");
+    require_checks(8 * 4 * 17 * 64);
+  endtask
+
+  task automatic test_random();
+    gyb_axi_txn t;
+    string traces[4] = '{"task_control.trc", "task_gateway.trc", "task_logger.trc", "task_diag.trc"};
+    gyb_axi_txn stream[$];
+    do_reset();
+    dram_lat_min = 10 + stim.rng.below(40);
+    dram_lat_max = dram_lat_min + stim.rng.below(200);
+    dram_ready_pct = 60 + stim.rng.below(41);
+    dram_slverr_pm = 3;
+    dram_decerr_pm = 2;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      port_rready_pct[p] = 40 + stim.rng.below(61);
+      port_bready_pct[p] = 40 + stim.rng.below(61);
+      port_wvalid_pct[p] = 50 + stim.rng.below(51);
+      stream.delete();
+      stim.load_trace({cases_dir, "/", traces[(p + seed) % 4]}, port_base(p), 0, 300, 4, stream);
+      foreach (stream[k]) push(p, stream[k]);
+      // Shared window touched by every port
+      for (int unsigned i = 0; i < 60; i++) begin
+        t = stim.random_in(stim.rng.chance(40), PORT_BASE - 'h4000, 'h4000, stim.rng.below(64), 0);
+        t.delay = stim.rng.below(20);
+        port_q[p].insert(stim.rng.below(port_q[p].size() + 1), t);
+      end
+    end
+    wait_idle(1_000_000, "random traffic");
+    dram_slverr_pm = 0;
+    dram_decerr_pm = 0;
+    read_back(0, PORT_BASE - 'h4000, 'h4000);
+    wait_idle(100_000, "read back");
+    require_checks(50_000);
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "test_smoke": test_smoke();
+      "test_bad_bursts": test_bad_bursts();
+      "test_same_line_4ports": test_same_line_4ports();
+      "test_read_write_same_line": test_read_write_same_line();
+      "test_same_set_race": test_same_set_race();
+      "test_dirty_evict_4banks": test_dirty_evict_4banks();
+      "test_park_wake_race": test_park_wake_race();
+      "test_same_id_write_retry": test_same_id_write_retry();
+      "test_isolation": test_isolation();
+      "test_fullwrite_bypass_mshr": test_fullwrite_bypass_mshr();
+      "test_miss_bandwidth": test_miss_bandwidth();
+      "test_write_timeout_late_b": test_write_timeout_late_b();
+      "test_read_timeout_reuse": test_read_timeout_reuse();
+      "test_reset_midtraffic": test_reset_midtraffic();
+      "test_hit_latency": test_hit_latency();
+      "test_hit_bandwidth": test_hit_bandwidth();
+      "test_orphan_ids": test_orphan_ids();
+      "test_victim_refused": test_victim_refused();
+      "test_isolation_pending": test_isolation_pending();
+      "test_random": test_random();
+      default: tb_error({"unknown test ", test_name});
+    endcase
+  endtask
+
+  task automatic finish(bit timed_out);
+    $display("STATS bytes_checked %0d bytes_skipped %0d outcomes_checked %0d dram_reads %0d dram_writes %0d",
+             ref_model.bytes_checked, ref_model.bytes_skipped, ref_model.outcomes_checked,
+             dram_rd_count, dram_wr_count);
+    if (timed_out) tb_error($sformatf("watchdog: test ran past %0d cycles", watchdog));
+    if (errors == 0) begin
+      $display("PASS %s seed %0d", test_name, seed);
+      $finish;
+    end else begin
+      $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "test_smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
+    void'($value$plusargs("RSP_TIMEOUT=%d", rsp_timeout));
+    void'($value$plusargs("IDLE_SCALE=%d", idle_scale));
+    foreach (port_seed[p]) port_seed[p] = {32'(seed), 32'(p + 1)};
+    dram_seed = {32'(seed), 32'hD4A3};
+    reset_controls();
+    host = new(apb);
+    regs = new(host);
+    stim = new({32'(seed), 32'h5717});
+    host.idle();
+    tb_info($sformatf("%s seed %0d", test_name, seed));
+    fork
+      begin
+        run_test();
+        test_done = 1'b1;
+      end
+      begin
+        clocks(watchdog);
+      end
+    join_any
+    finish(!test_done);
+  end
+endmodule

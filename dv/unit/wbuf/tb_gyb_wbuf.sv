@@ -1,0 +1,1271 @@
+// Self-checking unit testbench of the writeback buffer, regulator and AXI4 master.
+module tb_gyb_wbuf;
+  import gyb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned FOOTPRINT = 24;  // lines per bank in random traffic
+  localparam int unsigned FWD_LIMIT = 200;  // cycles from a DATA answer to its line
+  localparam int unsigned RD_MAX = 32;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  cfg_t                                i_cfg;
+  cfg_cmd_t                            i_cmd;
+  logic        [NUM_BANKS-1:0]         wb_open_valid;
+  wb_open_t    [NUM_BANKS-1:0]         wb_open;
+  logic        [NUM_WB-1:0]            wb_free;
+  logic        [NUM_BANKS-1:0]         stage_valid;
+  stage_line_t [NUM_BANKS-1:0]         stage;
+  logic        [NUM_BANKS-1:0]         stage_ready;
+  logic        [WB_QUERY_PORTS-1:0]    fwdq_valid;
+  fwd_query_t  [WB_QUERY_PORTS-1:0]    fwdq;
+  fwd_ans_e    [WB_QUERY_PORTS-1:0]    fwd_ans;
+  logic                                fwd_valid;
+  fwd_line_t                           fwd;
+  logic                                wb_done;
+  logic                                rd_valid;
+  dram_rd_t                            rd;
+  logic                                rd_ready;
+  logic                                rbeat_valid;
+  dram_rbeat_t                         rbeat;
+  logic                                wr_timeout_evt;
+  logic                                wr_error_evt;
+  logic                                m_awvalid;
+  logic                                m_awready;
+  logic        [M_ID_W-1:0]            m_awid;
+  logic        [ADDR_W-1:0]            m_awaddr;
+  logic        [7:0]                   m_awlen;
+  logic        [2:0]                   m_awsize;
+  logic        [1:0]                   m_awburst;
+  logic        [USER_W-1:0]            m_awuser;
+  logic                                m_wvalid;
+  logic                                m_wready;
+  logic        [M_DATA_W-1:0]          m_wdata;
+  logic        [M_STRB_W-1:0]          m_wstrb;
+  logic                                m_wlast;
+  logic                                m_wuser;
+  logic                                m_bvalid;
+  logic                                m_bready;
+  logic        [M_ID_W-1:0]            m_bid;
+  logic        [1:0]                   m_bresp;
+  logic                                m_arvalid;
+  logic                                m_arready;
+  logic        [M_ID_W-1:0]            m_arid;
+  logic        [ADDR_W-1:0]            m_araddr;
+  logic        [7:0]                   m_arlen;
+  logic        [2:0]                   m_arsize;
+  logic        [1:0]                   m_arburst;
+  logic        [USER_W-1:0]            m_aruser;
+  logic                                m_rvalid;
+  logic                                m_rready;
+  logic        [M_ID_W-1:0]            m_rid;
+  logic        [M_DATA_W-1:0]          m_rdata;
+  logic        [1:0]                   m_rresp;
+  logic                                m_rlast;
+  logic                                m_ruser;
+
+  gyb_wbuf u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_cfg            (i_cfg),
+    .i_cmd            (i_cmd),
+    .i_wb_open_valid  (wb_open_valid),
+    .i_wb_open        (wb_open),
+    .o_wb_free        (wb_free),
+    .i_stage_valid    (stage_valid),
+    .i_stage          (stage),
+    .o_stage_ready    (stage_ready),
+    .i_fwdq_valid     (fwdq_valid),
+    .i_fwdq           (fwdq),
+    .o_fwd_ans        (fwd_ans),
+    .o_fwd_valid      (fwd_valid),
+    .o_fwd            (fwd),
+    .o_wb_done        (wb_done),
+    .i_rd_valid       (rd_valid),
+    .i_rd             (rd),
+    .o_rd_ready       (rd_ready),
+    .o_rbeat_valid    (rbeat_valid),
+    .o_rbeat          (rbeat),
+    .o_wr_timeout_evt (wr_timeout_evt),
+    .o_wr_error_evt   (wr_error_evt),
+    .o_m_awvalid      (m_awvalid),
+    .i_m_awready      (m_awready),
+    .o_m_awid         (m_awid),
+    .o_m_awaddr       (m_awaddr),
+    .o_m_awlen        (m_awlen),
+    .o_m_awsize       (m_awsize),
+    .o_m_awburst      (m_awburst),
+    .o_m_awuser       (m_awuser),
+    .o_m_wvalid       (m_wvalid),
+    .i_m_wready       (m_wready),
+    .o_m_wdata        (m_wdata),
+    .o_m_wstrb        (m_wstrb),
+    .o_m_wlast        (m_wlast),
+    .o_m_wuser        (m_wuser),
+    .i_m_bvalid       (m_bvalid),
+    .o_m_bready       (m_bready),
+    .i_m_bid          (m_bid),
+    .i_m_bresp        (m_bresp),
+    .o_m_arvalid      (m_arvalid),
+    .i_m_arready      (m_arready),
+    .o_m_arid         (m_arid),
+    .o_m_araddr       (m_araddr),
+    .o_m_arlen        (m_arlen),
+    .o_m_arsize       (m_arsize),
+    .o_m_arburst      (m_arburst),
+    .o_m_aruser       (m_aruser),
+    .i_m_rvalid       (m_rvalid),
+    .o_m_rready       (m_rready),
+    .i_m_rid          (m_rid),
+    .i_m_rdata        (m_rdata),
+    .i_m_rresp        (m_rresp),
+    .i_m_rlast        (m_rlast),
+    .i_m_ruser        (m_ruser)
+  );
+
+  // RANDOM NUMBERS
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  function automatic line_t rnd_line();
+    line_t l;
+    for (int w = 0; w < LINE_W / 32; w++) l[w*32+:32] = rnd();
+    return l;
+  endfunction
+
+  function automatic line_t merge(line_t old, line_t data, strb_t strb);
+    line_t r;
+    r = old;
+    for (int k = 0; k < STRB_W; k++) if (strb[k]) r[k*8+:8] = data[k*8+:8];
+    return r;
+  endfunction
+
+  // ERRORS
+  int unsigned errors = 0;
+  int unsigned n_ans[4];
+  int unsigned n_fwd = 0;
+  int unsigned n_same_line_open = 0;
+  int unsigned n_open_query_same_cycle = 0;
+  int unsigned n_slverr = 0;
+  int unsigned n_partial = 0;
+  int unsigned n_w_before_aw = 0;
+  int unsigned n_reopen_next = 0;
+  fwd_ans_e [WB_QUERY_PORTS-1:0] last_ans;
+  longint unsigned cycle = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
+    if (errors == 20) begin
+      $display("FAIL: too many errors");
+      $finish(1);
+    end
+  endtask
+
+  // REFERENCE MODEL OF THE ENTRIES
+  typedef enum int {
+    FATE_OK,
+    FATE_SLVERR,
+    FATE_LATE,     // B withheld, delivered later
+    FATE_RELEASE   // B withheld, never delivered, hold released by firmware
+  } fate_e;
+
+  typedef struct {
+    bit         busy;
+    line_addr_t addr;
+    bit         partial;
+    part_t      charge;
+    line_t      data;
+    strb_t      strb;
+    bit         poison;
+    longint     seq;
+    logic [3:0] gen;
+    bit         staged;
+    bit         aw_done;
+    longint     aw_cycle;
+    bit         w_done;
+    bit         b_done;     // B delivered on time or late
+    bit         held;
+    bit         released;
+    int         fwd_waiting;  // DATA answers not yet delivered
+    fate_e      fate;
+    longint     free_cycle;
+  } ent_t;
+
+  ent_t   ent[NUM_WB];
+  longint seq_next = 0;
+  int     young_entry[line_addr_t];  // youngest entry ever opened for the line
+  longint young_seq[line_addr_t];
+
+  // Forwards expected per MSHR
+  bit    fwd_exp[NUM_MSHR];
+  int    fwd_exp_entry[NUM_MSHR];
+  line_t fwd_exp_data[NUM_MSHR];
+  bit    fwd_exp_poison[NUM_MSHR];
+  longint fwd_exp_cycle[NUM_MSHR];
+
+  // Victim staging queues per bank
+  int    stage_q[NUM_BANKS][$];
+
+  // Expected DRAM contents after every write lands, and the DRAM itself
+  line_t mem_exp[line_addr_t];
+  line_t mem[line_addr_t];
+
+  function automatic line_t mem_read(line_addr_t a);
+    if (mem.exists(a)) return mem[a];
+    return '0;
+  endfunction
+
+  function automatic line_t mem_exp_read(line_addr_t a);
+    if (mem_exp.exists(a)) return mem_exp[a];
+    return '0;
+  endfunction
+
+  function automatic bit write_open(int e);
+    return ent[e].busy && !ent[e].b_done && !ent[e].released;
+  endfunction
+
+  function automatic longint this_young_seq(line_addr_t a);
+    return young_seq[a];
+  endfunction
+
+  // Expected answer from the youngest entry of the line
+  function automatic fwd_ans_e model_answer(line_addr_t a, output int data_entry);
+    int     young;
+    longint young_seq;
+    bit     any_held;
+    young     = -1;
+    any_held  = 0;
+    data_entry = -1;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (ent[e].busy && ent[e].addr == a) begin
+        if (ent[e].held && !ent[e].b_done && !ent[e].released) any_held = 1;
+      end
+    end
+    // Once the youngest write of the line is gone, DRAM holds the newest data
+    if (young_entry.exists(a)) begin
+      young = young_entry[a];
+      young_seq = this_young_seq(a);
+      if (!ent[young].busy || ent[young].seq != young_seq) young = -1;
+    end
+    if (young < 0) return FWD_NONE;
+    if (!ent[young].partial && !(ent[young].held && !ent[young].b_done &&
+                                 !ent[young].released)) begin
+      data_entry = young;
+      return FWD_DATA;
+    end
+    if (any_held) return FWD_HELD;
+    if (ent[young].partial && write_open(young)) return FWD_WAIT;
+    return FWD_NONE;
+  endfunction
+
+  // DRAM MODEL STATE
+  typedef struct {
+    logic [M_ID_W-1:0] id;
+    line_addr_t        addr;
+    part_t             part;
+  } rd_req_t;
+
+  typedef struct {
+    logic [M_ID_W-1:0] id;
+    line_addr_t        addr;
+    int                beat;
+    longint            ready_cycle;
+  } rd_inflight_t;
+
+  typedef struct {
+    int     entry;
+    longint ready_cycle;
+    bit     withheld;
+  } b_pending_t;
+
+  rd_req_t      rd_expect_q[$];  // granted reads in grant order
+  rd_req_t      rd_cur;
+  bit           rd_cur_valid;
+  rd_inflight_t rd_fly[$];
+  bit           rd_id_busy[256];
+  int           rd_outstanding;
+  dram_rbeat_t  rbeat_exp_q[$];
+  typedef struct {
+    logic [M_DATA_W-1:0] data;
+    logic [M_STRB_W-1:0] strb;
+    logic                last;
+    logic                user;
+  } w_beat_t;
+
+  int           aw_q[$];  // entries whose AW arrived, waiting for W
+  w_beat_t      wbeat_q[$];
+  int           w_beat;
+  line_t        w_data;
+  strb_t        w_strb;
+  b_pending_t   b_q[$];
+  bit           b_cur_valid;
+  int           b_cur_entry;
+  int           b_done_exp;
+  int           b_err_exp;
+  bit           exp_done_pulse;
+  bit           exp_err_pulse;
+  int           timeouts_seen;
+
+  // TRAFFIC KNOBS
+  int unsigned  p_open;
+  int unsigned  p_partial;
+  int unsigned  p_query;
+  int unsigned  p_read;
+  int unsigned  p_awready;
+  int unsigned  p_wready;
+  int unsigned  p_arready;
+  int unsigned  p_rvalid;
+  int unsigned  p_slverr;
+  int unsigned  ar_period;  // nonzero: arready every ar_period cycles only
+  int unsigned  aw_period;
+  int unsigned  b_lat_min;
+  int unsigned  b_lat_max;
+  int unsigned  r_lat_min;
+  int unsigned  r_lat_max;
+  bit [NUM_PARTS-1:0] open_parts;
+  bit [NUM_PARTS-1:0] read_parts;
+  int           entry_part[NUM_WB];  // -1: any partition
+  bit           traffic_on;
+  bit           in_reset;
+  bit           part_lines;
+  bit           queries_on;
+  line_addr_t   withhold_line;
+  bit           withhold_valid;
+  fate_e        withhold_fate;
+  line_addr_t   forced_open_line;
+  bit           forced_open_valid;
+  bit           forced_open_partial;
+  int           aw_count[NUM_PARTS];
+  int           ar_count[NUM_PARTS];
+
+  function automatic line_addr_t footprint_line(int bank);
+    int unsigned k;
+    k = rnd() % FOOTPRINT;
+    return line_addr_t'({24'h00_5A00, k[7:0], 2'(bank)});
+  endfunction
+
+  // CONFIGURATION
+  task automatic cfg_default();
+    i_cfg = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      i_cfg.table_active[p].pooled = 1'b1;
+      i_cfg.table_active[p].size   = 4'd8;
+      i_cfg.table_active[p].way_mask = '1;
+    end
+  endtask
+
+  task automatic model_reset();
+    for (int e = 0; e < NUM_WB; e++) begin
+      ent[e].busy        = 0;
+      ent[e].gen         = 4'd0;
+      ent[e].fwd_waiting = 0;
+    end
+    for (int m = 0; m < NUM_MSHR; m++) fwd_exp[m] = 0;
+    for (int b = 0; b < NUM_BANKS; b++) stage_q[b].delete();
+    rd_expect_q.delete();
+    rd_fly.delete();
+    for (int i = 0; i < 256; i++) rd_id_busy[i] = 0;
+    rd_outstanding = 0;
+    rd_cur_valid = 0;
+    rbeat_exp_q.delete();
+    aw_q.delete();
+    wbeat_q.delete();
+    w_beat = 0;
+    b_q.delete();
+    b_cur_valid = 0;
+    exp_done_pulse = 0;
+    exp_err_pulse = 0;
+    // Writes in flight at reset are lost with the controller
+    mem_exp = mem;
+  endtask
+
+  // PER-CYCLE CHECKS (values of the cycle that ends at this edge)
+  task automatic sample();
+    int      de;
+    fwd_ans_e exp_ans;
+
+    // Frees
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (wb_free[e]) begin
+        if (!ent[e].busy) fail($sformatf("free of idle entry %0d", e));
+        else begin
+          if (ent[e].fwd_waiting != 0) fail($sformatf("entry %0d freed with a forward pending", e));
+          if (!ent[e].b_done && !ent[e].released)
+            fail($sformatf("entry %0d freed before its write finished", e));
+          if (!ent[e].w_done) fail($sformatf("entry %0d freed before its W beats", e));
+        end
+        ent[e].busy = 0;
+        ent[e].free_cycle = cycle;
+      end
+    end
+
+    // Events from the previous cycle's B
+    // A timeout also pulses the done event, so that a waiting miss asks again and sees the hold
+    if (wb_done != (exp_done_pulse || wr_timeout_evt))
+      fail($sformatf("o_wb_done %0b, expected %0b", wb_done, exp_done_pulse));
+    if (wr_error_evt != exp_err_pulse) fail("o_wr_error_evt mismatch");
+    exp_done_pulse = 0;
+    exp_err_pulse  = 0;
+
+    // Timeouts: the oldest unanswered write past the limit is held
+    if (wr_timeout_evt) begin
+      int     cand;
+      longint best;
+      cand = -1;
+      best = -1;
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].held &&
+            (cycle - ent[e].aw_cycle >= longint'(i_cfg.wr_timeout)) &&
+            (cycle - ent[e].aw_cycle <= longint'(i_cfg.wr_timeout) + 3)) begin
+          if (best < 0 || ent[e].aw_cycle < best) begin
+            cand = e;
+            best = ent[e].aw_cycle;
+          end
+        end
+      end
+      if (cand < 0) fail("unexpected write timeout event");
+      else ent[cand].held = 1;
+      timeouts_seen++;
+      // A timeout also lets waiting misses ask again
+    end
+    if (i_cfg.wr_timeout != 0) begin
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].held &&
+            (cycle - ent[e].aw_cycle > longint'(i_cfg.wr_timeout) + 4))
+          fail($sformatf("entry %0d missed its write timeout", e));
+      end
+    end
+
+    // Opens driven in this cycle
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wb_open_valid[b]) begin
+        int e;
+        e = wb_open[b].idx;
+        for (int f = 0; f < NUM_WB; f++)
+          if (f != e && write_open(f) && ent[f].addr == wb_open[b].addr) n_same_line_open++;
+        if (ent[e].free_cycle == cycle - 1) n_reopen_next++;
+        if (wb_open[b].partial) n_partial++;
+        ent[e].busy     = 1;
+        ent[e].addr     = wb_open[b].addr;
+        ent[e].partial  = wb_open[b].partial;
+        ent[e].charge   = wb_open[b].charge;
+        ent[e].seq      = seq_next++;
+        young_entry[ent[e].addr] = e;
+        young_seq[ent[e].addr] = ent[e].seq;
+        ent[e].gen      = ent[e].gen + 4'd1;
+        ent[e].aw_done  = 0;
+        ent[e].w_done   = 0;
+        ent[e].b_done   = 0;
+        ent[e].held     = 0;
+        ent[e].released = 0;
+        ent[e].staged   = 0;
+        ent[e].fwd_waiting = 0;
+        if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
+          mem_exp[ent[e].addr] = merge(mem_exp_read(ent[e].addr), ent[e].data, ent[e].strb);
+      end
+    end
+
+    // Forwarding queries of this cycle
+    last_ans = fwd_ans;
+    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
+      if (fwdq_valid[q]) begin
+        exp_ans = model_answer(fwdq[q].addr, de);
+        n_ans[exp_ans]++;
+        for (int b = 0; b < NUM_BANKS; b++)
+          if (wb_open_valid[b] && wb_open[b].addr == fwdq[q].addr) n_open_query_same_cycle++;
+        if (fwd_ans[q] != exp_ans)
+          fail($sformatf("query %0d line %h: answer %s, expected %s", q, fwdq[q].addr,
+                         fwd_ans[q].name(), exp_ans.name()));
+        if (exp_ans == FWD_DATA && fwd_ans[q] == FWD_DATA) begin
+          int m;
+          m = fwdq[q].idx;
+          fwd_exp[m]        = 1;
+          fwd_exp_entry[m]  = de;
+          fwd_exp_data[m]   = ent[de].data;
+          fwd_exp_poison[m] = ent[de].poison;
+          fwd_exp_cycle[m]  = cycle;
+          ent[de].fwd_waiting++;
+        end
+      end
+    end
+
+    // Firmware release of holds
+    if (i_cmd.release_wr_holds) begin
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (ent[e].busy && ent[e].held && !ent[e].b_done) ent[e].released = 1;
+      end
+    end
+
+    // Staging drain
+    if (!$onehot0(stage_ready)) fail("more than one staging line taken");
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (stage_ready[b] && !stage_valid[b]) fail("stage ready without valid");
+      if (stage_ready[b] && stage_valid[b]) begin
+        int e;
+        e = stage_q[b].pop_front();
+        ent[e].staged = 1;
+      end
+    end
+
+    // Forwarded lines
+    if (fwd_valid) begin
+      int m;
+      m = fwd.idx;
+      if (!fwd_exp[m]) fail($sformatf("unexpected forward to MSHR %0d", m));
+      else begin
+        if (fwd.data != fwd_exp_data[m]) fail($sformatf("forward data mismatch for MSHR %0d", m));
+        if (fwd.poison != fwd_exp_poison[m]) fail("forward poison mismatch");
+        ent[fwd_exp_entry[m]].fwd_waiting--;
+        n_fwd++;
+        fwd_exp[m] = 0;
+      end
+    end
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT))
+        fail($sformatf("forward to MSHR %0d never came", m));
+      if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT)) fwd_exp[m] = 0;
+    end
+
+    // Read requests
+    if (rd_ready && !rd_valid) fail("read ready without valid");
+    if (rd_valid && rd_ready) begin
+      rd_expect_q.push_back(rd_cur);
+      rd_cur_valid = 0;
+    end
+
+    // Read beats passed through one cycle after R
+    if (rbeat_valid) begin
+      if (rbeat_exp_q.size() == 0) fail("unexpected read beat");
+      else begin
+        dram_rbeat_t x;
+        x = rbeat_exp_q.pop_front();
+        if (rbeat != x) fail("read beat mismatch");
+      end
+    end
+    // Every R beat is passed in the next cycle
+    if (rbeat_exp_q.size() > 0) begin
+      fail("read beat not passed in the next cycle");
+      rbeat_exp_q.delete();
+    end
+  endtask
+
+  // DRAM SLAVE CHECKS
+  task automatic dram_sample();
+    // AR
+    if (m_arvalid && m_arready) begin
+      rd_req_t x;
+      rd_inflight_t f;
+      if (rd_expect_q.size() == 0) fail("AR without a granted read");
+      else begin
+        x = rd_expect_q.pop_front();
+        if (m_arid != x.id || m_araddr != {x.addr, 6'b0} || m_aruser != x.part)
+          fail("AR fields differ from the granted read");
+        ar_count[x.part]++;
+      end
+      if (m_arlen != 8'd1 || m_arsize != 3'd5 || m_arburst != 2'b01) fail("AR burst shape");
+      f.id = m_arid;
+      f.addr = m_araddr[ADDR_W-1:6];
+      f.beat = 0;
+      f.ready_cycle = cycle + r_lat_min + (rnd() % (r_lat_max - r_lat_min + 1));
+      rd_fly.push_back(f);
+    end
+
+    // AW: line order and fields
+    if (m_awvalid && m_awready) begin
+      int e;
+      e = m_awid[3:0];
+      if (!ent[e].busy || ent[e].aw_done) fail($sformatf("AW for entry %0d not waiting", e));
+      else begin
+        if (m_awid[7:4] != ent[e].gen) fail($sformatf("AW ID generation of entry %0d", e));
+        if (m_awaddr != {ent[e].addr, 6'b0}) fail("AW address");
+        if (m_awuser != ent[e].charge) fail("AW user is not the charged partition");
+        if (!ent[e].staged) fail("AW before the line arrived");
+        for (int f = 0; f < NUM_WB; f++) begin
+          if (f != e && ent[f].busy && ent[f].addr == ent[e].addr) begin
+            if (ent[f].aw_done && !ent[f].b_done && !ent[f].released)
+              fail($sformatf("second write of line %h in flight", ent[e].addr));
+            if (ent[f].seq < ent[e].seq && !ent[f].aw_done)
+              fail($sformatf("younger write of line %h passed an older one", ent[e].addr));
+          end
+        end
+        ent[e].aw_done  = 1;
+        ent[e].aw_cycle = cycle;
+        aw_count[ent[e].charge]++;
+        aw_q.push_back(e);
+      end
+      if (m_awlen != 8'd1 || m_awsize != 3'd5 || m_awburst != 2'b01) fail("AW burst shape");
+    end
+
+    // W beats in AW order; a beat may arrive before its AW
+    if (m_wvalid && m_wready) begin
+      w_beat_t x;
+      x.data = m_wdata;
+      x.strb = m_wstrb;
+      x.last = m_wlast;
+      x.user = m_wuser;
+      wbeat_q.push_back(x);
+      if (aw_q.size() == 0 && !(m_awvalid && m_awready)) n_w_before_aw++;
+    end
+    while (aw_q.size() > 0 && wbeat_q.size() > 0) begin
+      w_beat_t x;
+      x = wbeat_q.pop_front();
+      begin
+        int e;
+        strb_t s;
+        e = aw_q[0];
+        s = ent[e].partial ? ent[e].strb : '1;
+        if (x.strb != s[w_beat*32+:32]) fail($sformatf("W strobe of entry %0d", e));
+        for (int k = 0; k < 32; k++) begin
+          if (s[w_beat*32+k] && x.data[k*8+:8] != ent[e].data[w_beat*256+k*8+:8]) begin
+            fail($sformatf("W data of entry %0d beat %0d byte %0d", e, w_beat, k));
+            break;
+          end
+        end
+        if (x.user != ent[e].poison) fail("W user is not the poison");
+        if (x.last != (w_beat == 1)) fail("W last");
+        if (w_beat == 1) begin
+          b_pending_t bp;
+          void'(aw_q.pop_front());
+          ent[e].w_done = 1;
+          bp.entry = e;
+          bp.ready_cycle = cycle + b_lat_min + (rnd() % (b_lat_max - b_lat_min + 1));
+          bp.withheld = (ent[e].fate == FATE_LATE) || (ent[e].fate == FATE_RELEASE);
+          b_q.push_back(bp);
+          w_beat = 0;
+        end else begin
+          w_beat = 1;
+        end
+      end
+    end
+
+    // B
+    if (m_bvalid && m_bready) begin
+      int e;
+      e = b_cur_entry;
+      if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
+        mem[ent[e].addr] = merge(mem_read(ent[e].addr), ent[e].data, ent[e].partial ? ent[e].strb : '1);
+      if (!ent[e].released) begin
+        ent[e].b_done  = 1;
+        exp_done_pulse = 1;
+        exp_err_pulse  = (ent[e].fate == FATE_SLVERR) && !ent[e].held;
+        if (exp_err_pulse) n_slverr++;
+      end
+      b_cur_valid = 0;
+    end
+
+    // R
+    if (m_rvalid && m_rready) begin
+      dram_rbeat_t x;
+      x.id = m_rid;
+      x.data = m_rdata;
+      x.resp = axi_resp_e'(m_rresp);
+      x.last = m_rlast;
+      x.poison = m_ruser;
+      rbeat_exp_q.push_back(x);
+    end
+  endtask
+
+  // STIMULUS FOR THE NEXT CYCLE
+  int r_cur = -1;
+
+  task automatic drive();
+    bit [NUM_WB-1:0] used;
+    line_addr_t      used_line[NUM_BANKS];
+    bit [NUM_MSHR-1:0] mshr_used;
+
+    // Opens, at most one per bank, on distinct free entries
+    used = '0;
+    wb_open_valid <= '0;
+    if (in_reset) begin
+      stage_valid <= '0;
+      fwdq_valid <= '0;
+      rd_valid <= 1'b0;
+      m_bvalid <= 1'b0;
+      m_rvalid <= 1'b0;
+      return;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      used_line[b] = '1;
+      if (traffic_on && (chance(p_open) || (forced_open_valid && b == forced_open_line[1:0])) &&
+          stage_q[b].size() < STAGE_SLOTS) begin
+        int e;
+        int k;
+        int p;
+        e = -1;
+        k = rnd() % NUM_WB;
+        for (int j = 0; j < NUM_WB; j++) begin
+          int c;
+          c = (k + j) % NUM_WB;
+          if (e < 0 && !ent[c].busy && !used[c]) begin
+            if (entry_part[c] < 0 || open_parts[entry_part[c]]) e = c;
+          end
+        end
+        if (e >= 0) begin
+          wb_open_t o;
+          if (entry_part[e] >= 0) p = entry_part[e];
+          else begin
+            do p = rnd() % NUM_PARTS; while (!open_parts[p]);
+          end
+          used[e] = 1;
+          o.idx     = wb_idx_t'(e);
+          o.charge  = part_t'(p);
+          if (forced_open_valid && b == forced_open_line[1:0]) begin
+            o.addr    = forced_open_line;
+            o.partial = forced_open_partial;
+            forced_open_valid = 0;
+          end else begin
+            o.addr    = footprint_line(b);
+            // Separate lines per partition, so no write waits on another partition's line
+            if (part_lines) o.addr[33:30] = 4'(p + 1);
+            o.partial = chance(p_partial);
+          end
+          used_line[b] = o.addr;
+          ent[e].data   = rnd_line();
+          ent[e].strb   = o.partial ? strb_t'({rnd(), rnd()}) : '1;
+          ent[e].poison = chance(5);
+          ent[e].fate   = chance(p_slverr) ? FATE_SLVERR : FATE_OK;
+          if (withhold_valid && o.addr == withhold_line) begin
+            ent[e].fate = withhold_fate;
+            withhold_valid = 0;
+          end
+          wb_open_valid[b] <= 1'b1;
+          wb_open[b]       <= o;
+          stage_q[b].push_back(e);
+        end
+      end
+    end
+
+    // Staging lines, held until taken
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bit keep;
+      keep = stage_valid[b] && !stage_ready[b] && rst_n;
+      if (!keep) begin
+        stage_valid[b] <= 1'b0;
+        // The head line is offered once its entry is open
+        if (stage_q[b].size() > 0 && ent[stage_q[b][0]].busy && chance(70)) begin
+          int e;
+          stage_line_t s;
+          e = stage_q[b][0];
+          s.idx    = wb_idx_t'(e);
+          s.poison = ent[e].poison;
+          s.strb   = ent[e].strb;
+          s.data   = ent[e].data;
+          stage_valid[b] <= 1'b1;
+          stage[b]       <= s;
+        end
+      end
+    end
+
+    // Forwarding queries from idle MSHRs
+    fwdq_valid <= '0;
+    mshr_used = '0;
+    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
+      if (queries_on && chance(p_query)) begin
+        int m;
+        fwd_query_t x;
+        m = rnd() % NUM_MSHR;
+        if (!fwd_exp[m] && !mshr_used[m]) begin
+          mshr_used[m] = 1;
+          x.idx = mshr_idx_t'(m);
+          if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
+          else if (chance(50)) x.addr = ent[rnd() % NUM_WB].addr;
+          else x.addr = footprint_line(rnd() % NUM_BANKS);
+          fwdq_valid[q] <= 1'b1;
+          fwdq[q]       <= x;
+        end
+      end
+    end
+
+    // Downstream reads, held until granted
+    if (!(rd_valid && !rd_ready && rst_n)) begin
+      rd_valid <= 1'b0;
+      rd_cur_valid = 0;
+      if (traffic_on && chance(p_read) && rd_outstanding < RD_MAX) begin
+        int id;
+        int p;
+        id = rnd() % 256;
+        if (!rd_id_busy[id] && read_parts != '0) begin
+          do p = rnd() % NUM_PARTS; while (!read_parts[p]);
+          rd_cur.id   = M_ID_W'(id);
+          rd_cur.addr = footprint_line(rnd() % NUM_BANKS);
+          rd_cur.part = part_t'(p);
+          rd_cur_valid = 1;
+          rd_id_busy[id] = 1;
+          rd_outstanding++;
+          rd_valid <= 1'b1;
+          rd.id    <= rd_cur.id;
+          rd.addr  <= rd_cur.addr;
+          rd.part  <= rd_cur.part;
+        end
+      end
+    end
+
+    // DRAM ready signals
+    m_awready <= (aw_period != 0) ? (cycle % aw_period == 0) : chance(p_awready);
+    m_arready <= (ar_period != 0) ? (cycle % ar_period == 0) : chance(p_arready);
+    m_wready  <= chance(p_wready);
+
+    // B, one per cycle from the due writes
+    if (!(m_bvalid && !m_bready && rst_n)) begin
+      m_bvalid <= 1'b0;
+      b_cur_valid = 0;
+      for (int i = 0; i < b_q.size(); i++) begin
+        if (!b_cur_valid && !b_q[i].withheld && b_q[i].ready_cycle <= cycle) begin
+          int e;
+          e = b_q[i].entry;
+          b_cur_valid = 1;
+          b_cur_entry = e;
+          m_bvalid <= 1'b1;
+          m_bid    <= {ent[e].gen, 4'(e)};
+          m_bresp  <= (ent[e].fate == FATE_SLVERR) ? 2'b10 : 2'b00;
+          b_q.delete(i);
+        end
+      end
+    end
+
+    // R, beats of different reads interleaved
+    if (!(m_rvalid && !m_rready && rst_n)) begin
+      m_rvalid <= 1'b0;
+      if (rd_fly.size() > 0 && chance(p_rvalid)) begin
+        int i;
+        i = rnd() % rd_fly.size();
+        if (rd_fly[i].ready_cycle <= cycle) begin
+          m_rvalid <= 1'b1;
+          m_rid    <= rd_fly[i].id;
+          m_rdata  <= {rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()};
+          m_rresp  <= chance(5) ? 2'b10 : 2'b00;
+          m_ruser  <= chance(5);
+          m_rlast  <= (rd_fly[i].beat == 1);
+          if (rd_fly[i].beat == 1) begin
+            rd_id_busy[rd_fly[i].id] = 0;
+            rd_outstanding--;
+            rd_fly.delete(i);
+          end else begin
+            rd_fly[i].beat = 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Deliver a withheld B now
+  task automatic release_late_b(int e);
+    for (int i = 0; i < b_q.size(); i++) begin
+      if (b_q[i].entry == e) begin
+        b_q[i].withheld = 0;
+        b_q[i].ready_cycle = cycle;
+      end
+    end
+  endtask
+
+  task automatic drop_withheld(int e);
+    for (int i = 0; i < b_q.size(); i++) begin
+      if (b_q[i].entry == e) begin
+        b_q.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  // CLOCKING
+  // One process checks and drives every cycle. The test sequence changes knobs at the
+  // falling edge.
+  bit reset_end_pending = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog at cycle %0d", cycle);
+      $finish(1);
+    end
+    if (rst_n) begin
+      sample();
+      dram_sample();
+    end
+    if (reset_end_pending) begin
+      model_reset();
+      in_reset = 0;
+      reset_end_pending = 0;
+      rst_n <= 1'b1;
+    end
+    drive();
+    i_cmd <= '0;
+  end
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic run(int n);
+    repeat (n) step();
+  endtask
+
+  function automatic bit all_idle();
+    for (int e = 0; e < NUM_WB; e++) if (ent[e].busy) return 0;
+    for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) return 0;
+    return (rd_outstanding == 0) && (rd_expect_q.size() == 0) && !rd_valid;
+  endfunction
+
+  task automatic drain(int limit);
+    int n;
+    traffic_on = 0;
+    queries_on = 0;
+    n = 0;
+    while (!all_idle() && n < limit) begin
+      step();
+      n++;
+    end
+    if (!all_idle()) fail("buffer did not drain");
+    run(4);
+  endtask
+
+  task automatic check_memory(string phase);
+    int n;
+    n = 0;
+    foreach (mem_exp[a]) begin
+      if (mem_read(a) != mem_exp[a]) begin
+        fail($sformatf("%s: DRAM line %h differs from the reference", phase, a));
+      end
+      n++;
+    end
+    $display("%s: %0d lines checked", phase, n);
+  endtask
+
+  // The controller model resets with the block. Traffic is offered again in the first cycle
+  // after reset.
+  task automatic do_reset(int n);
+    @(negedge clk);
+    in_reset = 1;
+    rst_n = 1'b0;
+    repeat (n - 1) step();
+    reset_end_pending = 1;
+    step();
+  endtask
+
+  task automatic knobs_default();
+    p_open = 40;
+    p_partial = 30;
+    p_query = 30;
+    p_read = 40;
+    p_awready = 70;
+    p_wready = 70;
+    p_arready = 70;
+    p_rvalid = 70;
+    p_slverr = 3;
+    ar_period = 0;
+    aw_period = 0;
+    b_lat_min = 2;
+    b_lat_max = 30;
+    r_lat_min = 4;
+    r_lat_max = 40;
+    open_parts = '1;
+    read_parts = '1;
+    for (int e = 0; e < NUM_WB; e++) entry_part[e] = -1;
+    traffic_on = 1;
+    queries_on = 1;
+    withhold_valid = 0;
+    forced_open_valid = 0;
+    part_lines = 0;
+  endtask
+
+  function automatic int find_entry(line_addr_t a);
+    longint best;
+    int r;
+    best = -1;
+    r = -1;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (ent[e].busy && ent[e].addr == a && ent[e].seq > best) begin
+        best = ent[e].seq;
+        r = e;
+      end
+    end
+    return r;
+  endfunction
+
+  // Query one line from MSHR 31 in the next cycle and return the DUT's answer
+  task automatic query_line(line_addr_t a, output fwd_ans_e ans);
+    fwd_query_t x;
+    x.idx = mshr_idx_t'(31);
+    x.addr = a;
+    fwdq_valid[3] = 1'b1;
+    fwdq[3] = x;
+    step();
+    ans = last_ans[3];
+  endtask
+
+  // WRITE TIMEOUT WITH A LATE B (design review row 10) AND HOLD RELEASE
+  task automatic test_timeout();
+    line_addr_t line_a;
+    line_addr_t line_b;
+    int         first;
+    int         second;
+    fwd_ans_e   ans;
+    int         t0;
+
+    $display("timeout: late B must not overwrite a later write of the line");
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    p_slverr = 0;
+    b_lat_max = 6;
+    queries_on = 0;
+    i_cfg.wr_timeout = 16'd64;
+    line_a = line_addr_t'({24'h0A_0B0C, 8'h11, 2'd1});
+    line_b = line_addr_t'({24'h0A_0B0D, 8'h22, 2'd2});
+
+    // First write of line A, its B withheld by the controller
+    withhold_valid = 1;
+    withhold_line = line_a;
+    withhold_fate = FATE_LATE;
+    forced_open_valid = 1;
+    forced_open_line = line_a;
+    forced_open_partial = 0;
+    t0 = timeouts_seen;
+    run(120);
+    first = -1;
+    for (int e = 0; e < NUM_WB; e++) if (ent[e].busy && ent[e].addr == line_a) first = e;
+    if (first < 0 || !ent[first].aw_done) fail("first write of line A not issued");
+    if (timeouts_seen != t0 + 1) fail("first write of line A did not time out");
+    query_line(line_a, ans);
+    if (ans != FWD_HELD) fail($sformatf("held line answered %s", ans.name()));
+
+    // Second, newer write of line A: it must wait for the late B
+    forced_open_valid = 1;
+    forced_open_line = line_a;
+    forced_open_partial = 0;
+    run(3);
+    second = find_entry(line_a);
+    if (second == first || second < 0) fail("second write of line A not opened");
+    run(200);
+    if (ent[second].aw_done) fail("second write of line A issued while the first is held");
+    query_line(line_a, ans);
+    if (ans != FWD_DATA) fail($sformatf("newer full write answered %s", ans.name()));
+    run(10);
+
+    // Late B lands the old data, then the second write goes out
+    release_late_b(first);
+    run(100);
+    if (!ent[second].aw_done && ent[second].busy) fail("second write of line A never issued");
+    drain(2000);
+    if (mem_read(line_a) != ent[second].data) fail("late first write overwrote the second write");
+
+    // Partial write behind a hold answers HELD, and a firmware release frees the line
+    withhold_valid = 1;
+    withhold_line = line_b;
+    withhold_fate = FATE_RELEASE;
+    forced_open_valid = 1;
+    forced_open_line = line_b;
+    forced_open_partial = 0;
+    traffic_on = 1;
+    run(120);
+    first = find_entry(line_b);
+    if (first < 0 || !ent[first].held) fail("write of line B not held");
+    forced_open_valid = 1;
+    forced_open_line = line_b;
+    forced_open_partial = 1;
+    run(3);
+    second = find_entry(line_b);
+    query_line(line_b, ans);
+    if (ans != FWD_HELD) fail($sformatf("partial write behind a hold answered %s", ans.name()));
+    run(50);
+    if (ent[second].aw_done) fail("partial write of line B issued while held");
+    i_cmd.release_wr_holds = 1'b1;
+    step();
+    drop_withheld(first);
+    run(100);
+    if (ent[first].busy) fail("released hold not freed");
+    if (!ent[second].aw_done && ent[second].busy) fail("write after release never issued");
+    drain(2000);
+    check_memory("timeout");
+    i_cfg.wr_timeout = '0;
+  endtask
+
+  // REGULATOR LIMITS AND GUARANTEE
+  task automatic test_regulator();
+    int w;
+    int c0;
+    int c1;
+    int r2;
+    int exp_lines;
+
+    $display("regulator: limited partitions against their rate");
+    knobs_default();
+    p_open = 90;
+    p_partial = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_awready = 100;
+    p_wready = 100;
+    p_arready = 100;
+    p_rvalid = 100;
+    b_lat_min = 1;
+    b_lat_max = 4;
+    r_lat_min = 2;
+    r_lat_max = 8;
+    p_read = 90;
+    open_parts = 8'b0000_0011;
+    read_parts = 8'b0000_0100;
+    for (int e = 0; e < NUM_WB; e++) entry_part[e] = (e < 8) ? 0 : 1;
+    part_lines = 1;
+    // Partition 1 writes at 32 lines per 256 cycles, burst 4; partition 2 reads at 16
+    i_cfg.table_active[1].reg_rate = 8'd32;
+    i_cfg.table_active[1].reg_burst = 8'd4;
+    i_cfg.table_active[2].reg_rate = 8'd16;
+    i_cfg.table_active[2].reg_burst = 8'd2;
+    run(1000);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      aw_count[p] = 0;
+      ar_count[p] = 0;
+    end
+    w = 4096;
+    run(w);
+    c0 = aw_count[0];
+    c1 = aw_count[1];
+    r2 = ar_count[2];
+    exp_lines = w * 32 / 256;
+    $display("regulator: partition 1 wrote %0d lines in %0d cycles (rate %0d)", c1, w, exp_lines);
+    if (c1 > exp_lines + 4 + 3 || c1 < exp_lines - 8) fail("partition 1 write rate off its limit");
+    exp_lines = w * 16 / 256;
+    $display("regulator: partition 2 read %0d lines in %0d cycles (rate %0d)", r2, w, exp_lines);
+    if (r2 > exp_lines + 2 + 3 || r2 < exp_lines - 8) fail("partition 2 read rate off its limit");
+    $display("regulator: unlimited partition 0 wrote %0d lines", c0);
+    if (c0 < 2 * c1) fail("unlimited partition 0 held back");
+    drain(4000);
+
+    // Guarantee: partition 3 gets its minimum while AW is the bottleneck
+    $display("regulator: guaranteed minimum under a congested AW channel");
+    knobs_default();
+    p_open = 90;
+    p_partial = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_read = 0;
+    p_wready = 100;
+    b_lat_min = 1;
+    b_lat_max = 3;
+    aw_period = 4;
+    open_parts = 8'b0000_1111;
+    for (int e = 0; e < NUM_WB; e++) entry_part[e] = (e < 8) ? (e % 3) : 3;
+    i_cfg.table_active[1].reg_rate = 8'd0;
+    i_cfg.table_active[2].reg_rate = 8'd0;
+    i_cfg.table_active[3].reg_min = 8'd32;
+    run(1000);
+    for (int p = 0; p < NUM_PARTS; p++) aw_count[p] = 0;
+    run(w);
+    exp_lines = w * 32 / 256;
+    $display("regulator: partition 3 wrote %0d of %0d lines (minimum %0d)", aw_count[3],
+             aw_count[0] + aw_count[1] + aw_count[2] + aw_count[3], exp_lines);
+    if (aw_count[3] < exp_lines * 9 / 10) fail("partition 3 did not get its guaranteed minimum");
+    if (aw_count[0] == 0 || aw_count[1] == 0 || aw_count[2] == 0) fail("a partition starved");
+    drain(4000);
+    cfg_default();
+  endtask
+
+  // MAIN
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
+    if (rng_state == 0) rng_state = 1;
+    $display("tb_gyb_wbuf seed %0d", seed);
+
+    cfg_default();
+    i_cmd = '0;
+    wb_open_valid = '0;
+    wb_open = '0;
+    stage_valid = '0;
+    stage = '0;
+    fwdq_valid = '0;
+    fwdq = '0;
+    rd_valid = 1'b0;
+    rd = '0;
+    m_awready = 1'b0;
+    m_wready = 1'b0;
+    m_arready = 1'b0;
+    m_bvalid = 1'b0;
+    m_bid = '0;
+    m_bresp = '0;
+    m_rvalid = 1'b0;
+    m_rid = '0;
+    m_rdata = '0;
+    m_rresp = '0;
+    m_rlast = 1'b0;
+    m_ruser = 1'b0;
+    timeouts_seen = 0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      ent[e].fate = FATE_OK;
+      ent[e].addr = '0;
+      ent[e].seq = -1;
+      ent[e].free_cycle = -10;
+    end
+    in_reset = 0;
+    knobs_default();
+    traffic_on = 0;
+    queries_on = 0;
+    model_reset();
+    do_reset(5);
+
+    // Random traffic, a reset in mid-traffic, then more traffic
+    $display("random: opens, partial writes, queries, reads, errors");
+    knobs_default();
+    run(8000);
+    do_reset(3);
+    // First cycle after reset: traffic is offered at once
+    run(8000);
+    drain(5000);
+    check_memory("random");
+
+    test_timeout();
+    test_regulator();
+
+    // Heavy same-line traffic with a small footprint and slow B
+    $display("random: slow B, many same-line writes");
+    knobs_default();
+    b_lat_min = 20;
+    b_lat_max = 60;
+    p_open = 60;
+    run(6000);
+    drain(8000);
+    check_memory("same-line");
+
+    // Every scenario the checks depend on must have happened
+    $display("coverage: answers none %0d data %0d wait %0d held %0d, forwards %0d",
+             n_ans[FWD_NONE], n_ans[FWD_DATA], n_ans[FWD_WAIT], n_ans[FWD_HELD], n_fwd);
+    $display("coverage: same-line opens %0d, open and query in one cycle %0d, SLVERR %0d",
+             n_same_line_open, n_open_query_same_cycle, n_slverr);
+    $display("coverage: partial %0d, W before AW %0d, reopen after free %0d", n_partial,
+             n_w_before_aw, n_reopen_next);
+    if (n_ans[FWD_DATA] < 100 || n_ans[FWD_WAIT] < 100 || n_ans[FWD_HELD] < 2 ||
+        n_ans[FWD_NONE] < 100 || n_fwd < 100 || n_same_line_open < 100 ||
+        n_open_query_same_cycle < 20 || n_slverr < 10 || n_partial < 100 || n_reopen_next < 50)
+      fail("a scenario was not exercised");
+
+    if (errors == 0) begin
+      $display("PASS: tb_gyb_wbuf (%0d cycles)", cycle);
+      $finish(0);
+    end else begin
+      $display("FAIL: tb_gyb_wbuf with %0d errors", errors);
+      $finish(1);
+    end
+  end
+
+endmodule

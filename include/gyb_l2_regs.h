@@ -1,0 +1,143 @@
+#ifndef GYB_L2_REGS_H
+#define GYB_L2_REGS_H
+
+/* Identity */
+#define GYB_L2_ID                      0x000u
+#define GYB_L2_ID_VALUE                0x47594C32u
+#define GYB_L2_VERSION                 0x004u
+#define GYB_L2_VERSION_VALUE           0x00010000u
+#define GYB_L2_VERSION_MINOR_SHIFT     0u
+#define GYB_L2_VERSION_MINOR_MASK      0x0000FFFFu
+#define GYB_L2_VERSION_MAJOR_SHIFT     16u
+#define GYB_L2_VERSION_MAJOR_MASK      0xFFFF0000u
+
+/* Status */
+#define GYB_L2_STATUS                  0x008u
+#define GYB_L2_STATUS_INIT_DONE_SHIFT  0u
+#define GYB_L2_STATUS_INIT_DONE_MASK   0x00000001u
+
+/* Commands (write 1 to act, reads 0) */
+#define GYB_L2_CMD                              0x010u
+#define GYB_L2_CMD_RELEASE_RD_ORPHANS_SHIFT     0u
+#define GYB_L2_CMD_RELEASE_RD_ORPHANS_MASK      0x00000001u
+#define GYB_L2_CMD_RELEASE_WR_HOLDS_SHIFT       1u
+#define GYB_L2_CMD_RELEASE_WR_HOLDS_MASK        0x00000002u
+#define GYB_L2_CMD_CLEAR_STATS_SHIFT            2u
+#define GYB_L2_CMD_CLEAR_STATS_MASK             0x00000004u
+#define GYB_L2_CMD_CLEAR_EVENTS_SHIFT           3u
+#define GYB_L2_CMD_CLEAR_EVENTS_MASK            0x00000008u
+
+/* Timeouts in cycles, 0 disables */
+#define GYB_L2_RD_TIMEOUT              0x014u
+#define GYB_L2_WR_TIMEOUT              0x018u
+#define GYB_L2_TIMEOUT_CYCLES_SHIFT    0u
+#define GYB_L2_TIMEOUT_CYCLES_MASK     0x0000FFFFu
+#define GYB_L2_TIMEOUT_RESET           4096u
+
+/* Pool and commit */
+#define GYB_L2_POOL_ID                 0x020u
+#define GYB_L2_POOL_ID_ACTIVE          0x024u
+#define GYB_L2_POOL_ID_SHIFT           0u
+#define GYB_L2_POOL_ID_MASK            0x00000007u
+
+#define GYB_L2_COMMIT                  0x028u
+#define GYB_L2_COMMIT_GO_SHIFT         0u
+#define GYB_L2_COMMIT_GO_MASK          0x00000001u
+
+#define GYB_L2_COMMIT_STATUS                      0x02Cu
+#define GYB_L2_COMMIT_STATUS_OK_SHIFT             0u
+#define GYB_L2_COMMIT_STATUS_OK_MASK              0x00000001u
+#define GYB_L2_COMMIT_STATUS_ERR_SIZE_SHIFT       1u
+#define GYB_L2_COMMIT_STATUS_ERR_SIZE_MASK        0x00000002u
+#define GYB_L2_COMMIT_STATUS_ERR_OVERLAP_SHIFT    2u
+#define GYB_L2_COMMIT_STATUS_ERR_OVERLAP_MASK     0x00000004u
+#define GYB_L2_COMMIT_STATUS_ERR_MSHR_SUM_SHIFT   3u
+#define GYB_L2_COMMIT_STATUS_ERR_MSHR_SUM_MASK    0x00000008u
+#define GYB_L2_COMMIT_STATUS_ERR_WB_SUM_SHIFT     4u
+#define GYB_L2_COMMIT_STATUS_ERR_WB_SUM_MASK      0x00000010u
+#define GYB_L2_COMMIT_STATUS_SIZE_PARTS_SHIFT     8u
+#define GYB_L2_COMMIT_STATUS_SIZE_PARTS_MASK      0x0000FF00u
+#define GYB_L2_COMMIT_STATUS_OVERLAP_PARTS_SHIFT  16u
+#define GYB_L2_COMMIT_STATUS_OVERLAP_PARTS_MASK   0x00FF0000u
+
+/* Miss handling state, one bit per MSHR */
+#define GYB_L2_MSHR_BUSY               0x030u
+#define GYB_L2_MSHR_UNUSABLE           0x034u
+
+/* Event counters, 32 bits, wrapping */
+#define GYB_L2_RD_TIMEOUT_CNT          0x040u
+#define GYB_L2_RD_ERROR_CNT            0x044u
+#define GYB_L2_WR_TIMEOUT_CNT          0x048u
+#define GYB_L2_WR_ERROR_CNT            0x04Cu
+
+/* Partition tables, eight entries of four words */
+#define GYB_L2_NUM_PARTS               8u
+#define GYB_L2_PART_SHADOW_BASE        0x100u
+#define GYB_L2_PART_ACTIVE_BASE        0x180u
+#define GYB_L2_PART_STRIDE             0x10u
+
+#define GYB_L2_PART_REGION(p)          (GYB_L2_PART_SHADOW_BASE + GYB_L2_PART_STRIDE * (p) + 0x0u)
+#define GYB_L2_PART_WAYS(p)            (GYB_L2_PART_SHADOW_BASE + GYB_L2_PART_STRIDE * (p) + 0x4u)
+#define GYB_L2_PART_RSV(p)             (GYB_L2_PART_SHADOW_BASE + GYB_L2_PART_STRIDE * (p) + 0x8u)
+#define GYB_L2_PART_REG(p)             (GYB_L2_PART_SHADOW_BASE + GYB_L2_PART_STRIDE * (p) + 0xCu)
+#define GYB_L2_PART_ACTIVE_REGION(p)   (GYB_L2_PART_ACTIVE_BASE + GYB_L2_PART_STRIDE * (p) + 0x0u)
+#define GYB_L2_PART_ACTIVE_WAYS(p)     (GYB_L2_PART_ACTIVE_BASE + GYB_L2_PART_STRIDE * (p) + 0x4u)
+#define GYB_L2_PART_ACTIVE_RSV(p)      (GYB_L2_PART_ACTIVE_BASE + GYB_L2_PART_STRIDE * (p) + 0x8u)
+#define GYB_L2_PART_ACTIVE_REG(p)      (GYB_L2_PART_ACTIVE_BASE + GYB_L2_PART_STRIDE * (p) + 0xCu)
+
+#define GYB_L2_PART_REGION_BASE_SHIFT    0u
+#define GYB_L2_PART_REGION_BASE_MASK     0x000000FFu
+#define GYB_L2_PART_REGION_SIZE_SHIFT    8u
+#define GYB_L2_PART_REGION_SIZE_MASK     0x00000F00u
+#define GYB_L2_PART_REGION_SIZE_MAX      8u
+#define GYB_L2_PART_REGION_POOLED_SHIFT  16u
+#define GYB_L2_PART_REGION_POOLED_MASK   0x00010000u
+#define GYB_L2_PART_WAYS_MASK_SHIFT      0u
+#define GYB_L2_PART_WAYS_MASK_MASK       0x0000FFFFu
+#define GYB_L2_PART_RSV_MSHR_SHIFT       0u
+#define GYB_L2_PART_RSV_MSHR_MASK        0x0000001Fu
+#define GYB_L2_PART_RSV_MSHR_SUM_MAX     31u
+#define GYB_L2_PART_RSV_WB_SHIFT         8u
+#define GYB_L2_PART_RSV_WB_MASK          0x00000F00u
+#define GYB_L2_PART_RSV_WB_SUM_MAX       15u
+#define GYB_L2_PART_REG_RATE_SHIFT       0u
+#define GYB_L2_PART_REG_RATE_MASK        0x000000FFu
+#define GYB_L2_PART_REG_BURST_SHIFT      8u
+#define GYB_L2_PART_REG_BURST_MASK       0x0000FF00u
+#define GYB_L2_PART_REG_MIN_SHIFT        16u
+#define GYB_L2_PART_REG_MIN_MASK         0x00FF0000u
+
+/* Statistics: 48-bit counters per partition, low word read first latches the high word */
+#define GYB_L2_STAT_BASE               0x200u
+#define GYB_L2_STAT_STRIDE             0x20u
+#define GYB_L2_STAT_HIT_LO(p)          (GYB_L2_STAT_BASE + GYB_L2_STAT_STRIDE * (p) + 0x00u)
+#define GYB_L2_STAT_HIT_HI(p)          (GYB_L2_STAT_BASE + GYB_L2_STAT_STRIDE * (p) + 0x04u)
+#define GYB_L2_STAT_MISS_LO(p)         (GYB_L2_STAT_BASE + GYB_L2_STAT_STRIDE * (p) + 0x08u)
+#define GYB_L2_STAT_MISS_HI(p)         (GYB_L2_STAT_BASE + GYB_L2_STAT_STRIDE * (p) + 0x0Cu)
+#define GYB_L2_STAT_EVICT_LO(p)        (GYB_L2_STAT_BASE + GYB_L2_STAT_STRIDE * (p) + 0x10u)
+#define GYB_L2_STAT_EVICT_HI(p)        (GYB_L2_STAT_BASE + GYB_L2_STAT_STRIDE * (p) + 0x14u)
+#define GYB_L2_STAT_HI_SHIFT           0u
+#define GYB_L2_STAT_HI_MASK            0x0000FFFFu
+
+/* Reserved ranges: reads return 0, writes answer PSLVERR */
+#define GYB_L2_MAINT_BASE              0x300u
+#define GYB_L2_MAINT_END               0x3FFu
+#define GYB_L2_ERROR_BASE              0x400u
+#define GYB_L2_ERROR_END               0x5FFu
+
+/* Interrupts, in the error unit range */
+#define GYB_L2_IRQ_STATUS              0x400u
+#define GYB_L2_IRQ_ENABLE              0x404u
+#define GYB_L2_IRQ_CE_SHIFT            0u
+#define GYB_L2_IRQ_CE_MASK             0x00000001u
+#define GYB_L2_IRQ_RD_ERROR_SHIFT      8u
+#define GYB_L2_IRQ_RD_ERROR_MASK       0x00000100u
+#define GYB_L2_IRQ_RD_TIMEOUT_SHIFT    9u
+#define GYB_L2_IRQ_RD_TIMEOUT_MASK     0x00000200u
+#define GYB_L2_IRQ_WR_ERROR_SHIFT      10u
+#define GYB_L2_IRQ_WR_ERROR_MASK       0x00000400u
+#define GYB_L2_IRQ_WR_TIMEOUT_SHIFT    11u
+#define GYB_L2_IRQ_WR_TIMEOUT_MASK     0x00000800u
+#define GYB_L2_IRQ_UE_MASK             0x00000F00u
+
+#endif

@@ -1,0 +1,24 @@
+# Murphi models of the miss protocol and the bank pipeline.
+BUILD   ?= ../build/model
+RUMUR   ?= rumur
+CC      ?= cc
+CFLAGS  ?= -O2 -mcx16
+THREADS ?= 4
+MODELS  := protocol pipeline
+
+.PHONY: all clean $(MODELS)
+
+all: $(MODELS)
+
+$(MODELS): %: $(BUILD)/%
+	timeout 300 $(BUILD)/$*
+
+$(BUILD)/%: %.m | $(BUILD)
+	$(RUMUR) --threads $(THREADS) --deadlock-detection stuck --output $@.c $<
+	$(CC) $(CFLAGS) -o $@ $@.c -lpthread
+
+$(BUILD):
+	mkdir -p $@
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,516 @@
+// Bank pipeline B0 to B5: tag lookup, allocation, data array, results and victim staging.
+module gyb_bank
+  import gyb_pkg::*;
+  import gyb_bank_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX = 0
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    output logic        o_init_done,
+    input  logic        i_op_valid,
+    input  bank_op_t    i_op,
+    output logic        o_alloc_valid,
+    output alloc_req_t  o_alloc,
+    input  logic        i_ans_valid,
+    input  alloc_ans_t  i_ans,
+    output logic        o_mshr_free_valid,
+    output mshr_idx_t   o_mshr_free_idx,
+    output logic        o_stage_valid,
+    output stage_line_t o_stage,
+    input  logic        i_stage_ready,
+    output logic        o_rsp_valid,
+    output bank_rsp_t   o_rsp,
+    output stat_evt_t   o_stat
+);
+
+  // PIPELINE REGISTERS
+  // Each stage carries the whole op and decision; the last stages read only part of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_op_t                   b4_op_r;
+  ctl_t                       b4_ctl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       b1_valid_r;
+  logic                       b2_valid_r;
+  logic                       b3_valid_r;
+  logic                       b4_valid_r;
+  bank_op_t                   b1_op_r;
+  bank_op_t                   b2_op_r;
+  bank_op_t                   b3_op_r;
+  ctl_t                       b3_ctl_r;
+  way_mask_t                  b3_wmask_r;
+  way_mask_t                  b4_wmask_r;
+  tag_set_t                   b3_post_r;
+  tag_set_t                   b4_post_r;
+
+  // B0 TAG READ
+  tag_set_t                   ram_entry;
+  way_mask_t                  ram_single;
+  way_mask_t                  ram_double;
+  way_mask_t                  ram_pending_shadow;
+  way_mask_t                  ram_dirty_shadow;
+  tag_fwd_t  [FWD_STAGES-1:0] tag_fwd;
+  tag_fwd_t                   fwd3;
+  tag_fwd_t                   fwd4;
+  tag_fwd_t                   fwd5_r;
+  tag_fwd_t                   fwd6_r;
+  logic                       tag_we;
+
+  gyb_bank_tag u_tag (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_init_done     (o_init_done),
+      .i_re            (i_op_valid),
+      .i_rset          (i_op.set),
+      .o_entry         (ram_entry),
+      .o_single        (ram_single),
+      .o_double        (ram_double),
+      .o_pending_shadow(ram_pending_shadow),
+      .o_dirty_shadow  (ram_dirty_shadow),
+      .i_we            (tag_we),
+      .i_wset          (fwd4.set),
+      .i_wmask         (fwd4.mask),
+      .i_wentry        (fwd4.entry)
+  );
+
+  // B1 PLRU READ
+  plru_t                           plru_bits;
+  plru_fwd_t [PLRU_FWD_STAGES-1:0] plru_fwd;
+  plru_fwd_t                       plru3;
+  plru_fwd_t                       plru4;
+  plru_fwd_t                       plru5_r;
+
+  assign tag_fwd  = {fwd6_r, fwd5_r, fwd4, fwd3};
+  assign plru_fwd = {plru5_r, plru4, plru3};
+
+  gyb_bank_plru u_plru (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rset (b1_op_r.set),
+      .o_bits (plru_bits),
+      .i_we   (plru4.valid),
+      .i_wset (plru4.set),
+      .i_wway (plru4.way)
+  );
+
+  // B2 LOOKUP
+  logic       stage_free;
+  ctl_t       lk_ctl;
+  way_mask_t  lk_wmask;
+  tag_set_t   lk_post;
+  logic       lk_alloc_valid;
+  alloc_req_t lk_alloc;
+
+  gyb_bank_lookup #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_lookup (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_valid             (b2_valid_r),
+      .i_op                (b2_op_r),
+      .i_ram_entry         (ram_entry),
+      .i_ram_single        (ram_single),
+      .i_ram_double        (ram_double),
+      .i_ram_pending_shadow(ram_pending_shadow),
+      .i_ram_dirty_shadow  (ram_dirty_shadow),
+      .i_fwd               (tag_fwd),
+      .i_plru              (plru_bits),
+      .i_plru_fwd          (plru_fwd),
+      .i_claim_valid       (b3_valid_r && b3_ctl_r.claim),
+      .i_claim_set         (b3_op_r.set),
+      .i_claim_tag         (line_tag(b3_op_r.addr)),
+      .i_claim_vic_valid   (b3_ctl_r.vic_valid),
+      .i_claim_vic_tag     (b3_ctl_r.vic_tag),
+      .i_stage_free        (stage_free),
+      .o_ctl               (lk_ctl),
+      .o_wmask             (lk_wmask),
+      .o_post              (lk_post),
+      .o_alloc_valid       (lk_alloc_valid),
+      .o_alloc             (lk_alloc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b1_valid_r        <= 1'b0;
+      b2_valid_r        <= 1'b0;
+      b3_valid_r        <= 1'b0;
+      b4_valid_r        <= 1'b0;
+      o_alloc_valid     <= 1'b0;
+      o_mshr_free_valid <= 1'b0;
+    end else begin
+      b1_valid_r        <= i_op_valid;
+      b2_valid_r        <= b1_valid_r;
+      b3_valid_r        <= b2_valid_r;
+      b4_valid_r        <= b3_valid_r;
+      o_alloc_valid     <= lk_alloc_valid;
+      o_mshr_free_valid <= b2_valid_r && (b2_op_r.op == OP_FILL);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b1_op_r         <= i_op;
+    b2_op_r         <= b1_op_r;
+    b3_op_r         <= b2_op_r;
+    b4_op_r         <= b3_op_r;
+    b3_ctl_r        <= lk_ctl;
+    b4_ctl_r        <= b3_ctl_r;
+    b3_wmask_r      <= lk_wmask;
+    b4_wmask_r      <= b3_wmask_r;
+    b3_post_r       <= lk_post;
+    b4_post_r       <= b3_post_r;
+    o_alloc         <= lk_alloc;
+    o_mshr_free_idx <= b2_op_r.mref.idx;
+  end
+
+  // B3 FORWARDING
+  // A miss in B3 is forwarded as if granted; its line and victim line are refused meanwhile.
+  always_comb begin
+    fwd3.valid = b3_valid_r && ((b3_wmask_r != '0) || b3_ctl_r.claim);
+    fwd3.set   = b3_op_r.set;
+    fwd3.mask  = b3_wmask_r;
+    fwd3.entry = b3_post_r;
+    if (b3_ctl_r.claim) begin
+      fwd3.mask                = b3_wmask_r | way_bit(b3_ctl_r.way);
+      fwd3.entry[b3_ctl_r.way] = b3_ctl_r.claim_entry;
+    end
+    plru3.valid = b3_valid_r && b3_ctl_r.touch;
+    plru3.set   = b3_op_r.set;
+    plru3.way   = b3_ctl_r.way;
+  end
+
+  // B3 DATA ACCESS AND B4 DECODE
+  line_t      dline;
+  // Corrected words are reported by the error unit, which is not part of this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_mask_t dsingle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  word_mask_t ddouble;
+  logic       b5_wr_r;
+  row_t       b5_row_r;
+  word_mask_t b5_word_we_r;
+  line_t      b5_wline_r;
+
+  gyb_bank_data u_data (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd3     (b3_valid_r && b3_ctl_r.rd_b3),
+      .i_wr3     (b3_valid_r && b3_ctl_r.wr_b3),
+      .i_row3    ({b3_op_r.set, b3_ctl_r.way}),
+      .i_line3   (b3_op_r.data),
+      .o_line    (dline),
+      .o_single  (dsingle),
+      .o_double  (ddouble),
+      .i_wr5     (b5_wr_r),
+      .i_row5    (b5_row_r),
+      .i_word_we5(b5_word_we_r),
+      .i_line5   (b5_wline_r)
+  );
+
+  // B4 ANSWER
+  logic alloc4;
+  logic grant4;
+  logic park4;
+  logic first4;
+  logic touch4;
+  logic claim4;
+
+  assign alloc4 = b4_valid_r && (b4_ctl_r.act == ACT_ALLOC);
+  assign grant4 = alloc4 && (i_ans.ans == ANS_GRANT);
+  assign park4 = alloc4 && (i_ans.ans == ANS_PARK);
+  assign first4 = !b4_op_r.replay;
+  assign claim4 = b4_ctl_r.claim && grant4;
+  assign touch4 = b4_valid_r && b4_ctl_r.touch &&
+      (!b4_ctl_r.touch_cond || ((b4_ctl_r.kind == ALLOC_SECONDARY) ? park4 : grant4));
+
+  // B4 TAG AND PLRU WRITE
+  always_comb begin
+    fwd4.set   = b4_op_r.set;
+    fwd4.mask  = b4_wmask_r;
+    fwd4.entry = b4_post_r;
+    if (claim4) begin
+      fwd4.mask                = b4_wmask_r | way_bit(b4_ctl_r.way);
+      fwd4.entry[b4_ctl_r.way] = b4_ctl_r.claim_entry;
+    end
+    fwd4.valid  = b4_valid_r && (fwd4.mask != '0);
+    plru4.valid = touch4;
+    plru4.set   = b4_op_r.set;
+    plru4.way   = b4_ctl_r.way;
+  end
+
+  assign tag_we = fwd4.valid;
+
+  // B4 RESULT
+  word_mask_t  word_any4;
+  word_mask_t  word_all4;
+  word_mask_t  bad_words4;
+  logic        rsp_valid4;
+  bank_rsp_t   rsp4;
+  line_t       line4;
+  logic        concl4;
+  logic        hit4;
+  logic        evict4;
+  logic        wr4;
+  word_mask_t  word_we4;
+  line_t       wline4;
+  logic        push4;
+  stage_line_t stage4;
+
+  assign word_any4 = words_any(b4_op_r.strb);
+  assign word_all4 = words_all(b4_op_r.strb);
+
+  always_comb begin
+    rsp_valid4     = 1'b0;
+    rsp4           = '0;
+    rsp4.res       = RES_NONE;
+    rsp4.port      = b4_op_r.port;
+    rsp4.rtag      = b4_op_r.rtag;
+    rsp4.is_write  = b4_ctl_r.is_write;
+    rsp4.resp      = RESP_OKAY;
+    rsp4.mref      = i_ans.mref;
+    rsp4.wake_resp = RESP_OKAY;
+    line4          = dline;
+    concl4         = 1'b0;
+    hit4           = 1'b0;
+    evict4         = 1'b0;
+    wr4            = 1'b0;
+    word_we4       = '0;
+    wline4         = b4_op_r.data;
+    bad_words4     = '0;
+    push4          = 1'b0;
+    stage4         = '0;
+    stage4.idx     = i_ans.wb_idx;
+    stage4.strb    = '1;
+
+    unique case (b4_ctl_r.act)
+      ACT_HIT: begin
+        rsp_valid4 = 1'b1;
+        rsp4.res   = RES_DONE;
+        concl4     = first4;
+        hit4       = 1'b1;
+        if (!b4_ctl_r.is_write) begin
+          if (b4_ctl_r.hit_poison || (ddouble != '0)) begin
+            rsp4.resp = RESP_SLVERR;
+          end
+        end else if (b4_op_r.full) begin
+          wr4      = 1'b1;
+          word_we4 = '1;
+        end else begin
+          // A word that must keep old bytes but cannot be read stays as it is.
+          wr4        = 1'b1;
+          wline4     = byte_merge(b4_op_r.data, dline, b4_op_r.strb);
+          bad_words4 = word_any4 & ~word_all4 & ddouble;
+          word_we4   = word_any4 & ~bad_words4;
+          if (bad_words4 != '0) begin
+            rsp4.resp = RESP_SLVERR;
+          end
+        end
+      end
+
+      ACT_LOST: begin
+        rsp_valid4 = 1'b1;
+        rsp4.res   = RES_DONE;
+        rsp4.resp  = RESP_SLVERR;
+      end
+
+      ACT_RETRY: begin
+        rsp_valid4 = 1'b1;
+        rsp4.res   = RES_RETRY;
+      end
+
+      ACT_ALLOC: begin
+        rsp_valid4 = 1'b1;
+        unique case (i_ans.ans)
+          ANS_GRANT: begin
+            concl4 = first4;
+            unique case (b4_ctl_r.kind)
+              ALLOC_MISS: begin
+                rsp4.res = RES_MISS;
+                evict4   = b4_ctl_r.vic_valid;
+                wr4      = b4_ctl_r.is_write;
+                word_we4 = word_any4;
+                wline4   = byte_merge(b4_op_r.data, '0, b4_op_r.strb);
+              end
+              ALLOC_FULLW: begin
+                rsp4.res = RES_DONE;
+                evict4   = b4_ctl_r.vic_valid;
+                wr4      = 1'b1;
+                word_we4 = '1;
+              end
+              ALLOC_BYPASS_RD: begin
+                rsp4.res = RES_MISS;
+              end
+              ALLOC_BYPASS_WR: begin
+                rsp4.res    = RES_DONE;
+                push4       = 1'b1;
+                line4       = b4_op_r.data;
+                stage4.strb = b4_op_r.strb;
+              end
+              default: begin
+                rsp4.res = RES_PARK;
+                hit4     = (b4_ctl_r.kind == ALLOC_SECONDARY);
+              end
+            endcase
+            if (b4_ctl_r.vic_dirty) begin
+              push4         = 1'b1;
+              stage4.poison = b4_ctl_r.vic_poison || (ddouble != '0);
+            end
+          end
+          ANS_PARK: begin
+            rsp4.res = RES_PARK;
+            concl4   = first4 && (b4_ctl_r.kind != ALLOC_VICPEND);
+            hit4     = (b4_ctl_r.kind == ALLOC_SECONDARY);
+          end
+          ANS_RETRY: begin
+            rsp4.res = RES_RETRY;
+          end
+          default: begin
+            rsp4.res  = RES_DONE;
+            rsp4.resp = RESP_SLVERR;
+            concl4    = first4 && (b4_ctl_r.kind != ALLOC_VICPEND);
+            hit4      = (b4_ctl_r.kind == ALLOC_SECONDARY);
+          end
+        endcase
+      end
+
+      ACT_FILL: begin
+        rsp_valid4     = 1'b1;
+        rsp4.res       = b4_op_r.prim_valid ? RES_DONE : RES_NONE;
+        rsp4.wake      = 1'b1;
+        rsp4.wake_ref  = b4_op_r.mref;
+        rsp4.wake_resp = b4_op_r.resp;
+        rsp4.mref      = b4_op_r.mref;
+        line4          = b4_op_r.data;
+        if (b4_op_r.resp != RESP_OKAY) begin
+          rsp4.resp = RESP_SLVERR;
+        end else if (b4_ctl_r.merge_b5) begin
+          // Bytes the primary wrote stay; a word holding some of them that cannot be read
+          // stays as it is.
+          wr4        = 1'b1;
+          wline4     = byte_merge(dline, b4_op_r.data, b4_op_r.strb);
+          bad_words4 = word_any4 & ddouble;
+          word_we4   = ~bad_words4;
+          if (bad_words4 != '0) begin
+            rsp4.resp = RESP_SLVERR;
+          end
+        end else if (!b4_ctl_r.is_write && b4_op_r.poison) begin
+          rsp4.resp = RESP_SLVERR;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    rsp4.concl = concl4;
+    rsp4.hit   = concl4 && hit4;
+  end
+
+  // B5 REGISTERS
+  logic        b5_rsp_valid_r;
+  bank_rsp_t   b5_rsp_r;
+  line_t       b5_line_r;
+  stat_evt_t   b5_stat_r;
+  logic        b5_push_r;
+  stage_line_t b5_stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b5_rsp_valid_r <= 1'b0;
+      b5_stat_r      <= '0;
+      b5_push_r      <= 1'b0;
+      b5_wr_r        <= 1'b0;
+      fwd5_r.valid   <= 1'b0;
+      fwd6_r.valid   <= 1'b0;
+      plru5_r.valid  <= 1'b0;
+    end else begin
+      b5_rsp_valid_r  <= rsp_valid4;
+      b5_stat_r.valid <= concl4;
+      b5_stat_r.part  <= b4_op_r.part;
+      b5_stat_r.hit   <= concl4 && hit4;
+      b5_stat_r.miss  <= concl4 && !hit4;
+      b5_stat_r.evict <= concl4 && evict4;
+      b5_push_r       <= push4;
+      b5_wr_r         <= wr4;
+      fwd5_r.valid    <= fwd4.valid;
+      fwd6_r.valid    <= fwd5_r.valid;
+      plru5_r.valid   <= plru4.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b5_rsp_r     <= rsp4;
+    b5_line_r    <= line4;
+    b5_stage_r   <= stage4;
+    b5_row_r     <= {b4_op_r.set, b4_ctl_r.way};
+    b5_word_we_r <= word_we4;
+    b5_wline_r   <= wline4;
+    fwd5_r.set   <= fwd4.set;
+    fwd5_r.mask  <= fwd4.mask;
+    fwd5_r.entry <= fwd4.entry;
+    fwd6_r.set   <= fwd5_r.set;
+    fwd6_r.mask  <= fwd5_r.mask;
+    fwd6_r.entry <= fwd5_r.entry;
+    plru5_r.set  <= plru4.set;
+    plru5_r.way  <= plru4.way;
+  end
+
+  // B5 OUTPUTS
+  always_comb begin
+    o_rsp_valid = b5_rsp_valid_r;
+    o_rsp       = b5_rsp_r;
+    o_rsp.data  = b5_line_r;
+    o_stat      = b5_stat_r;
+  end
+
+  // VICTIM STAGING
+  stage_line_t stage_in;
+
+  always_comb begin
+    stage_in      = b5_stage_r;
+    stage_in.data = b5_line_r;
+  end
+
+  gyb_bank_stage u_stage (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_free   (stage_free),
+      .i_reserve(b2_valid_r && lk_ctl.stage_rsv),
+      .i_release(b4_valid_r && b4_ctl_r.stage_rsv && !grant4),
+      .i_push   (b5_push_r),
+      .i_line   (stage_in),
+      .o_valid  (o_stage_valid),
+      .o_line   (o_stage),
+      .i_ready  (i_stage_ready)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_op_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> !i_op_valid);
+  a_answer_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_valid == alloc4);
+  a_alloc_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |=> i_ans_valid);
+  a_wb_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant4 && b4_ctl_r.stage_rsv |-> i_ans.wb_valid);
+  a_no_grant_for_park_kinds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc4 && (b4_ctl_r.kind inside {ALLOC_SECONDARY, ALLOC_VICPEND}) |->
+      i_ans.ans != ANS_GRANT);
+  a_second_slot_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b4_valid_r && wr4 |-> b4_op_r.second_slot);
+  a_claim_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim4 |-> b4_op_r.alloc_mask[b4_ctl_r.way]);
+  a_wake_only_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && o_rsp.wake |-> o_rsp.res
+      inside {RES_NONE, RES_DONE});
+  a_stat_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.valid |-> o_stat.hit != o_stat.miss);
+  a_tag_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_we |-> !$isunknown(fwd4.mask));
+`endif
+
+endmodule

@@ -1,0 +1,306 @@
+// Bank arbiter: picks one fill, internal or port op per cycle for the bank pipeline.
+module gyb_bank_arb
+  import gyb_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX = 0
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cfg_t                      i_cfg,
+    input  logic                      i_init_done,
+    input  logic      [NUM_PORTS-1:0] i_req_valid,
+    input  port_req_t [NUM_PORTS-1:0] i_req,
+    output logic      [NUM_PORTS-1:0] o_req_ready,
+    input  logic                      i_fill_valid,
+    input  fill_op_t                  i_fill,
+    output logic                      o_fill_ready,
+    input  logic                      i_maint_valid,
+    input  iop_t                      i_maint,
+    output logic                      o_maint_ready,
+    input  logic                      i_err_valid,
+    input  iop_t                      i_err,
+    output logic                      o_err_ready,
+    input  logic      [NUM_PORTS-1:0] i_rspq_pop,
+    output logic                      o_op_valid,
+    output bank_op_t                  o_op
+);
+
+  localparam bank_t BANK = bank_t'(BANK_INDEX);
+  localparam int unsigned HOLD_STAGES = 6;  // B0 to B5
+  // A second slot at B5 of the op granted at g meets the B3 access of the op granted at g+2.
+  localparam int unsigned SLOT_GAP = 2;
+  localparam int unsigned CREDIT_W = $clog2(RSPQ_DEPTH + 1);
+
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  // OP MAPPING
+  function automatic bank_op_t blank_op();
+    bank_op_t op;
+    op      = '0;
+    op.op   = OP_NONE;
+    op.resp = RESP_OKAY;
+    op.cmo  = CMO_NONE;
+    return op;
+  endfunction
+
+  // Domain, region and allocation mask under the active table; ports also translate the index.
+  function automatic bank_op_t place(bank_op_t op_in, cfg_t cfg, logic translate);
+    bank_op_t op;
+    set_t base;
+    logic [REGION_SIZE_W-1:0] size;
+    way_mask_t way_mask;
+    op            = op_in;
+    op.domain     = domain_of(cfg, op.part, BANK);
+    base          = cfg.table_active[op.domain].base;
+    size          = cfg.table_active[op.domain].size;
+    way_mask      = cfg.table_active[op.domain].way_mask;
+    op.index_mask = region_mask(size);
+    op.alloc_mask = way_mask & ~cfg.retired[BANK_INDEX];
+    if (translate) begin
+      op.set = translate_set(line_index(op.addr), base, size);
+    end
+    return op;
+  endfunction
+
+  function automatic bank_op_t map_port(port_req_t req, cfg_t cfg);
+    bank_op_t op;
+    op             = blank_op();
+    op.op          = req.is_write ? OP_WRITE : OP_READ;
+    op.addr        = req.addr;
+    op.part        = req.part;
+    op.port        = req.port;
+    op.rtag        = req.rtag;
+    op.replay      = req.replay;
+    op.full        = req.full;
+    op.strb        = req.strb;
+    op.data        = req.data;
+    op             = place(op, cfg, 1'b1);
+    op.hold_set    = req.is_write;
+    op.second_slot = req.is_write;
+    return op;
+  endfunction
+
+  function automatic bank_op_t map_fill(fill_op_t fill, cfg_t cfg);
+    bank_op_t op;
+    op             = blank_op();
+    op.op          = OP_FILL;
+    op.addr        = fill.addr;
+    op.part        = fill.owner;
+    op.set         = fill.set;
+    op.way         = fill.way;
+    op.mref        = fill.mref;
+    op.install     = fill.install;
+    op.poison      = fill.poison;
+    op.resp        = fill.resp;
+    op.prim_valid  = fill.prim_valid;
+    op.prim_write  = fill.prim_write;
+    op.port        = fill.prim_port;
+    op.rtag        = fill.prim_rtag;
+    op.strb        = fill.prim_strb;
+    op.data        = fill.data;
+    op             = place(op, cfg, 1'b0);
+    op.hold_set    = fill.prim_valid && fill.prim_write;
+    op.second_slot = fill.prim_valid && fill.prim_write;
+    return op;
+  endfunction
+
+  function automatic bank_op_t map_iop(iop_t iop, cfg_t cfg);
+    bank_op_t op;
+    logic     twice;
+    twice          = (iop.op == OP_CORRECT) || (iop.op == OP_INJECT);
+    op             = blank_op();
+    op.op          = iop.op;
+    op.cmo         = iop.cmo;
+    op.addr        = iop.addr;
+    op.part        = iop.part;
+    op.set         = iop.set;
+    op.way         = iop.way;
+    op.all_ways    = iop.all_ways;
+    op.word        = iop.word;
+    op.target_tag  = iop.target_tag;
+    op.flip        = iop.flip;
+    op             = place(op, cfg, 1'b0);
+    op.hold_set    = twice;
+    op.second_slot = twice;
+    return op;
+  endfunction
+
+  // CANDIDATES
+  bank_op_t [NUM_PORTS-1:0] port_op;
+  bank_op_t fill_op;
+  bank_op_t maint_op;
+  bank_op_t err_op;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_op[p] = map_port(i_req[p], i_cfg);
+    end
+    fill_op  = map_fill(i_fill, i_cfg);
+    maint_op = map_iop(i_maint, i_cfg);
+    err_op   = map_iop(i_err, i_cfg);
+  end
+
+  // HELD SETS AND SECOND SLOTS
+  logic [HOLD_STAGES-1:0] hold_valid_r;
+  set_t [HOLD_STAGES-1:0] hold_set_r;
+  logic [SLOT_GAP-1:0] slot_r;
+
+  function automatic logic set_held(set_t set, logic [HOLD_STAGES-1:0] valid,
+                                    set_t [HOLD_STAGES-1:0] sets);
+    logic held;
+    held = 1'b0;
+    for (int k = 0; k < HOLD_STAGES; k++) begin
+      held = held || (valid[k] && (sets[k] == set));
+    end
+    return held;
+  endfunction
+
+  // RESULT QUEUE CREDITS
+  credit_t [NUM_PORTS-1:0] used_r;
+  logic [NUM_PORTS-1:0] credit_ok;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      credit_ok[p] = (used_r[p] != credit_t'(RSPQ_DEPTH));
+    end
+  end
+
+  // ELIGIBILITY
+  logic open_cycle;
+  logic [NUM_PORTS-1:0] port_ok;
+  logic fill_ok;
+  logic maint_ok;
+  logic err_ok;
+
+  assign open_cycle = i_init_done && !slot_r[SLOT_GAP-1];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_ok[p] = i_req_valid[p] && credit_ok[p] &&
+          !set_held(port_op[p].set, hold_valid_r, hold_set_r);
+    end
+  end
+
+  assign fill_ok = i_fill_valid && (&credit_ok) && !set_held(fill_op.set, hold_valid_r, hold_set_r);
+  assign maint_ok = i_maint_valid && !set_held(maint_op.set, hold_valid_r, hold_set_r);
+  assign err_ok = i_err_valid && !set_held(err_op.set, hold_valid_r, hold_set_r);
+
+  // GRANT
+  logic internal_last_r;
+  logic err_turn_r;
+  logic grant_fill;
+  logic grant_internal;
+  logic grant_err;
+  logic grant_maint;
+  logic grant_port;
+  logic port_any;
+  logic [NUM_PORTS-1:0] port_grant;
+  logic [PORT_W-1:0] port_grant_idx;
+  logic grant_any;
+  bank_op_t grant_op;
+
+  gyb_rr_arb #(
+      .N   (NUM_PORTS),
+      .HOLD(1'b0)
+  ) u_port_rr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (port_ok),
+      .i_take     (grant_port),
+      .o_valid    (port_any),
+      .o_grant    (port_grant),
+      .o_grant_idx(port_grant_idx)
+  );
+
+  // Internal ops yield to a waiting port request right after an internal grant.
+  assign grant_fill = open_cycle && fill_ok;
+  assign grant_internal = open_cycle && !fill_ok && (maint_ok || err_ok)
+      && (!internal_last_r || !port_any);
+  assign grant_err = grant_internal && err_ok && (err_turn_r || !maint_ok);
+  assign grant_maint = grant_internal && !grant_err;
+  assign grant_port = open_cycle && !fill_ok && !grant_internal && port_any;
+  assign grant_any = grant_fill || grant_internal || grant_port;
+
+  always_comb begin
+    if (grant_fill) begin
+      grant_op = fill_op;
+    end else if (grant_err) begin
+      grant_op = err_op;
+    end else if (grant_maint) begin
+      grant_op = maint_op;
+    end else begin
+      grant_op = port_op[port_grant_idx];
+    end
+  end
+
+  assign o_req_ready   = grant_port ? port_grant : '0;
+  assign o_fill_ready  = grant_fill;
+  assign o_maint_ready = grant_maint;
+  assign o_err_ready   = grant_err;
+
+  // STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      internal_last_r <= 1'b0;
+      err_turn_r      <= 1'b0;
+      hold_valid_r    <= '0;
+      slot_r          <= '0;
+      used_r          <= '0;
+      o_op_valid      <= 1'b0;
+    end else begin
+      if (grant_internal) begin
+        internal_last_r <= 1'b1;
+        err_turn_r      <= !grant_err;
+      end else if (grant_port) begin
+        internal_last_r <= 1'b0;
+      end
+      hold_valid_r <= {hold_valid_r[HOLD_STAGES-2:0], grant_any && grant_op.hold_set};
+      slot_r       <= {slot_r[SLOT_GAP-2:0], grant_any && grant_op.second_slot};
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        used_r[p] <= used_r[p] + credit_t'(grant_fill || (grant_port && port_grant[p]))
+            - credit_t'(i_rspq_pop[p]);
+      end
+      o_op_valid <= grant_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_set_r <= {hold_set_r[HOLD_STAGES-2:0], grant_op.set};
+    if (grant_any) begin
+      o_op <= grant_op;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {grant_fill, grant_err, grant_maint, grant_port}
+  ));
+  a_no_grant_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !grant_any);
+  a_second_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_valid && o_op.second_slot |-> ##SLOT_GAP !o_op_valid);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[p] <= credit_t'(RSPQ_DEPTH));
+    a_pop_reserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rspq_pop[p] |-> used_r[p] != '0);
+    a_req_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[p] |-> i_req[p].port == port_t'(p));
+    a_req_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid[p] |-> line_bank(
+        i_req[p].addr
+    ) == BANK);
+    a_req_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[p] && !o_req_ready[p] |=> i_req_valid[p] && $stable(
+        i_req[p]
+    ));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,134 @@
+// Tag arrays of one bank with SECDED decode, write encode and tag init after reset.
+module gyb_bank_tag
+  import gyb_pkg::*;
+  import gyb_bank_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    output logic      o_init_done,
+    input  logic      i_re,
+    input  set_t      i_rset,
+    output tag_set_t  o_entry,
+    output way_mask_t o_single,
+    output way_mask_t o_double,
+    output way_mask_t o_pending_shadow,
+    output way_mask_t o_dirty_shadow,
+    input  logic      i_we,
+    input  set_t      i_wset,
+    input  way_mask_t i_wmask,
+    input  tag_set_t  i_wentry
+);
+
+  // TAG INIT
+  logic init_busy_r;
+  set_t init_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_set_r  <= '0;
+    end else if (init_busy_r) begin
+      init_set_r <= init_set_r + set_t'(1);
+      if (init_set_r == set_t'(NUM_SETS - 1)) begin
+        init_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_busy_r;
+
+  // WRITE PORT
+  logic      ram_we;
+  set_t      ram_wset;
+  way_mask_t ram_wmask;
+  tag_set_t  ram_wdata;
+
+  always_comb begin
+    if (init_busy_r) begin
+      ram_we    = 1'b1;
+      ram_wset  = init_set_r;
+      ram_wmask = '1;
+      ram_wdata = '0;
+    end else begin
+      ram_we    = i_we;
+      ram_wset  = i_wset;
+      ram_wmask = i_wmask;
+      ram_wdata = i_wentry;
+    end
+  end
+
+  // ARRAYS
+  tag_entry_t [NUM_WAYS-1:0] wentry;
+  tag_entry_t [NUM_WAYS-1:0] rentry;
+  tag_set_t                  dec_data;
+  way_mask_t                 dec_single;
+  way_mask_t                 dec_double;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    logic [TAG_CHK_W-1:0] check;
+    // The syndrome goes to the error unit, which is not part of this build.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TAG_CHK_W-1:0] syndrome;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gyb_secded_enc #(
+        .DATA_W(TAG_DATA_W)
+    ) u_enc (
+        .i_data (ram_wdata[w]),
+        .o_check(check)
+    );
+
+    always_comb begin
+      wentry[w].pending_shadow = ram_wdata[w].pending;
+      wentry[w].dirty_shadow   = ram_wdata[w].dirty;
+      wentry[w].check          = check;
+      wentry[w].data           = ram_wdata[w];
+    end
+
+    gyb_ram_1r1w #(
+        .DEPTH(NUM_SETS),
+        .WIDTH(TAG_ENTRY_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (ram_we && ram_wmask[w]),
+        .i_waddr(ram_wset),
+        .i_wdata(wentry[w]),
+        .i_wmask('1),
+        .i_re   (i_re),
+        .i_raddr(i_rset),
+        .o_rdata(rentry[w])
+    );
+
+    // B1 DECODE
+    gyb_secded_dec #(
+        .DATA_W(TAG_DATA_W)
+    ) u_dec (
+        .i_data    (rentry[w].data),
+        .i_check   (rentry[w].check),
+        .o_data    (dec_data[w]),
+        .o_syndrome(syndrome),
+        .o_single  (dec_single[w]),
+        .o_double  (dec_double[w])
+    );
+  end
+
+  // B2 REGISTERS
+  always_ff @(posedge i_clk) begin
+    o_entry  <= dec_data;
+    o_single <= dec_single;
+    o_double <= dec_double;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      o_pending_shadow[w] <= rentry[w].pending_shadow;
+      o_dirty_shadow[w]   <= rentry[w].dirty_shadow;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_access_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_re && !i_we);
+  a_init_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |=> o_init_done);
+`endif
+
+endmodule

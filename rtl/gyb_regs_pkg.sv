@@ -1,0 +1,153 @@
+// Register map of the Gybe-L2 APB port.
+package gyb_regs_pkg;
+
+  import gyb_pkg::*;
+
+  // BASIC TYPES
+  localparam int unsigned REG_STRB_W = APB_DATA_W / 8;
+  typedef logic [APB_ADDR_W-1:0] reg_addr_t;
+  typedef logic [APB_DATA_W-1:0] reg_data_t;
+  typedef logic [REG_STRB_W-1:0] reg_strb_t;
+
+  // IDENTITY
+  localparam reg_data_t ID_VALUE = 32'h4759_4C32;  // ASCII "GYL2"
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0000;  // major 1, minor 0
+
+  // PAGES
+  localparam int unsigned PAGE_LSB = 8;
+  localparam int unsigned PAGE_W = APB_ADDR_W - PAGE_LSB;
+  typedef logic [PAGE_W-1:0] page_t;
+  localparam page_t PAGE_GLOBAL = 4'h0;
+  localparam page_t PAGE_TABLE = 4'h1;
+  localparam page_t PAGE_COUNT = 4'h2;
+  localparam page_t PAGE_MAINT = 4'h3;
+  localparam page_t PAGE_ERROR = 4'h4;
+  localparam page_t PAGE_ERROR_HI = 4'h5;
+
+  // GLOBAL REGISTERS
+  localparam reg_addr_t REG_ID = 12'h000;
+  localparam reg_addr_t REG_VERSION = 12'h004;
+  localparam reg_addr_t REG_STATUS = 12'h008;
+  localparam reg_addr_t REG_CMD = 12'h010;
+  localparam reg_addr_t REG_RD_TIMEOUT = 12'h014;
+  localparam reg_addr_t REG_WR_TIMEOUT = 12'h018;
+  localparam reg_addr_t REG_POOL_ID = 12'h020;
+  localparam reg_addr_t REG_POOL_ID_ACTIVE = 12'h024;
+  localparam reg_addr_t REG_COMMIT = 12'h028;
+  localparam reg_addr_t REG_COMMIT_STATUS = 12'h02C;
+  localparam reg_addr_t REG_MSHR_BUSY = 12'h030;
+  localparam reg_addr_t REG_MSHR_UNUSABLE = 12'h034;
+  localparam reg_addr_t REG_EVT_CNT = 12'h040;  // four event counters
+  localparam reg_addr_t REG_IRQ_STATUS = 12'h400;
+  localparam reg_addr_t REG_IRQ_ENABLE = 12'h404;
+
+  // STATUS FIELDS
+  localparam int unsigned STATUS_INIT_DONE = 0;
+
+  // COMMAND BITS
+  localparam int unsigned CMD_RELEASE_RD_ORPHANS = 0;
+  localparam int unsigned CMD_RELEASE_WR_HOLDS = 1;
+  localparam int unsigned CMD_CLEAR_STATS = 2;
+  localparam int unsigned CMD_CLEAR_EVENTS = 3;
+
+  // COMMIT
+  localparam int unsigned COMMIT_GO = 0;
+
+  typedef struct packed {
+    logic [NUM_PARTS-1:0] overlap_parts;
+    logic [NUM_PARTS-1:0] size_parts;
+    logic wb_sum;
+    logic mshr_sum;
+    logic overlap;
+    logic size;
+  } commit_check_t;
+
+  localparam int unsigned COMMIT_STATUS_OK = 0;
+  localparam int unsigned COMMIT_STATUS_ERR_SIZE = 1;
+  localparam int unsigned COMMIT_STATUS_ERR_OVERLAP = 2;
+  localparam int unsigned COMMIT_STATUS_ERR_MSHR_SUM = 3;
+  localparam int unsigned COMMIT_STATUS_ERR_WB_SUM = 4;
+  localparam int unsigned COMMIT_STATUS_SIZE_PARTS = 8;
+  localparam int unsigned COMMIT_STATUS_OVERLAP_PARTS = 16;
+
+  // PARTITION TABLE
+  // Each entry takes four words, shadow entries first, then active entries.
+  localparam int unsigned TABLE_ACTIVE_BIT = 7;
+  localparam int unsigned TABLE_ENTRY_LSB = 4;
+  localparam int unsigned TABLE_WORD_LSB = 2;
+
+  typedef enum logic [1:0] {
+    PART_REGION = 2'd0,
+    PART_WAYS   = 2'd1,
+    PART_RSV    = 2'd2,
+    PART_REG    = 2'd3
+  } part_word_e;
+
+  localparam int unsigned REGION_BASE = 0;
+  localparam int unsigned REGION_SIZE = 8;
+  localparam int unsigned REGION_POOLED = 16;
+  localparam int unsigned WAYS_MASK = 0;
+  localparam int unsigned RSV_MSHR = 0;
+  localparam int unsigned RSV_WB = 8;
+  localparam int unsigned REG_RATE = 0;
+  localparam int unsigned REG_BURST = 8;
+  localparam int unsigned REG_MIN = 16;
+
+  localparam logic [REGION_SIZE_W-1:0] REGION_SIZE_MAX = REGION_SIZE_W'(SET_W);
+
+  // STATISTICS COUNTERS
+  // Each partition takes eight words: hit, miss and evict as low and high word pairs.
+  localparam int unsigned COUNT_PART_LSB = 5;
+  localparam int unsigned COUNT_KIND_LSB = 3;
+  localparam int unsigned COUNT_HIGH_BIT = 2;
+  localparam int unsigned NUM_CNT_KINDS = 3;
+  localparam int unsigned CNT_LO_W = 24;  // carry split of the 48-bit add
+  localparam int unsigned CNT_HI_W = CNT_W - CNT_LO_W;
+  localparam int unsigned CNT_SNAP_W = CNT_W - APB_DATA_W;
+  localparam int unsigned CNT_INC_W = 3;  // up to four banks per cycle
+
+  typedef enum logic [1:0] {
+    CNT_HIT   = 2'd0,
+    CNT_MISS  = 2'd1,
+    CNT_EVICT = 2'd2
+  } cnt_kind_e;
+
+  // EVENT COUNTERS
+  localparam int unsigned NUM_EVTS = 4;
+  localparam int unsigned EVT_CNT_W = APB_DATA_W;
+
+  typedef enum logic [1:0] {
+    EVT_RD_TIMEOUT = 2'd0,
+    EVT_RD_ERROR   = 2'd1,
+    EVT_WR_TIMEOUT = 2'd2,
+    EVT_WR_ERROR   = 2'd3
+  } evt_kind_e;
+
+  // INTERRUPTS
+  localparam int unsigned IRQ_CE = 0;
+  localparam int unsigned IRQ_RD_ERROR = 8;
+  localparam int unsigned IRQ_RD_TIMEOUT = 9;
+  localparam int unsigned IRQ_WR_ERROR = 10;
+  localparam int unsigned IRQ_WR_TIMEOUT = 11;
+  localparam reg_data_t IRQ_CE_MASK = 32'h0000_0001;
+  localparam reg_data_t IRQ_UE_MASK = 32'h0000_0F00;
+
+  // RESET VALUES
+  localparam logic [TIMEOUT_W-1:0] RD_TIMEOUT_RESET = TIMEOUT_W'(4096);
+  localparam logic [TIMEOUT_W-1:0] WR_TIMEOUT_RESET = TIMEOUT_W'(4096);
+
+  // Every partition pooled; the pool covers every set and way and is unregulated.
+  localparam part_cfg_t PART_CFG_RESET = '{
+      base: '0,
+      size: REGION_SIZE_MAX,
+      way_mask: '1,
+      pooled: 1'b1,
+      mshr_rsv: '0,
+      wb_rsv: '0,
+      reg_rate: '0,
+      reg_burst: '0,
+      reg_min: '0
+  };
+  localparam part_t POOL_ID_RESET = '0;
+
+endpackage

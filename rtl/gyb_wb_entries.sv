@@ -1,0 +1,486 @@
+// Writeback entry table: line order, forwarding answers, write timeout and entry release.
+module gyb_wb_entries
+  import gyb_pkg::*;
+#(
+    parameter int unsigned WR_GEN_W = M_ID_W - WB_W
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the write timeout is used here
+    input cfg_t     i_cfg,
+    // Only the write hold release is used here
+    input cfg_cmd_t i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ENTRY OPEN
+    input  logic     [NUM_BANKS-1:0] i_open_valid,
+    input  wb_open_t [NUM_BANKS-1:0] i_open,
+    output logic     [   NUM_WB-1:0] o_wb_free,
+
+    // LINE DATA ARRIVAL
+    input logic    i_stage_we,
+    input wb_idx_t i_stage_idx,
+    input logic    i_stage_poison,
+    input strb_t   i_stage_strb,
+
+    // FORWARDING QUERIES
+    input  logic       [WB_QUERY_PORTS-1:0] i_fwdq_valid,
+    input  fwd_query_t [WB_QUERY_PORTS-1:0] i_fwdq,
+    output fwd_ans_e   [WB_QUERY_PORTS-1:0] o_fwd_ans,
+    output logic       [WB_QUERY_PORTS-1:0] o_fwd_take,
+    output wb_idx_t    [WB_QUERY_PORTS-1:0] o_fwd_entry,
+    input  logic       [        NUM_WB-1:0] i_fwd_busy,
+    output logic       [        NUM_WB-1:0] o_data_valid,
+    output logic       [        NUM_WB-1:0] o_poison,
+
+    // WRITE ISSUE
+    output logic     [NUM_PARTS-1:0] o_wr_req,
+    input  logic                     i_wr_grant,
+    input  part_t                    i_wr_part,
+    output dram_rd_t                 o_aw,
+    output wb_idx_t                  o_aw_entry,
+
+    // MASTER FEEDBACK
+    input  logic                   i_aw_fire,
+    input  wb_idx_t                i_aw_fire_entry,
+    input  logic                   i_w_read,
+    input  wb_idx_t                i_w_read_entry,
+    output strb_t                  o_w_strb,
+    output logic                   o_w_poison,
+    input  logic                   i_b_valid,
+    input  logic      [M_ID_W-1:0] i_b_id,
+    input  axi_resp_e              i_b_resp,
+
+    // EVENTS
+    output logic o_wb_done,
+    output logic o_wr_timeout_evt,
+    output logic o_wr_error_evt
+);
+
+  typedef enum logic [2:0] {
+    ST_FREE   = 3'd0,
+    ST_OPEN   = 3'd1,  // waiting for data, an older write of the line, or the regulator
+    ST_ISSUED = 3'd2,  // write sent downstream, waiting for B
+    ST_HELD   = 3'd3,  // timed out: data given up, line and ID kept until the late B
+    ST_DONE   = 3'd4   // write finished, kept for a forward or an unsent W line
+  } wb_state_e;
+
+  typedef logic [WR_GEN_W-1:0] wr_gen_t;
+
+  // ENTRY STATE
+  wb_state_e  [NUM_WB-1:0]                state_r;
+  wb_state_e  [NUM_WB-1:0]                state_nxt;
+  line_addr_t [NUM_WB-1:0]                addr_r;
+  part_t      [NUM_WB-1:0]                charge_r;
+  logic       [NUM_WB-1:0]                partial_r;
+  wr_gen_t    [NUM_WB-1:0]                gen_r;
+  logic       [NUM_WB-1:0]                data_valid_r;
+  strb_t      [NUM_WB-1:0]                strb_r;
+  logic       [NUM_WB-1:0]                poison_r;
+  logic       [NUM_WB-1:0]                dep_valid_r;
+  wb_idx_t    [NUM_WB-1:0]                dep_idx_r;
+  logic       [NUM_WB-1:0]                tail_r;  // youngest entry of its line
+  logic       [NUM_WB-1:0]                tail_nxt;
+  logic       [NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
+  logic       [NUM_WB-1:0]                timer_on_r;
+  logic       [NUM_WB-1:0][TIMEOUT_W-1:0] timer_r;
+  wb_idx_t                                wr_ptr_r;
+
+  // EVENT OUTPUTS
+  logic       [NUM_WB-1:0]                wb_free_r;
+  logic                                   wb_done_r;
+  logic                                   timeout_evt_r;
+  logic                                   error_evt_r;
+
+  // ENTRY CONDITIONS
+  logic       [NUM_WB-1:0]                live;
+  logic       [NUM_WB-1:0]                wr_pending;
+  logic       [NUM_WB-1:0]                wr_ready;
+  logic       [NUM_WB-1:0]                held;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WB; e++) begin
+      live[e]       = (state_r[e] != ST_FREE);
+      held[e]       = (state_r[e] == ST_HELD);
+      wr_pending[e] = (state_r[e] == ST_OPEN) || (state_r[e] == ST_ISSUED) || held[e];
+      wr_ready[e]   = (state_r[e] == ST_OPEN) && data_valid_r[e] && !dep_valid_r[e];
+    end
+  end
+
+  // FORWARDING ANSWERS
+  // The youngest entry of the line decides: a full line is forwarded, a partial write makes
+  // the miss wait for its B, and a hold answers an error. An entry opened in this same cycle
+  // is younger than every stored one.
+  logic [WB_QUERY_PORTS-1:0][NUM_WB-1:0] fwd_hit_mask;
+  logic [        NUM_WB-1:0]             fwd_new_hit;
+
+  always_comb begin
+    fwd_new_hit = '0;
+    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
+      logic    [NUM_WB-1:0] match;
+      logic                 tail_any;
+      logic                 tail_full;
+      logic                 tail_pending;
+      wb_idx_t              tail_idx;
+      logic                 held_any;
+      logic                 open_any;
+      logic                 open_partial;
+      wb_idx_t              open_idx;
+
+      tail_any     = 1'b0;
+      tail_full    = 1'b0;
+      tail_pending = 1'b0;
+      tail_idx     = '0;
+      for (int e = 0; e < NUM_WB; e++) begin
+        match[e] = live[e] && (addr_r[e] == i_fwdq[q].addr);
+        if (match[e] && tail_r[e]) begin
+          tail_any     = 1'b1;
+          tail_full    = !partial_r[e] && !held[e];
+          tail_pending = wr_pending[e];
+          tail_idx     = wb_idx_t'(e);
+        end
+      end
+      held_any     = |(match & held);
+
+      open_any     = 1'b0;
+      open_partial = 1'b0;
+      open_idx     = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (i_open_valid[b] && (i_open[b].addr == i_fwdq[q].addr)) begin
+          open_any     = 1'b1;
+          open_partial = i_open[b].partial;
+          open_idx     = i_open[b].idx;
+        end
+      end
+
+      o_fwd_take[q]  = 1'b0;
+      o_fwd_entry[q] = '0;
+      if (open_any) begin
+        if (!open_partial) begin
+          o_fwd_ans[q]   = FWD_DATA;
+          o_fwd_take[q]  = 1'b1;
+          o_fwd_entry[q] = open_idx;
+        end else if (held_any) begin
+          o_fwd_ans[q] = FWD_HELD;
+        end else begin
+          o_fwd_ans[q] = FWD_WAIT;
+        end
+      end else if (tail_any && tail_full) begin
+        o_fwd_ans[q]   = FWD_DATA;
+        o_fwd_take[q]  = 1'b1;
+        o_fwd_entry[q] = tail_idx;
+      end else if (held_any) begin
+        o_fwd_ans[q] = FWD_HELD;
+      end else if (tail_any && tail_pending) begin
+        o_fwd_ans[q] = FWD_WAIT;
+      end else begin
+        o_fwd_ans[q] = FWD_NONE;
+      end
+
+      if (!i_fwdq_valid[q]) o_fwd_take[q] = 1'b0;
+      fwd_hit_mask[q] = o_fwd_take[q] ? (NUM_WB'(1) << o_fwd_entry[q]) : '0;
+      fwd_new_hit = fwd_new_hit | fwd_hit_mask[q];
+    end
+  end
+
+  assign o_data_valid = data_valid_r;
+  assign o_poison     = poison_r;
+
+  // WRITE PICK WITHIN THE GRANTED PARTITION
+  logic    [NUM_WB-1:0] wr_cand;
+  logic                 wr_cand_any;
+  wb_idx_t              wr_idx;
+  logic    [NUM_WB-1:0] wr_take;
+
+  always_comb begin
+    o_wr_req = '0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (wr_ready[e]) o_wr_req[charge_r[e]] = 1'b1;
+      wr_cand[e] = wr_ready[e] && (charge_r[e] == i_wr_part);
+    end
+  end
+
+  gyb_wb_rr_pick #(
+      .N(NUM_WB)
+  ) u_wr_pick (
+      .i_req(wr_cand),
+      .i_ptr(wr_ptr_r),
+      .o_any(wr_cand_any),
+      .o_idx(wr_idx)
+  );
+
+  always_comb begin
+    wr_take    = (i_wr_grant && wr_cand_any) ? (NUM_WB'(1) << wr_idx) : '0;
+    o_aw_entry = wr_idx;
+    o_aw.id    = {gen_r[wr_idx], wr_idx};
+    o_aw.addr  = addr_r[wr_idx];
+    o_aw.part  = charge_r[wr_idx];
+  end
+
+  // MASTER FEEDBACK
+  logic    [NUM_WB-1:0] w_read_now;
+  logic    [NUM_WB-1:0] aw_fire_now;
+  logic    [NUM_WB-1:0] b_ontime;
+  logic    [NUM_WB-1:0] b_late;
+  wb_idx_t              b_idx;
+  wr_gen_t              b_gen;
+  wb_idx_t              aw_idx;
+
+  always_comb begin
+    aw_idx      = i_aw_fire_entry;
+    b_idx       = i_b_id[WB_W-1:0];
+    b_gen       = i_b_id[WB_W+:WR_GEN_W];
+    w_read_now  = i_w_read ? (NUM_WB'(1) << i_w_read_entry) : '0;
+    aw_fire_now = i_aw_fire ? (NUM_WB'(1) << aw_idx) : '0;
+    b_ontime    = '0;
+    b_late      = '0;
+    if (i_b_valid && (gen_r[b_idx] == b_gen)) begin
+      b_ontime[b_idx] = (state_r[b_idx] == ST_ISSUED);
+      b_late[b_idx]   = held[b_idx];
+    end
+    o_w_strb   = strb_r[i_w_read_entry];
+    o_w_poison = poison_r[i_w_read_entry];
+  end
+
+  // WRITE TIMEOUT
+  logic    [NUM_WB-1:0] timeout_cand;
+  logic    [NUM_WB-1:0] timeout_now;
+  logic                 timeout_any;
+  wb_idx_t              timeout_idx;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WB; e++) begin
+      timeout_cand[e] = (state_r[e] == ST_ISSUED) && timer_on_r[e] && !b_ontime[e] &&
+                        (i_cfg.wr_timeout != '0) && (timer_r[e] >= i_cfg.wr_timeout);
+    end
+  end
+
+  // One timeout per cycle, so that every one is counted
+  gyb_wb_rr_pick #(
+      .N(NUM_WB)
+  ) u_timeout_pick (
+      .i_req(timeout_cand),
+      .i_ptr('0),
+      .o_any(timeout_any),
+      .o_idx(timeout_idx)
+  );
+
+  assign timeout_now = timeout_any ? (NUM_WB'(1) << timeout_idx) : '0;
+
+  // ENTRY RELEASE
+  logic [NUM_WB-1:0] released;
+  logic [NUM_WB-1:0] done_now;
+  logic [NUM_WB-1:0] free_now;
+
+  always_comb begin
+    released = i_cmd.release_wr_holds ? held : '0;
+    done_now = b_ontime | b_late | released;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (state_r[e] == ST_DONE) done_now[e] = 1'b1;
+    end
+    free_now = done_now & ~i_fwd_busy & ~fwd_new_hit & ~(w_pend_r & ~w_read_now);
+  end
+
+  // NEXT STATE
+  logic [NUM_WB-1:0] open_now;
+  logic [NUM_WB-1:0] dep_set;
+  wb_idx_t [NUM_WB-1:0] dep_set_idx;
+
+  always_comb begin
+    open_now    = '0;
+    dep_set     = '0;
+    dep_set_idx = '0;
+    tail_nxt    = tail_r & ~free_now;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_open_valid[b]) begin
+        for (int e = 0; e < NUM_WB; e++) begin
+          if (live[e] && tail_r[e] && (addr_r[e] == i_open[b].addr)) begin
+            tail_nxt[e] = 1'b0;
+            if (wr_pending[e]) begin
+              dep_set[i_open[b].idx]     = 1'b1;
+              dep_set_idx[i_open[b].idx] = wb_idx_t'(e);
+            end
+          end
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_open_valid[b]) begin
+        open_now[i_open[b].idx] = 1'b1;
+        tail_nxt[i_open[b].idx] = 1'b1;
+      end
+    end
+
+    for (int e = 0; e < NUM_WB; e++) begin
+      state_nxt[e] = state_r[e];
+      if (open_now[e]) begin
+        state_nxt[e] = ST_OPEN;
+      end else if (free_now[e]) begin
+        state_nxt[e] = ST_FREE;
+      end else if (done_now[e]) begin
+        state_nxt[e] = ST_DONE;
+      end else if (timeout_now[e]) begin
+        state_nxt[e] = ST_HELD;
+      end else if (wr_take[e]) begin
+        state_nxt[e] = ST_ISSUED;
+      end
+    end
+  end
+
+  // CONTROL REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= {NUM_WB{ST_FREE}};
+      gen_r         <= '0;
+      data_valid_r  <= '0;
+      dep_valid_r   <= '0;
+      dep_idx_r     <= '0;
+      tail_r        <= '0;
+      w_pend_r      <= '0;
+      timer_on_r    <= '0;
+      timer_r       <= '0;
+      wr_ptr_r      <= '0;
+      wb_free_r     <= '0;
+      wb_done_r     <= 1'b0;
+      timeout_evt_r <= 1'b0;
+      error_evt_r   <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      tail_r    <= tail_nxt;
+      wb_free_r <= free_now;
+      wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
+      timeout_evt_r <= timeout_any;
+      error_evt_r <= (|b_ontime) && ((i_b_resp == RESP_SLVERR) || (i_b_resp == RESP_DECERR));
+      if (i_wr_grant && wr_cand_any) wr_ptr_r <= wr_idx + wb_idx_t'(1);
+
+      for (int e = 0; e < NUM_WB; e++) begin
+        // Line data
+        if (open_now[e]) begin
+          data_valid_r[e] <= 1'b0;
+          gen_r[e]        <= gen_r[e] + wr_gen_t'(1);
+        end else if (i_stage_we && (i_stage_idx == wb_idx_t'(e))) begin
+          data_valid_r[e] <= 1'b1;
+        end
+
+        // Older write of the same line
+        if (open_now[e]) begin
+          dep_valid_r[e] <= dep_set[e];
+          dep_idx_r[e]   <= dep_set_idx[e];
+        end else if (dep_valid_r[e] && !wr_pending[dep_idx_r[e]]) begin
+          dep_valid_r[e] <= 1'b0;
+        end
+
+        // W line read-out
+        if (wr_take[e]) begin
+          w_pend_r[e] <= 1'b1;
+        end else if (w_read_now[e]) begin
+          w_pend_r[e] <= 1'b0;
+        end
+
+        // Write timer from the AW handshake
+        if (aw_fire_now[e]) begin
+          timer_on_r[e] <= 1'b1;
+          timer_r[e]    <= '0;
+        end else if (state_nxt[e] != ST_ISSUED) begin
+          timer_on_r[e] <= 1'b0;
+        end else if (timer_on_r[e] && (timer_r[e] != '1)) begin
+          timer_r[e] <= timer_r[e] + TIMEOUT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ENTRY FIELDS
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_open_valid[b]) begin
+        addr_r[i_open[b].idx]    <= i_open[b].addr;
+        charge_r[i_open[b].idx]  <= i_open[b].charge;
+        partial_r[i_open[b].idx] <= i_open[b].partial;
+      end
+    end
+    if (i_stage_we) begin
+      strb_r[i_stage_idx]   <= partial_r[i_stage_idx] ? i_stage_strb : '1;
+      poison_r[i_stage_idx] <= i_stage_poison;
+    end
+  end
+
+  assign o_wb_free        = wb_free_r;
+  assign o_wb_done        = wb_done_r;
+  assign o_wr_timeout_evt = timeout_evt_r;
+  assign o_wr_error_evt   = error_evt_r;
+
+`ifndef SYNTHESIS
+  logic [NUM_WB-1:0] in_flight;
+  logic              same_line_in_flight;
+  logic              same_line_tail;
+  logic              open_busy;
+  logic              open_same_line;
+
+  always_comb begin
+    same_line_in_flight = 1'b0;
+    same_line_tail      = 1'b0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      in_flight[e] = (state_r[e] == ST_ISSUED) || held[e];
+    end
+    for (int e = 0; e < NUM_WB; e++) begin
+      for (int f = e + 1; f < NUM_WB; f++) begin
+        if (addr_r[e] == addr_r[f]) begin
+          if (in_flight[e] && in_flight[f]) same_line_in_flight = 1'b1;
+          if (live[e] && live[f] && tail_r[e] && tail_r[f]) same_line_tail = 1'b1;
+        end
+      end
+    end
+    open_busy      = 1'b0;
+    open_same_line = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_open_valid[b] && live[i_open[b].idx]) open_busy = 1'b1;
+      for (int c = b + 1; c < NUM_BANKS; c++) begin
+        if (i_open_valid[b] && i_open_valid[c] &&
+            ((i_open[b].idx == i_open[c].idx) || (i_open[b].addr == i_open[c].addr))) begin
+          open_same_line = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_write_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !same_line_in_flight);
+
+  a_one_tail_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !same_line_tail);
+
+  a_open_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_busy);
+
+  a_open_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_same_line);
+
+  a_stage_to_open_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stage_we |-> ((state_r[i_stage_idx] == ST_OPEN) && !data_valid_r[i_stage_idx] &&
+                    !open_now[i_stage_idx]));
+
+  // A freed entry has no forward waiting and no W line left to read
+  a_no_free_while_forwarding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wb_free_r & i_fwd_busy) == '0);
+
+  a_no_free_before_w_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wb_free_r & w_pend_r) == '0);
+
+  a_aw_fire_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_aw_fire |-> (state_r[aw_idx] == ST_ISSUED));
+
+  a_w_read_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_read |-> w_pend_r[i_w_read_entry]);
+
+  a_grant_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> wr_cand_any);
+
+  a_forward_busy_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fwd_busy & ~live) == '0);
+`endif
+
+endmodule

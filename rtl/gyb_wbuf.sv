@@ -1,0 +1,337 @@
+// Writeback buffer, downstream regulator and AXI4 master of the cache.
+module gyb_wbuf
+  import gyb_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input cfg_t     i_cfg,
+    input cfg_cmd_t i_cmd,
+
+    // ENTRY OPEN AND RELEASE
+    input  logic     [NUM_BANKS-1:0] i_wb_open_valid,
+    input  wb_open_t [NUM_BANKS-1:0] i_wb_open,
+    output logic     [   NUM_WB-1:0] o_wb_free,
+
+    // VICTIM STAGING
+    input  logic        [NUM_BANKS-1:0] i_stage_valid,
+    input  stage_line_t [NUM_BANKS-1:0] i_stage,
+    output logic        [NUM_BANKS-1:0] o_stage_ready,
+
+    // FORWARDING
+    input  logic       [WB_QUERY_PORTS-1:0] i_fwdq_valid,
+    input  fwd_query_t [WB_QUERY_PORTS-1:0] i_fwdq,
+    output fwd_ans_e   [WB_QUERY_PORTS-1:0] o_fwd_ans,
+    output logic                            o_fwd_valid,
+    output fwd_line_t                       o_fwd,
+    output logic                            o_wb_done,
+
+    // DOWNSTREAM READS
+    input  logic        i_rd_valid,
+    input  dram_rd_t    i_rd,
+    output logic        o_rd_ready,
+    output logic        o_rbeat_valid,
+    output dram_rbeat_t o_rbeat,
+
+    // EVENTS
+    output logic o_wr_timeout_evt,
+    output logic o_wr_error_evt,
+
+    // AXI4 MASTER
+    output logic                o_m_awvalid,
+    input  logic                i_m_awready,
+    output logic [  M_ID_W-1:0] o_m_awid,
+    output logic [  ADDR_W-1:0] o_m_awaddr,
+    output logic [         7:0] o_m_awlen,
+    output logic [         2:0] o_m_awsize,
+    output logic [         1:0] o_m_awburst,
+    output logic [  USER_W-1:0] o_m_awuser,
+    output logic                o_m_wvalid,
+    input  logic                i_m_wready,
+    output logic [M_DATA_W-1:0] o_m_wdata,
+    output logic [M_STRB_W-1:0] o_m_wstrb,
+    output logic                o_m_wlast,
+    output logic                o_m_wuser,
+    input  logic                i_m_bvalid,
+    output logic                o_m_bready,
+    input  logic [  M_ID_W-1:0] i_m_bid,
+    input  logic [         1:0] i_m_bresp,
+    output logic                o_m_arvalid,
+    input  logic                i_m_arready,
+    output logic [  M_ID_W-1:0] o_m_arid,
+    output logic [  ADDR_W-1:0] o_m_araddr,
+    output logic [         7:0] o_m_arlen,
+    output logic [         2:0] o_m_arsize,
+    output logic [         1:0] o_m_arburst,
+    output logic [  USER_W-1:0] o_m_aruser,
+    input  logic                i_m_rvalid,
+    output logic                o_m_rready,
+    input  logic [  M_ID_W-1:0] i_m_rid,
+    input  logic [M_DATA_W-1:0] i_m_rdata,
+    input  logic [         1:0] i_m_rresp,
+    input  logic                i_m_rlast,
+    input  logic                i_m_ruser
+);
+
+  // Nothing is accepted from the banks or the MSHR unit while in reset
+  logic run;
+
+  assign run = i_rst_n;
+
+  // STAGING DRAIN
+  // One line per cycle into the data RAM, round-robin over the banks.
+  logic        [NUM_BANKS-1:0] stage_req;
+  logic                        stage_any;
+  bank_t                       stage_bank;
+  bank_t                       stage_ptr_r;
+  logic                        stage_we;
+  stage_line_t                 stage_line;
+
+  assign stage_req = run ? i_stage_valid : '0;
+
+  gyb_wb_rr_pick #(
+      .N(NUM_BANKS)
+  ) u_stage_pick (
+      .i_req(stage_req),
+      .i_ptr(stage_ptr_r),
+      .o_any(stage_any),
+      .o_idx(stage_bank)
+  );
+
+  assign stage_we      = stage_any;
+  assign stage_line    = i_stage[stage_bank];
+  assign o_stage_ready = stage_any ? (NUM_BANKS'(1) << stage_bank) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stage_ptr_r <= '0;
+    else if (stage_any) stage_ptr_r <= stage_bank + bank_t'(1);
+  end
+
+  // ENTRY TABLE
+  logic      [WB_QUERY_PORTS-1:0] fwd_take;
+  wb_idx_t   [WB_QUERY_PORTS-1:0] fwd_entry;
+  logic      [        NUM_WB-1:0] fwd_busy;
+  logic      [        NUM_WB-1:0] data_valid;
+  logic      [        NUM_WB-1:0] entry_poison;
+  logic      [     NUM_PARTS-1:0] wr_req;
+  logic                           wr_grant;
+  logic                           rd_grant;
+  part_t                          grant_part;
+  dram_rd_t                       aw_req;
+  wb_idx_t                        aw_entry;
+  logic                           aw_fire;
+  wb_idx_t                        aw_fire_entry;
+  logic                           w_ram_req;
+  wb_idx_t                        w_ram_entry;
+  logic                           w_ram_gnt;
+  strb_t                          w_strb;
+  logic                           w_poison;
+  logic                           b_valid;
+  logic      [        M_ID_W-1:0] b_id;
+  axi_resp_e                      b_resp;
+
+  gyb_wb_entries u_entries (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_cmd           (i_cmd),
+      .i_open_valid    (i_wb_open_valid),
+      .i_open          (i_wb_open),
+      .o_wb_free       (o_wb_free),
+      .i_stage_we      (stage_we),
+      .i_stage_idx     (stage_line.idx),
+      .i_stage_poison  (stage_line.poison),
+      .i_stage_strb    (stage_line.strb),
+      .i_fwdq_valid    (i_fwdq_valid),
+      .i_fwdq          (i_fwdq),
+      .o_fwd_ans       (o_fwd_ans),
+      .o_fwd_take      (fwd_take),
+      .o_fwd_entry     (fwd_entry),
+      .i_fwd_busy      (fwd_busy),
+      .o_data_valid    (data_valid),
+      .o_poison        (entry_poison),
+      .o_wr_req        (wr_req),
+      .i_wr_grant      (wr_grant),
+      .i_wr_part       (grant_part),
+      .o_aw            (aw_req),
+      .o_aw_entry      (aw_entry),
+      .i_aw_fire       (aw_fire),
+      .i_aw_fire_entry (aw_fire_entry),
+      .i_w_read        (w_ram_gnt),
+      .i_w_read_entry  (w_ram_entry),
+      .o_w_strb        (w_strb),
+      .o_w_poison      (w_poison),
+      .i_b_valid       (b_valid),
+      .i_b_id          (b_id),
+      .i_b_resp        (b_resp),
+      .o_wb_done       (o_wb_done),
+      .o_wr_timeout_evt(o_wr_timeout_evt),
+      .o_wr_error_evt  (o_wr_error_evt)
+  );
+
+  // REGULATOR
+  logic rd_valid;
+  logic ar_room;
+  logic aw_room;
+
+  assign rd_valid   = run && i_rd_valid;
+  assign o_rd_ready = rd_grant;
+
+  gyb_wb_regulator u_regulator (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cfg     (i_cfg),
+      .i_rd_valid(rd_valid),
+      .i_rd_part (i_rd.part),
+      .i_rd_room (ar_room),
+      .i_wr_req  (wr_req),
+      .i_wr_room (aw_room),
+      .o_rd_grant(rd_grant),
+      .o_wr_grant(wr_grant),
+      .o_part    (grant_part)
+  );
+
+  // DATA RAM READ PORT
+  // Forwards and W lines alternate when both want the read port.
+  logic    fwd_ram_req;
+  wb_idx_t fwd_ram_entry;
+  logic    fwd_ram_gnt;
+  logic    fwd_first_r;
+  line_t   ram_rdata;
+  logic    ram_re;
+  wb_idx_t ram_raddr;
+
+  always_comb begin
+    fwd_ram_gnt = fwd_ram_req && (!w_ram_req || fwd_first_r);
+    w_ram_gnt   = w_ram_req && !fwd_ram_gnt;
+    ram_re      = fwd_ram_gnt || w_ram_gnt;
+    ram_raddr   = fwd_ram_gnt ? fwd_ram_entry : w_ram_entry;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fwd_first_r <= 1'b0;
+    else if (fwd_ram_req && w_ram_req) fwd_first_r <= !fwd_first_r;
+  end
+
+  gyb_ram_1r1w #(
+      .DEPTH(NUM_WB),
+      .WIDTH(LINE_W)
+  ) u_data_ram (
+      .i_clk  (i_clk),
+      .i_we   (stage_we),
+      .i_waddr(stage_line.idx),
+      .i_wdata(stage_line.data),
+      .i_wmask({LINE_W{1'b1}}),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  // FORWARDING
+  gyb_wb_fwd u_fwd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (fwd_take),
+      .i_query     (i_fwdq),
+      .i_entry     (fwd_entry),
+      .i_data_valid(data_valid),
+      .i_poison    (entry_poison),
+      .o_busy      (fwd_busy),
+      .o_rd_req    (fwd_ram_req),
+      .o_rd_entry  (fwd_ram_entry),
+      .i_rd_gnt    (fwd_ram_gnt),
+      .i_rd_data   (ram_rdata),
+      .o_fwd_valid (o_fwd_valid),
+      .o_fwd       (o_fwd)
+  );
+
+  // AXI4 MASTER
+  gyb_axi_master u_master (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ar_push      (rd_grant),
+      .i_ar           (i_rd),
+      .o_ar_room      (ar_room),
+      .i_aw_push      (wr_grant),
+      .i_aw           (aw_req),
+      .i_aw_entry     (aw_entry),
+      .o_aw_room      (aw_room),
+      .o_aw_fire      (aw_fire),
+      .o_aw_fire_entry(aw_fire_entry),
+      .o_ram_req      (w_ram_req),
+      .o_ram_entry    (w_ram_entry),
+      .i_ram_gnt      (w_ram_gnt),
+      .i_ram_data     (ram_rdata),
+      .i_ram_strb     (w_strb),
+      .i_ram_poison   (w_poison),
+      .o_b_valid      (b_valid),
+      .o_b_id         (b_id),
+      .o_b_resp       (b_resp),
+      .o_rbeat_valid  (o_rbeat_valid),
+      .o_rbeat        (o_rbeat),
+      .o_m_awvalid    (o_m_awvalid),
+      .i_m_awready    (i_m_awready),
+      .o_m_awid       (o_m_awid),
+      .o_m_awaddr     (o_m_awaddr),
+      .o_m_awlen      (o_m_awlen),
+      .o_m_awsize     (o_m_awsize),
+      .o_m_awburst    (o_m_awburst),
+      .o_m_awuser     (o_m_awuser),
+      .o_m_wvalid     (o_m_wvalid),
+      .i_m_wready     (i_m_wready),
+      .o_m_wdata      (o_m_wdata),
+      .o_m_wstrb      (o_m_wstrb),
+      .o_m_wlast      (o_m_wlast),
+      .o_m_wuser      (o_m_wuser),
+      .i_m_bvalid     (i_m_bvalid),
+      .o_m_bready     (o_m_bready),
+      .i_m_bid        (i_m_bid),
+      .i_m_bresp      (i_m_bresp),
+      .o_m_arvalid    (o_m_arvalid),
+      .i_m_arready    (i_m_arready),
+      .o_m_arid       (o_m_arid),
+      .o_m_araddr     (o_m_araddr),
+      .o_m_arlen      (o_m_arlen),
+      .o_m_arsize     (o_m_arsize),
+      .o_m_arburst    (o_m_arburst),
+      .o_m_aruser     (o_m_aruser),
+      .i_m_rvalid     (i_m_rvalid),
+      .o_m_rready     (o_m_rready),
+      .i_m_rid        (i_m_rid),
+      .i_m_rdata      (i_m_rdata),
+      .i_m_rresp      (i_m_rresp),
+      .i_m_rlast      (i_m_rlast),
+      .i_m_ruser      (i_m_ruser)
+  );
+
+`ifndef SYNTHESIS
+  a_stage_one_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_stage_ready));
+
+  a_stage_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_stage_ready & ~i_stage_valid) == '0);
+
+  a_ram_one_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fwd_ram_gnt && w_ram_gnt));
+
+  a_rd_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_ready |-> i_rd_valid);
+
+  a_rd_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rd_valid && !o_rd_ready) |=> (i_rd_valid && $stable(
+      i_rd
+  )));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stage_assert
+    a_stage_request_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_stage_valid[b] && !o_stage_ready[b]) |=> (i_stage_valid[b] && $stable(
+        i_stage[b]
+    )));
+  end
+
+  a_no_accept_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (o_stage_ready == '0) && !o_rd_ready);
+`endif
+
+endmodule

@@ -1,0 +1,28 @@
+// Simulation model of the ASAP7 2048x39 single-port SRAM macro.
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,    // active high
+    input  logic        we_in,    // active high, write when ce_in
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  localparam int unsigned ROWS = 2048;
+
+  logic [38:0] mem[ROWS];
+
+  // ACCESS
+  // The read data after a write cycle is undefined and is driven unknown.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

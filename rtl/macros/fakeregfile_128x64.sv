@@ -1,0 +1,33 @@
+// Simulation model of the ASAP7 128x64 register file macro.
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        ren_in,     // active high
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,     // active high
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in    // active high, one bit per data bit
+);
+
+  localparam int unsigned ROWS = 128;
+
+  logic [63:0] mem[ROWS];
+
+  // WRITE PORT
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // READ PORT
+  // A read of the row written on the same edge returns the old contents.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
