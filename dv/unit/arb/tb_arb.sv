@@ -4,7 +4,7 @@ module tb_arb;
 
   localparam int unsigned BANK = 2;
   localparam int unsigned HOLD_CYCLES = 6;
-  localparam int unsigned WAIT_LIMIT = ARB_WAIT_MAX;
+  localparam int unsigned WAIT_LIMIT = 8;  // head request granted within eight cycles
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
   localparam int unsigned STALL_LIMIT = 3000;
   localparam int unsigned NUM_PHASES = 7;

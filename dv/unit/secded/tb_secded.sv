@@ -264,7 +264,7 @@ module tb_secded;
 
   // SEQUENCE
   initial begin
-    int unsigned widths[2] = '{32, 39};
+    static int unsigned widths[2] = '{32, 39};
     logic [MAX_W-1:0] word;
     d32 = '0;
     d39 = '0;
