@@ -140,35 +140,35 @@ module tb_bank;
   } req_state_e;
 
   class Req;
-    int            id;
-    int            port;
-    part_t         part;
-    way_mask_t     mask;
-    line_addr_t    line;
-    bit            is_write;
-    bit            full;
-    strb_t         strb;
-    line_t         data;
-    bit            replay;
-    req_state_e    state;
-    int            ready_at;
-    req_tag_t      rtag;
-    mshr_ref_t     wait_ref;
-    int            issues;
-    int            issue_cycles[$];
-    int            born;
-    axi_resp_e     final_resp;
-    res_e          res_log[$];
-    alloc_kind_e   kind_log[$];
-    int            way_log[$];
-    bit            concl_seen;
-    bit            concl_hit;
+    int          id;
+    int          port;
+    part_t       part;
+    way_mask_t   mask;
+    line_addr_t  line;
+    bit          is_write;
+    bit          full;
+    strb_t       strb;
+    line_t       data;
+    bit          replay;
+    req_state_e  state;
+    int          ready_at;
+    req_tag_t    rtag;
+    mshr_ref_t   wait_ref;
+    int          issues;
+    int          issue_cycles[$];
+    int          born;
+    axi_resp_e   final_resp;
+    res_e        res_log     [$];
+    alloc_kind_e kind_log    [$];
+    int          way_log     [$];
+    bit          concl_seen;
+    bit          concl_hit;
   endclass
 
   int        req_count;
-  Req        port_q[NUM_PORTS][$];
-  Req        all_reqs[$];
-  bit [31:0] rtag_busy[NUM_PORTS];
+  Req        port_q    [NUM_PORTS] [$];
+  Req        all_reqs  [        $];
+  bit [31:0] rtag_busy [NUM_PORTS];
 
   function automatic Req new_req(int port, part_t part, way_mask_t mask, line_addr_t line,
                                  bit is_write, bit full, strb_t strb, line_t data);
@@ -363,7 +363,7 @@ module tb_bank;
     alloc_ans_t ans;
   endclass
 
-  IssuedOp inflight[$];
+  IssuedOp inflight        [       $];
   int      fill_issue_cycle[NUM_MSHR];
 
   function automatic IssuedOp find_inflight(int issue_cycle);
@@ -372,9 +372,9 @@ module tb_bank;
   endfunction
 
   // Issue history for the arbiter's spacing rules
-  int   hist_set [int];
-  bit   hist_hold[int];
-  bit   hist_slot[int];
+  int hist_set [int];
+  bit hist_hold[int];
+  bit hist_slot[int];
 
   function automatic bit set_held(set_t s);
     for (int k = 1; k <= HOLD_CYCLES; k++) begin
@@ -407,7 +407,7 @@ module tb_bank;
     bit         poison;
   } stage_exp_t;
 
-  stage_exp_t stage_exp[NUM_WB];
+  stage_exp_t stage_exp  [NUM_WB];
   int         stage_pops;
 
   `include "tb_bank_model.svh"
@@ -438,27 +438,27 @@ module tb_bank;
 
   function automatic bank_op_t fill_op(int m);
     bank_op_t o;
-    o            = '0;
-    o.op         = OP_FILL;
-    o.addr       = mshr[m].line;
-    o.part       = mshr[m].owner;
-    o.domain     = mshr[m].owner;
-    o.set        = mshr[m].set;
-    o.way        = mshr[m].way;
+    o = '0;
+    o.op = OP_FILL;
+    o.addr = mshr[m].line;
+    o.part = mshr[m].owner;
+    o.domain = mshr[m].owner;
+    o.set = mshr[m].set;
+    o.way = mshr[m].way;
     o.index_mask = '1;
-    o.mref       = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
-    o.install    = mshr[m].install;
-    o.resp       = chance(p_fill_err) ? RESP_SLVERR : RESP_OKAY;
-    o.poison     = (o.resp == RESP_OKAY) && (dram_poison.exists(mshr[m].line) ?
-        dram_poison[mshr[m].line] : 1'b0) || chance(p_poison);
+    o.mref = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+    o.install = mshr[m].install;
+    o.resp = chance(p_fill_err) ? RESP_SLVERR : RESP_OKAY;
+    o.poison = (o.resp == RESP_OKAY) &&
+        (dram_poison.exists(mshr[m].line) ? dram_poison[mshr[m].line] : 1'b0) || chance(p_poison);
     o.prim_valid = 1'b1;
     o.prim_write = mshr[m].prim_write;
-    o.port       = mshr[m].port;
-    o.rtag       = mshr[m].rtag;
-    o.strb       = mshr[m].strb;
-    o.data       = (o.resp == RESP_OKAY) ? dram_get(mshr[m].line) : rnd_line();
-    o.cmo        = CMO_NONE;
-    o.hold_set   = mshr[m].prim_write;
+    o.port = mshr[m].port;
+    o.rtag = mshr[m].rtag;
+    o.strb = mshr[m].strb;
+    o.data = (o.resp == RESP_OKAY) ? dram_get(mshr[m].line) : rnd_line();
+    o.cmo = CMO_NONE;
+    o.hold_set = mshr[m].prim_write;
     o.second_slot = mshr[m].prim_write;
     return o;
   endfunction
@@ -473,13 +473,17 @@ module tb_bank;
       blocked = 1'b0;
       // Same-set order: an older unresolved request of this port to the set blocks.
       for (int j = 0; j < i; j++) begin
-        if (port_q[p][j].state != ST_WAITFILL &&
-            line_index(port_q[p][j].line) == line_index(r.line)) begin
+        if (port_q[p][j].state != ST_WAITFILL && line_index(
+                port_q[p][j].line
+            ) == line_index(
+                r.line
+            )) begin
           blocked = 1'b1;
         end
       end
-      if (!blocked && r.state inside {ST_NEW, ST_READY} && r.ready_at <= cyc &&
-          !set_held(line_index(r.line))) begin
+      if (!blocked && r.state inside {ST_NEW, ST_READY} && r.ready_at <= cyc && !set_held(
+              line_index(r.line)
+          )) begin
         pick = r;
         return 1'b1;
       end
@@ -497,8 +501,8 @@ module tb_bank;
     io.alloc_seen = 1'b0;
     io.has_ans    = 1'b0;
     inflight.push_back(io);
-    op_valid      = 1'b1;
-    op            = o;
+    op_valid       = 1'b1;
+    op             = o;
     hist_set[cyc]  = int'(o.set);
     hist_hold[cyc] = o.hold_set;
     hist_slot[cyc] = o.second_slot;
@@ -517,7 +521,11 @@ module tb_bank;
     best_m = -1;
     for (int m = 0; m < NUM_MSHR; m++) begin
       if (mshr[m].busy && !mshr[m].issued && !mshr[m].held && mshr[m].fill_at <= cyc &&
-          !wb_open_for(mshr[m].line) && !set_held(mshr[m].set)) begin
+          !wb_open_for(
+              mshr[m].line
+          ) && !set_held(
+              mshr[m].set
+          )) begin
         if (best_m < 0 || mshr[m].fill_at < mshr[best_m].fill_at) best_m = m;
       end
     end
@@ -603,6 +611,11 @@ module tb_bank;
 
     load_at[cyc] = at(load_at, cyc - 1) + at(rsv_at, cyc - 1) - at(rel_at, cyc - 1) -
         at(pop_at, cyc - 1);
+    // Staging places promised or held, counted from the bank's requests, answers and drains
+    if (u_dut.stage_free != (load_at[cyc] < STAGE_SLOTS)) begin
+      fail($sformatf("bank staging free %0d with %0d places in use", u_dut.stage_free, load_at[cyc]
+           ));
+    end
 
     issue_step();
 
@@ -621,8 +634,11 @@ module tb_bank;
       return;
     end
     if (stage.strb != stage_exp[e].strb) fail($sformatf("staging strobes of entry %0d", e));
-    if (merge_bytes('0, stage.data, stage.strb) !=
-        merge_bytes('0, stage_exp[e].data, stage_exp[e].strb)) begin
+    if (merge_bytes(
+            '0, stage.data, stage.strb
+        ) != merge_bytes(
+            '0, stage_exp[e].data, stage_exp[e].strb
+        )) begin
       fail($sformatf("staging data of entry %0d (line %h)", e, stage_exp[e].line));
     end
     if (stage.poison != stage_exp[e].poison) fail($sformatf("staging poison of entry %0d", e));
@@ -706,8 +722,8 @@ module tb_bank;
     endcase
     drain();
 
-    if (errors == 0) $display("PASS %s seed %0d (%0d requests, %0d cycles)", test_name, seed,
-                              req_count, cyc);
+    if (errors == 0)
+      $display("PASS %s seed %0d (%0d requests, %0d cycles)", test_name, seed, req_count, cyc);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
     $finish;
   end
@@ -718,12 +734,12 @@ module tb_bank;
     start = cyc;
     while (!init_done) begin
       @(posedge clk);
-      if (cyc - start > TAG_INIT_CYCLES + 4) begin
+      if (cyc - start > NUM_SETS + 4) begin
         fail("tag init did not finish");
         return;
       end
     end
-    if (cyc - start < TAG_INIT_CYCLES - 1) fail($sformatf("tag init took %0d cycles", cyc - start));
+    if (cyc - start < NUM_SETS - 1) fail($sformatf("tag init took %0d cycles", cyc - start));
   endtask
 
   // Wait until every request, fill and staging line is finished.
@@ -734,7 +750,8 @@ module tb_bank;
       @(posedge clk);
       idle = (all_done() && inflight.size() == 0 && !stage_valid && !mshr_busy()) ? idle + 1 : 0;
     end
-    for (int e = 0; e < NUM_WB; e++) if (wbe[e].busy) fail($sformatf("writeback entry %0d open", e));
+    for (int e = 0; e < NUM_WB; e++)
+      if (wbe[e].busy) fail($sformatf("writeback entry %0d open", e));
   endtask
 
   function automatic bit all_done();

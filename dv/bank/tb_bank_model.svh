@@ -1,41 +1,42 @@
-// REFERENCE MODEL
-// Tag state and tree PLRU of one bank, updated in pipeline order when each op's result leaves
-// the bank. Data is checked against the golden value of each line.
-bit              m_valid  [NUM_SETS][NUM_WAYS];
-bit              m_pending[NUM_SETS][NUM_WAYS];
-bit              m_dirty  [NUM_SETS][NUM_WAYS];
-bit              m_poison [NUM_SETS][NUM_WAYS];
-part_t           m_owner  [NUM_SETS][NUM_WAYS];
-tag_t            m_tag    [NUM_SETS][NUM_WAYS];
-bit [PLRU_W-1:0] m_plru   [NUM_SETS];
+// Reference model of one bank's tags and PLRU, updated in pipeline order at each result.
+
+// MODEL STATE
+// Data is checked against the golden value of each line.
+bit m_valid[NUM_SETS][NUM_WAYS];
+bit m_pending[NUM_SETS][NUM_WAYS];
+bit m_dirty[NUM_SETS][NUM_WAYS];
+bit m_poison[NUM_SETS][NUM_WAYS];
+part_t m_owner[NUM_SETS][NUM_WAYS];
+tag_t m_tag[NUM_SETS][NUM_WAYS];
+bit [PLRU_W-1:0] m_plru[NUM_SETS];
 
 // The op one cycle older than the op being decided. While its answer is unknown the bank
 // treats it as granted, and refuses lookups of its line and of its victim's line.
-bit              prev_valid;
-int              prev_cycle;
-int              prev_set;
-bit              prev_claim;
-bit              prev_granted;
-int              prev_way;
-bit              prev_claim_full;
-part_t           prev_part;
-tag_t            prev_tag;
-bit              prev_vic_valid;
-tag_t            prev_vic_tag;
-bit              prev_touch;
-bit              prev_touched;
+bit prev_valid;
+int prev_cycle;
+int prev_set;
+bit prev_claim;
+bit prev_granted;
+int prev_way;
+bit prev_claim_full;
+part_t prev_part;
+tag_t prev_tag;
+bit prev_vic_valid;
+tag_t prev_vic_tag;
+bit prev_touch;
+bit prev_touched;
 
 // Outcome counts
-int              n_hit;
-int              n_miss;
-int              n_retry;
-int              n_park;
-int              n_vicpend;
-int              n_evict;
-int              n_fill;
-int              n_bypass;
-int              n_claim_retry;
-int              n_stage_retry;
+int n_hit;
+int n_miss;
+int n_retry;
+int n_park;
+int n_vicpend;
+int n_evict;
+int n_fill;
+int n_bypass;
+int n_claim_retry;
+int n_stage_retry;
 
 typedef enum int {
   P_HIT,
@@ -121,40 +122,40 @@ function automatic void process_record();
 endfunction
 
 function automatic void model_port(IssuedOp io);
-  Req              r;
-  int              s;
-  tag_t            t;
-  bit              first;
-  bit              vv         [NUM_WAYS];
-  bit              vp         [NUM_WAYS];
-  bit              vd         [NUM_WAYS];
-  bit              vpo        [NUM_WAYS];
-  part_t           vo         [NUM_WAYS];
-  tag_t            vt         [NUM_WAYS];
-  bit [PLRU_W-1:0] plru;
-  bit              conflict;
-  pact_e           act;
-  alloc_kind_e     kind;
-  int              way;
-  int              hw;
-  int              nmatch;
-  int              load;
-  int              freew;
-  bit              vic_valid;
-  bit              vic_dirty;
-  bit              vic_poison;
-  tag_t            vic_tag;
-  part_t           vic_owner;
-  alloc_ans_e      an;
-  res_e            eres;
-  axi_resp_e       eresp;
-  bit              concl;
-  bit              hit;
-  bit              evict;
-  bit              check_mref;
-  bit              check_data;
-  bit              need_wb;
-  line_addr_t      vic_line;
+  Req                       r;
+  int                       s;
+  tag_t                     t;
+  bit                       first;
+  bit                       vv         [NUM_WAYS];
+  bit                       vp         [NUM_WAYS];
+  bit                       vd         [NUM_WAYS];
+  bit                       vpo        [NUM_WAYS];
+  part_t                    vo         [NUM_WAYS];
+  tag_t                     vt         [NUM_WAYS];
+  bit          [PLRU_W-1:0] plru;
+  bit                       conflict;
+  pact_e                    act;
+  alloc_kind_e              kind;
+  int                       way;
+  int                       hw;
+  int                       nmatch;
+  int                       load;
+  int                       freew;
+  bit                       vic_valid;
+  bit                       vic_dirty;
+  bit                       vic_poison;
+  tag_t                     vic_tag;
+  part_t                    vic_owner;
+  alloc_ans_e               an;
+  res_e                     eres;
+  axi_resp_e                eresp;
+  bit                       concl;
+  bit                       hit;
+  bit                       evict;
+  bit                       check_mref;
+  bit                       check_data;
+  bit                       need_wb;
+  line_addr_t               vic_line;
 
   r     = io.req;
   s     = int'(line_index(r.line));
@@ -257,13 +258,18 @@ function automatic void model_port(IssuedOp io);
 
   // ALLOCATION REQUEST
   if ((act == P_ALLOC) != io.alloc_seen) begin
-    fail($sformatf("req %0d line %h: allocation request %0d, model expects %0d", r.id, r.line,
-                   io.alloc_seen, act == P_ALLOC));
+    fail($sformatf(
+         "req %0d line %h: allocation request %0d, model expects %0d",
+         r.id,
+         r.line,
+         io.alloc_seen,
+         act == P_ALLOC
+         ));
   end else if (act == P_ALLOC) begin
     alloc_req_t a;
     a = io.alloc;
-    if (a.kind != kind) fail($sformatf("req %0d: kind %s, model %s", r.id, a.kind.name(),
-                                       kind.name()));
+    if (a.kind != kind)
+      fail($sformatf("req %0d: kind %s, model %s", r.id, a.kind.name(), kind.name()));
     if (a.addr != r.line || a.part != r.part || int'(a.set) != s || int'(a.port) != r.port ||
         a.rtag != r.rtag || a.is_write != r.is_write || a.strb != r.strb) begin
       fail($sformatf("req %0d: allocation request fields", r.id));
@@ -344,8 +350,17 @@ function automatic void model_port(IssuedOp io);
       rsp.resp != eresp || rsp.wake) begin
     fail($sformatf(
          "req %0d line %h: result %s concl %0d hit %0d resp %0d, model %s concl %0d hit %0d resp %0d",
-         r.id, r.line, rsp.res.name(), rsp.concl, rsp.hit, rsp.resp, eres.name(), concl, hit,
-         eresp));
+         r.id,
+         r.line,
+         rsp.res.name(),
+         rsp.concl,
+         rsp.hit,
+         rsp.resp,
+         eres.name(),
+         concl,
+         hit,
+         eresp
+         ));
   end
   if (check_mref && rsp.mref != io.ans.mref) fail($sformatf("req %0d: mref", r.id));
   if (check_data && rsp.data != golden_get(r.line)) begin
@@ -399,17 +414,17 @@ function automatic void model_port(IssuedOp io);
     m_plru[s] = ref_touch(m_plru[s], way);
   end
 
-  prev_valid      = 1'b1;
-  prev_cycle      = io.cycle;
-  prev_set        = s;
-  prev_claim      = (act == P_ALLOC) && (kind inside {ALLOC_MISS, ALLOC_FULLW});
-  prev_granted    = (an == ANS_GRANT);
-  prev_way        = way;
+  prev_valid = 1'b1;
+  prev_cycle = io.cycle;
+  prev_set = s;
+  prev_claim = (act == P_ALLOC) && (kind inside {ALLOC_MISS, ALLOC_FULLW});
+  prev_granted = (an == ANS_GRANT);
+  prev_way = way;
   prev_claim_full = (kind == ALLOC_FULLW);
-  prev_part       = r.part;
-  prev_tag        = t;
-  prev_vic_valid  = vic_valid;
-  prev_vic_tag    = vic_tag;
+  prev_part = r.part;
+  prev_tag = t;
+  prev_vic_valid = vic_valid;
+  prev_vic_tag = vic_tag;
   prev_touch      = first && (act == P_HIT ||
       (act == P_ALLOC && kind inside {ALLOC_SECONDARY, ALLOC_MISS, ALLOC_FULLW}));
   prev_touched    = (act == P_HIT) || (kind == ALLOC_SECONDARY && an == ANS_PARK) ||
@@ -481,7 +496,7 @@ function automatic void model_fill(IssuedOp io);
     m_tag[s][w]     = t;
   end
 
-  eres  = o.prim_valid ? RES_DONE : RES_NONE;
+  eres = o.prim_valid ? RES_DONE : RES_NONE;
   eresp = (o.resp != RESP_OKAY) ? RESP_SLVERR :
       ((!o.prim_write && o.poison) ? RESP_SLVERR : RESP_OKAY);
   if (rsp.res != eres || !rsp.wake || rsp.wake_ref != o.mref || rsp.wake_resp != o.resp ||

@@ -1,6 +1,8 @@
-// TESTS
-// Each test enqueues requests on the ports; the environment issues them, answers allocation
-// requests, issues fills and drains staging, and the model checks every result.
+// Directed and random tests of the bank unit testbench.
+
+// HELPERS
+// A test enqueues requests on the ports; the environment issues them and the model checks
+// every result.
 localparam way_mask_t ALL_WAYS = '1;
 
 function automatic Req rd(int port, part_t part, way_mask_t mask, line_addr_t line);
@@ -160,7 +162,7 @@ task automatic test_fullwrite_park();
   expect_true(bl.kind_log[0] == ALLOC_BYPASS_RD, "empty mask reads bypass");
   pops = stage_pops;
 
-  fw = wr(0, 3'd0, way_mask_t'(16'h0001), ll, 1'b1);
+  fw   = wr(0, 3'd0, way_mask_t'(16'h0001), ll, 1'b1);
   wait_state(fw, ST_PARKED);
   expect_true(fw.kind_log[0] == ALLOC_FULLW && res_at(fw, 0) == RES_PARK, "full write parks");
   expect_true(fw.concl_seen && !fw.concl_hit, "parked full write is a conclusive miss");
@@ -203,7 +205,7 @@ task automatic test_victim_refused();
   wv = wr(0, 3'd0, way_mask_t'(16'h0001), vl, 1'b0);
   wait_done(wv);
   repeat (10) @(posedge clk);
-  pops = stage_pops;
+  pops            = stage_pops;
 
   // The MSHR unit refuses the miss; the victim lookup behind it is refused by the bank.
   refuse_next     = 1;
@@ -289,11 +291,11 @@ endtask
 task automatic test_random();
   int        n_per_port;
   int        window;
-  int        sets[2];
+  int        sets       [        2];
   int        n_upper;
-  int        left[NUM_PORTS];
-  part_t     part[NUM_PORTS];
-  way_mask_t mask[NUM_PORTS];
+  int        left       [NUM_PORTS];
+  part_t     part       [NUM_PORTS];
+  way_mask_t mask       [NUM_PORTS];
   int        busy;
 
   n_per_port      = 400;
@@ -352,8 +354,8 @@ task automatic test_random();
       void'(rd(0, 3'd0, ALL_WAYS, mk_line(u, sets[s])));
     end
   end
-  $display("random: hits %0d misses %0d retries %0d (claim %0d, staging %0d) parks %0d",
-           n_hit, n_miss, n_retry, n_claim_retry, n_stage_retry, n_park);
-  $display("random: victim pending %0d evictions %0d fills %0d bypass %0d staged %0d",
-           n_vicpend, n_evict, n_fill, n_bypass, stage_pops);
+  $display("random: hits %0d misses %0d retries %0d (claim %0d, staging %0d) parks %0d", n_hit,
+           n_miss, n_retry, n_claim_retry, n_stage_retry, n_park);
+  $display("random: victim pending %0d evictions %0d fills %0d bypass %0d staged %0d", n_vicpend,
+           n_evict, n_fill, n_bypass, stage_pops);
 endtask
