@@ -145,7 +145,8 @@ module gyb_part_table
   // COMMIT
   // The shadow table only changes in an access phase, so the check registered in the setup
   // phase is the check of the table being committed.
-  assign commit_pass = i_commit & ~(check_r.size | check_r.overlap | check_r.mshr_sum | check_r.wb_sum);
+  assign commit_pass = i_commit &
+      ~(check_r.size | check_r.overlap | check_r.mshr_sum | check_r.wb_sum);
 
   // Swap point. A repartition sweep goes between a passing check and this swap.
   assign swap = commit_pass;
@@ -203,7 +204,8 @@ module gyb_part_table
   end
 
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit && (i_shadow_we || i_pool_we)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_commit && (i_shadow_we || i_pool_we)));
 
   a_check_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> (check_r == check));

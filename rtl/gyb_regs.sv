@@ -127,7 +127,8 @@ module gyb_regs
   // decode it alike.
   assign addr_part = addr[TABLE_ENTRY_LSB+:PART_W];
   assign addr_word = part_word_e'(addr[TABLE_WORD_LSB+:2]);
-  assign addr_kind = (addr[COUNT_KIND_LSB+:2] == 2'd3) ? CNT_HIT : cnt_kind_e'(addr[COUNT_KIND_LSB+:2]);
+  assign addr_kind = (addr[COUNT_KIND_LSB+:2] == 2'd3) ? CNT_HIT :
+      cnt_kind_e'(addr[COUNT_KIND_LSB+:2]);
   assign addr_evt = evt_kind_e'(addr[2+:2]);
 
   always_comb begin
@@ -180,7 +181,8 @@ module gyb_regs
     writable = sel inside {SEL_CMD, SEL_RD_TIMEOUT, SEL_WR_TIMEOUT, SEL_POOL_ID, SEL_COMMIT,
                            SEL_SHADOW, SEL_IRQ_STATUS, SEL_IRQ_ENABLE};
     commit_go = wdata[COMMIT_GO] & wstrb[0];
-    err = (sel == SEL_NONE) | (i_pwrite & ~writable) | (i_pwrite & (sel == SEL_COMMIT) & commit_go & check_fail);
+    err = (sel == SEL_NONE) | (i_pwrite & ~writable) |
+        (i_pwrite & (sel == SEL_COMMIT) & commit_go & check_fail);
   end
 
   always_comb begin
@@ -233,7 +235,8 @@ module gyb_regs
         cmd_r.release_wr_holds   <= wdata[CMD_RELEASE_WR_HOLDS];
       end
       if (write && sel == SEL_IRQ_ENABLE) begin
-        irq_enable_r <= ((irq_enable_r & ~byte_mask) | (wdata & byte_mask)) & (IRQ_CE_MASK | IRQ_UE_MASK);
+        irq_enable_r <= ((irq_enable_r & ~byte_mask) | (wdata & byte_mask)) &
+            (IRQ_CE_MASK | IRQ_UE_MASK);
       end
     end
   end

@@ -67,7 +67,8 @@ module gyb_regs_apb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 
   a_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |=> (i_psel && i_penable));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_psel && !i_penable) |=> (i_psel && i_penable));
 
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -89,7 +90,8 @@ module gyb_regs_apb
   )));
 
   a_read_no_strobe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_pwrite) |-> (i_pstrb == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_psel && !i_pwrite) |-> (i_pstrb == '0));
 
   // SLAVE RESPONSE
   a_err_only_in_access :

@@ -91,7 +91,8 @@ module gyb_stat_counters
 `ifndef SYNTHESIS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_evt_check
     a_hit_or_miss :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat[b].valid |-> !(i_stat[b].hit && i_stat[b].miss));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stat[b].valid |-> !(i_stat[b].hit && i_stat[b].miss));
   end
 
   a_read_kind :

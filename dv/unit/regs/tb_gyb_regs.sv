@@ -22,7 +22,12 @@ module tb_gyb_regs;
   localparam logic [11:0] A_IRQ_STATUS = 12'h400;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h404;
 
-  localparam logic [31:0] WORD_FIELDS[4] = '{32'h0001_0FFF, 32'h0000_FFFF, 32'h0000_0F1F, 32'h00FF_FFFF};
+  localparam logic [31:0] WORD_FIELDS[4] = '{
+      32'h0001_0FFF,
+      32'h0000_FFFF,
+      32'h0000_0F1F,
+      32'h00FF_FFFF
+  };
   localparam logic [31:0] WORD_RESET[4] = '{32'h0001_0800, 32'h0000_FFFF, 32'h0, 32'h0};
   localparam logic [31:0] IRQ_BITS = 32'h0000_0F01;
 
@@ -33,30 +38,30 @@ module tb_gyb_regs;
   localparam longint unsigned CNT_MOD = 64'h1_0000_0000_0000;
 
   // DUT
-  logic                      clk;
-  logic                      rst_n;
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic [    APB_ADDR_W-1:0] paddr;
-  logic [    APB_DATA_W-1:0] pwdata;
-  logic [               3:0] pstrb;
-  logic [               2:0] pprot;
-  logic                      pready;
-  logic [    APB_DATA_W-1:0] prdata;
-  logic                      pslverr;
-  cfg_t                      cfg;
-  cfg_cmd_t                  cmd;
-  logic                      init_done;
-  stat_evt_t [NUM_BANKS-1:0] stat;
-  logic      [ NUM_MSHR-1:0] mshr_busy;
-  logic      [ NUM_MSHR-1:0] mshr_unusable;
-  logic                      rd_timeout_evt;
-  logic                      rd_error_evt;
-  logic                      wr_timeout_evt;
-  logic                      wr_error_evt;
-  logic                      irq_ce;
-  logic                      irq_ue;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       psel;
+  logic                       penable;
+  logic                       pwrite;
+  logic      [APB_ADDR_W-1:0] paddr;
+  logic      [APB_DATA_W-1:0] pwdata;
+  logic      [           3:0] pstrb;
+  logic      [           2:0] pprot;
+  logic                       pready;
+  logic      [APB_DATA_W-1:0] prdata;
+  logic                       pslverr;
+  cfg_t                       cfg;
+  cfg_cmd_t                   cmd;
+  logic                       init_done;
+  stat_evt_t [ NUM_BANKS-1:0] stat;
+  logic      [  NUM_MSHR-1:0] mshr_busy;
+  logic      [  NUM_MSHR-1:0] mshr_unusable;
+  logic                       rd_timeout_evt;
+  logic                       rd_error_evt;
+  logic                       wr_timeout_evt;
+  logic                       wr_error_evt;
+  logic                       irq_ce;
+  logic                       irq_ue;
 
   gyb_regs dut (
       .i_clk           (clk),
@@ -155,15 +160,18 @@ module tb_gyb_regs;
     logic [31:0] d;
     logic        e;
     rd(addr, d, e);
-    if (e !== exp_err) fail($sformatf("%s: read 0x%03h PSLVERR %0b, expected %0b", what, addr, e, exp_err));
-    if (!exp_err && d !== exp) fail($sformatf("%s: read 0x%03h = 0x%08h, expected 0x%08h", what, addr, d, exp));
+    if (e !== exp_err)
+      fail($sformatf("%s: read 0x%03h PSLVERR %0b, expected %0b", what, addr, e, exp_err));
+    if (!exp_err && d !== exp)
+      fail($sformatf("%s: read 0x%03h = 0x%08h, expected 0x%08h", what, addr, d, exp));
   endtask
 
   task automatic expect_wr(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            input logic exp_err, input string what);
     logic e;
     wr(addr, data, strb, e);
-    if (e !== exp_err) fail($sformatf("%s: write 0x%03h PSLVERR %0b, expected %0b", what, addr, e, exp_err));
+    if (e !== exp_err)
+      fail($sformatf("%s: write 0x%03h PSLVERR %0b, expected %0b", what, addr, e, exp_err));
   endtask
 
   function automatic logic [31:0] strb_mask(logic [3:0] strb);
@@ -199,9 +207,9 @@ module tb_gyb_regs;
     int wb_sum;
     logic [31:0] s;
     size_bad = '0;
-    overlap = '0;
+    overlap  = '0;
     mshr_sum = 0;
-    wb_sum = 0;
+    wb_sum   = 0;
     for (int p = 0; p < 8; p++) begin
       size_bad[p] = ((t[p][0] >> 8) & 32'hF) > 8;
       mshr_sum += int'(t[p][2] & 32'h1F);
@@ -223,8 +231,8 @@ module tb_gyb_regs;
           int sj;
           bit in_i;
           bit in_j;
-          si = int'((t[i][0] >> 8) & 32'hF);
-          sj = int'((t[j][0] >> 8) & 32'hF);
+          si   = int'((t[i][0] >> 8) & 32'hF);
+          sj   = int'((t[j][0] >> 8) & 32'hF);
           in_i = (si >= 8) || ((set >> si) == (int'(t[i][0] & 32'hFF) >> si));
           in_j = (sj >= 8) || ((set >> sj) == (int'(t[j][0] & 32'hFF) >> sj));
           if (in_i && in_j) share = 1;
@@ -338,14 +346,14 @@ module tb_gyb_regs;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (($urandom() % 100) < stat_density) begin
           stat[b].valid = 1'b1;
-          stat[b].part = (focus_part >= 0) ? part_t'(focus_part) : part_t'($urandom());
+          stat[b].part  = (focus_part >= 0) ? part_t'(focus_part) : part_t'($urandom());
           if (focus_part >= 0) begin
-            stat[b].hit = (focus_kind == 0);
-            stat[b].miss = (focus_kind != 0);
+            stat[b].hit   = (focus_kind == 0);
+            stat[b].miss  = (focus_kind != 0);
             stat[b].evict = (focus_kind == 2);
           end else begin
-            stat[b].hit = 1'($urandom_range(0, 1));
-            stat[b].miss = !stat[b].hit && ($urandom_range(0, 1) == 1);
+            stat[b].hit   = 1'($urandom_range(0, 1));
+            stat[b].miss  = !stat[b].hit && ($urandom_range(0, 1) == 1);
             stat[b].evict = stat[b].miss && ($urandom_range(0, 1) == 1);
           end
         end
@@ -425,10 +433,13 @@ module tb_gyb_regs;
     for (int p = 0; p < 8; p++) begin
       for (int k = 0; k < 3; k++) begin
         read_counter(p, k, v, sc);
-        if (v != cnt_m[p][k]) fail($sformatf("%s: counter %0d/%0d = 0x%012h, expected 0x%012h", what, p, k, v, cnt_m[p][k]));
+        if (v != cnt_m[p][k])
+          fail($sformatf(
+               "%s: counter %0d/%0d = 0x%012h, expected 0x%012h", what, p, k, v, cnt_m[p][k]));
       end
     end
-    for (int e = 0; e < 4; e++) expect_rd(A_EVT_CNT + 12'(4 * e), 32'(evt_m[e]), 1'b0, {what, " event counter"});
+    for (int e = 0; e < 4; e++)
+      expect_rd(A_EVT_CNT + 12'(4 * e), 32'(evt_m[e]), 1'b0, {what, " event counter"});
   endtask
 
   // Place a counter near a boundary through the split halves.
@@ -442,7 +453,7 @@ module tb_gyb_regs;
 
   task automatic quiet(int n);
     drive_stat = 1'b0;
-    drive_evt = 1'b0;
+    drive_evt  = 1'b0;
     repeat (n) @(negedge clk);
   endtask
 
@@ -494,7 +505,8 @@ module tb_gyb_regs;
     expect_rd(A_IRQ_ENABLE, 32'h0, 1'b0, what);
     check_tables(what);
     check_all_counters(what);
-    if (cfg.rd_timeout !== 16'd4096 || cfg.wr_timeout !== 16'd4096) fail({what, ": o_cfg timeouts"});
+    if (cfg.rd_timeout !== 16'd4096 || cfg.wr_timeout !== 16'd4096)
+      fail({what, ": o_cfg timeouts"});
     if (cfg.retired !== '0) fail({what, ": o_cfg.retired"});
     if (irq_ce !== 1'b0 || irq_ue !== 1'b0) fail({what, ": interrupts"});
   endtask
@@ -502,7 +514,7 @@ module tb_gyb_regs;
   // TESTS
   task automatic test_registers();
     logic [31:0] v;
-    logic [3:0] s;
+    logic [ 3:0] s;
     // timeouts with byte strobes
     for (int i = 0; i < 40; i++) begin
       logic [31:0] cur;
@@ -550,7 +562,7 @@ module tb_gyb_regs;
     int seen_wr;
     for (int i = 0; i < 8; i++) begin
       logic [31:0] v;
-      logic [3:0] s;
+      logic [ 3:0] s;
       v = 32'(i);
       s = (i == 7) ? 4'hE : 4'hF;
       seen_rd = 0;
@@ -571,8 +583,10 @@ module tb_gyb_regs;
         end
       join
       if (e) fail("CMD write PSLVERR");
-      if (seen_rd != ((s[0] && v[0]) ? 1 : 0)) fail($sformatf("release_rd_orphans pulses %0d", seen_rd));
-      if (seen_wr != ((s[0] && v[1]) ? 1 : 0)) fail($sformatf("release_wr_holds pulses %0d", seen_wr));
+      if (seen_rd != ((s[0] && v[0]) ? 1 : 0))
+        fail($sformatf("release_rd_orphans pulses %0d", seen_rd));
+      if (seen_wr != ((s[0] && v[1]) ? 1 : 0))
+        fail($sformatf("release_wr_holds pulses %0d", seen_wr));
     end
   endtask
 
@@ -581,15 +595,41 @@ module tb_gyb_regs;
     logic [11:0] read_only[$];
     logic [31:0] d;
     logic e;
-    unmapped = '{12'h00C, 12'h01C, 12'h038, 12'h03C, 12'h050, 12'h0FC,
-                 12'h218, 12'h21C, 12'h2F8, 12'h2FC, 12'h600, 12'h800, 12'hFFC};
+    unmapped = '{
+        12'h00C,
+        12'h01C,
+        12'h038,
+        12'h03C,
+        12'h050,
+        12'h0FC,
+        12'h218,
+        12'h21C,
+        12'h2F8,
+        12'h2FC,
+        12'h600,
+        12'h800,
+        12'hFFC
+    };
     foreach (unmapped[i]) begin
       expect_rd(unmapped[i], 32'h0, 1'b1, "unmapped read");
       expect_wr(unmapped[i], $urandom(), 4'hF, 1'b1, "unmapped write");
     end
-    read_only = '{A_ID, A_VERSION, A_STATUS, A_POOL_ID_ACTIVE, A_COMMIT_STATUS, A_MSHR_BUSY,
-                  A_MSHR_UNUSABLE, A_EVT_CNT, A_EVT_CNT + 12'hC, A_ACTIVE, A_ACTIVE + 12'h7C,
-                  A_STAT, A_STAT + 12'h14, A_STAT + 12'hF4};
+    read_only = '{
+        A_ID,
+        A_VERSION,
+        A_STATUS,
+        A_POOL_ID_ACTIVE,
+        A_COMMIT_STATUS,
+        A_MSHR_BUSY,
+        A_MSHR_UNUSABLE,
+        A_EVT_CNT,
+        A_EVT_CNT + 12'hC,
+        A_ACTIVE,
+        A_ACTIVE + 12'h7C,
+        A_STAT,
+        A_STAT + 12'h14,
+        A_STAT + 12'hF4
+    };
     foreach (read_only[i]) begin
       expect_wr(read_only[i], $urandom(), 4'hF, 1'b1, "read-only write");
     end
@@ -680,7 +720,7 @@ module tb_gyb_regs;
     int passes;
     int fails;
     passes = 0;
-    fails = 0;
+    fails  = 0;
     for (int n = 0; n < RANDOM_COMMITS; n++) begin
       int changes;
       changes = $urandom_range(1, 6);
@@ -693,17 +733,19 @@ module tb_gyb_regs;
         v = $urandom();
         case (w)
           0: begin
-            v[11:8] = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(9, 15)) : 4'($urandom_range(0, 8));
+            v[11:8] = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(9, 15)) :
+                4'($urandom_range(0, 8));
             v[16] = $urandom_range(0, 2) != 0;
           end
-          1: v = 32'(16'h1 << $urandom_range(0, 15)) | (($urandom_range(0, 3) == 0) ? $urandom() : 0);
+          1:
+          v = 32'(16'h1 << $urandom_range(0, 15)) | (($urandom_range(0, 3) == 0) ? $urandom() : 0);
           2: v = {20'h0, 4'($urandom_range(0, 3)), 3'h0, 5'($urandom_range(0, 6))};
           default: ;
         endcase
         shadow_write(p, w, v, ($urandom_range(0, 4) == 0) ? 4'($urandom()) : 4'hF);
       end
       if ($urandom_range(0, 5) == 0) pool_write(3'($urandom()));
-      if (ref_commit(shadow_m, pool_m)[0]) passes++;
+      if (ref_commit(shadow_m, pool_m) [0]) passes++;
       else fails++;
       commit($sformatf("random commit %0d", n));
     end
@@ -746,14 +788,20 @@ module tb_gyb_regs;
       preset_counter(focus_part, focus_kind, start);
       focus_hist.delete();
       stat_density = 100 - 20 * (t % 2);
-      drive_stat = 1'b1;
+      drive_stat   = 1'b1;
       for (int r = 0; r < 60; r++) begin
         longint unsigned exp;
         read_counter(focus_part, focus_kind, v, sc);
         if (!focus_hist.exists(sc - COUNT_LATENCY)) exp = start;
         else exp = focus_hist[sc-COUNT_LATENCY];
         if (v != exp)
-          fail($sformatf("running counter %0d/%0d read 0x%012h, expected 0x%012h", focus_part, focus_kind, v, exp));
+          fail($sformatf(
+               "running counter %0d/%0d read 0x%012h, expected 0x%012h",
+               focus_part,
+               focus_kind,
+               v,
+               exp
+               ));
       end
       quiet(4);
       read_counter(focus_part, focus_kind, v, sc);
@@ -772,6 +820,8 @@ module tb_gyb_regs;
       rd(stat_addr(2, 1, 0), d, e);
       rd(stat_addr(3, 2, 1), d, e);
       if (d != 32'h1234) fail("high word is not the latched one");
+      rd(stat_addr(3, 2, 1), d, e);
+      if (d != 32'h1234) fail("second high word read is not the latched one");
     end
     check_all_counters("after presets");
   endtask
