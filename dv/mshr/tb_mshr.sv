@@ -19,8 +19,8 @@ module tb_mshr;
   // CLOCK AND RESET
   logic clk = 1'b0;
   always #5 clk = !clk;
-  logic rst_n;
-  longint cyc = 0;
+  logic                        rst_n;
+  longint                      cyc = 0;
 
   // DUT PORTS
   cfg_t                        cfg;
@@ -55,38 +55,38 @@ module tb_mshr;
   logic                        rd_error_evt;
 
   gyb_mshr u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_cfg            (cfg),
-    .i_cmd            (cmd),
-    .i_alloc_valid    (alloc_valid),
-    .i_alloc          (alloc),
-    .o_ans_valid      (ans_valid),
-    .o_ans            (ans),
-    .o_wb_open_valid  (wb_open_valid),
-    .o_wb_open        (wb_open),
-    .i_wb_free        (wb_free),
-    .i_mshr_free_valid(mshr_free_valid),
-    .i_mshr_free_idx  (mshr_free_idx),
-    .o_fill_valid     (fill_valid),
-    .o_fill           (fill),
-    .i_fill_ready     (fill_ready),
-    .o_fwdq_valid     (fwdq_valid),
-    .o_fwdq           (fwdq),
-    .i_fwd_ans        (fwd_ans),
-    .i_fwd_valid      (fwd_valid),
-    .i_fwd            (fwd),
-    .i_wb_done        (wb_done),
-    .o_rd_valid       (rd_valid),
-    .o_rd             (rd),
-    .i_rd_ready       (rd_ready),
-    .i_rbeat_valid    (rbeat_valid),
-    .i_rbeat          (rbeat),
-    .o_free_evt       (free_evt),
-    .o_busy           (busy),
-    .o_unusable       (unusable),
-    .o_rd_timeout_evt (rd_timeout_evt),
-    .o_rd_error_evt   (rd_error_evt)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_cmd            (cmd),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc          (alloc),
+      .o_ans_valid      (ans_valid),
+      .o_ans            (ans),
+      .o_wb_open_valid  (wb_open_valid),
+      .o_wb_open        (wb_open),
+      .i_wb_free        (wb_free),
+      .i_mshr_free_valid(mshr_free_valid),
+      .i_mshr_free_idx  (mshr_free_idx),
+      .o_fill_valid     (fill_valid),
+      .o_fill           (fill),
+      .i_fill_ready     (fill_ready),
+      .o_fwdq_valid     (fwdq_valid),
+      .o_fwdq           (fwdq),
+      .i_fwd_ans        (fwd_ans),
+      .i_fwd_valid      (fwd_valid),
+      .i_fwd            (fwd),
+      .i_wb_done        (wb_done),
+      .o_rd_valid       (rd_valid),
+      .o_rd             (rd),
+      .i_rd_ready       (rd_ready),
+      .i_rbeat_valid    (rbeat_valid),
+      .i_rbeat          (rbeat),
+      .o_free_evt       (free_evt),
+      .o_busy           (busy),
+      .o_unusable       (unusable),
+      .o_rd_timeout_evt (rd_timeout_evt),
+      .o_rd_error_evt   (rd_error_evt)
   );
 
   // RANDOM NUMBERS
@@ -165,30 +165,30 @@ module tb_mshr;
   bit release_req;
 
   // MODEL STATE
-  bit         m_busy          [NUM_MSHR];
-  int         m_phase         [NUM_MSHR];
-  line_addr_t m_line          [NUM_MSHR];
-  int         m_gen           [NUM_MSHR];
-  part_t      m_part          [NUM_MSHR];
-  set_t       m_set           [NUM_MSHR];
-  way_t       m_way           [NUM_MSHR];
-  bit         m_install       [NUM_MSHR];
-  bit         m_pwrite        [NUM_MSHR];
-  port_t      m_pport         [NUM_MSHR];
-  req_tag_t   m_prtag         [NUM_MSHR];
-  strb_t      m_pstrb         [NUM_MSHR];
-  bit         m_held          [NUM_MSHR];
-  line_t      m_fwd_data      [NUM_MSHR];
-  bit         m_fwd_poison    [NUM_MSHR];
-  longint     m_grant_at      [NUM_MSHR];
-  longint     m_ar_at         [NUM_MSHR];
-  bit         m_complete      [NUM_MSHR];
-  longint     m_complete_at   [NUM_MSHR];
-  bit         m_exp_err       [NUM_MSHR];
-  bit         m_exp_poison    [NUM_MSHR];
-  bit         m_orphan        [NUM_MSHR][8];
-  bit         w_busy          [NUM_WB];
-  part_t      w_part          [NUM_WB];
+  bit m_busy[NUM_MSHR];
+  int m_phase[NUM_MSHR];
+  line_addr_t m_line[NUM_MSHR];
+  int m_gen[NUM_MSHR];
+  part_t m_part[NUM_MSHR];
+  set_t m_set[NUM_MSHR];
+  way_t m_way[NUM_MSHR];
+  bit m_install[NUM_MSHR];
+  bit m_pwrite[NUM_MSHR];
+  port_t m_pport[NUM_MSHR];
+  req_tag_t m_prtag[NUM_MSHR];
+  strb_t m_pstrb[NUM_MSHR];
+  bit m_held[NUM_MSHR];
+  line_t m_fwd_data[NUM_MSHR];
+  bit m_fwd_poison[NUM_MSHR];
+  longint m_grant_at[NUM_MSHR];
+  longint m_ar_at[NUM_MSHR];
+  bit m_complete[NUM_MSHR];
+  longint m_complete_at[NUM_MSHR];
+  bit m_exp_err[NUM_MSHR];
+  bit m_exp_poison[NUM_MSHR];
+  bit m_orphan[NUM_MSHR][8];
+  bit w_busy[NUM_WB];
+  part_t w_part[NUM_WB];
 
   typedef struct {
     int serial;
@@ -220,45 +220,45 @@ module tb_mshr;
     longint due;
   } fwd_item_t;
 
-  dram_rsp_t   rsp_q            [$];
-  due_t        free_q           [NUM_BANKS][$];
-  due_t        wb_free_q        [$];
-  fwd_item_t   fwd_q            [$];
-  int          next_serial;
-  longint      next_tag;
+  dram_rsp_t                   rsp_q             [        $];
+  due_t                        free_q            [NUM_BANKS] [$];
+  due_t                        wb_free_q         [        $];
+  fwd_item_t                   fwd_q             [        $];
+  int                          next_serial;
+  longint                      next_tag;
 
   // Events of one cycle, applied to the decision state one cycle later
-  int          cur_mfree        [$];
-  int          cur_wfree        [$];
-  orphan_evt_t cur_orphan       [$];
-  bit          cur_release;
-  int          sav_mfree        [$];
-  int          sav_wfree        [$];
-  orphan_evt_t sav_orphan       [$];
-  bit          sav_release;
+  int                          cur_mfree         [        $];
+  int                          cur_wfree         [        $];
+  orphan_evt_t                 cur_orphan        [        $];
+  bit                          cur_release;
+  int                          sav_mfree         [        $];
+  int                          sav_wfree         [        $];
+  orphan_evt_t                 sav_orphan        [        $];
+  bit                          sav_release;
 
   // Requests of the previous cycle and directed requests
   logic        [NUM_BANKS-1:0] req_prev_valid;
   alloc_req_t  [NUM_BANKS-1:0] req_prev;
-  bit          prev_free_any;
-  bit          dir_valid        [NUM_BANKS];
-  alloc_req_t  dir_req          [NUM_BANKS];
-  bit          last_ans_new     [NUM_BANKS];
-  alloc_ans_t  last_ans         [NUM_BANKS];
+  bit                          prev_free_any;
+  bit                          dir_valid         [NUM_BANKS];
+  alloc_req_t                  dir_req           [NUM_BANKS];
+  bit                          last_ans_new      [NUM_BANKS];
+  alloc_ans_t                  last_ans          [NUM_BANKS];
 
   // Driven items
   fwd_ans_e    [NUM_BANKS-1:0] fwd_ans_r;
-  bit          same_fwd_en_r;
-  line_t       same_fwd_line_r;
-  bit          same_fwd_poison_r;
-  bit          fwd_send_valid_r;
-  fwd_line_t   fwd_send_r;
-  int          drv_rsp_serial;
-  int          drv_rsp_beat;
-  int          same_fwd_port;
+  bit                          same_fwd_en_r;
+  line_t                       same_fwd_line_r;
+  bit                          same_fwd_poison_r;
+  bit                          fwd_send_valid_r;
+  fwd_line_t                   fwd_send_r;
+  int                          drv_rsp_serial;
+  int                          drv_rsp_beat;
+  int                          same_fwd_port;
 
   // STATISTICS
-  int errors = 0;
+  int                          errors = 0;
   int n_grant, n_park, n_retry, n_error_ans;
   int n_fill, n_fill_fwd, n_fill_held, n_fill_dram;
   int n_to_model, n_err_model, n_ambig, n_to_dut, n_err_dut, n_late_beats;
@@ -274,6 +274,7 @@ module tb_mshr;
   longint ar_lat_sum;
   int ar_lat_n;
   int ar_lat_max;
+  int ar_lat_min = 1 << 30;
 
   task automatic fail(string msg);
     errors++;
@@ -307,8 +308,9 @@ module tb_mshr;
 
   function automatic int way_find(int b, set_t s, way_t w);
     for (int i = 0; i < NUM_MSHR; i++) begin
-      if (m_busy[i] && m_install[i] && int'(line_bank(m_line[i])) == b && m_set[i] == s
-          && m_way[i] == w) begin
+      if (m_busy[i] && m_install[i] && int'(line_bank(
+              m_line[i]
+          )) == b && m_set[i] == s && m_way[i] == w) begin
         return i;
       end
     end
@@ -435,8 +437,9 @@ module tb_mshr;
       rneed_w[b] = 1'b0;
       exp_wb_open[b] = 1'b0;
       if (ans_valid[b] !== req_prev_valid[b]) begin
-        fail($sformatf("bank %0d answer valid %0b for request valid %0b", b, ans_valid[b],
-                       req_prev_valid[b]));
+        fail($sformatf(
+             "bank %0d answer valid %0b for request valid %0b", b, ans_valid[b], req_prev_valid[b]
+             ));
         continue;
       end
       if (!req_prev_valid[b]) continue;
@@ -451,11 +454,11 @@ module tb_mshr;
         ALLOC_MISS, ALLOC_BYPASS_RD: begin
           if (cam >= 0) begin
             if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(m_gen[cam]))
-              fail($sformatf("bank %0d miss on a CAM line: want PARK(%0d) got %s", b, cam,
-                             a.ans.name()));
+              fail($sformatf(
+                   "bank %0d miss on a CAM line: want PARK(%0d) got %s", b, cam, a.ans.name()));
           end else if (lo) begin
-            if (a.ans != ANS_ERROR) fail($sformatf("bank %0d no usable MSHR: want ERROR got %s",
-                                                   b, a.ans.name()));
+            if (a.ans != ANS_ERROR)
+              fail($sformatf("bank %0d no usable MSHR: want ERROR got %s", b, a.ans.name()));
           end else if (hi) begin
             if (a.ans != ANS_ERROR && a.ans != ANS_RETRY)
               fail($sformatf("bank %0d: want ERROR or RETRY got %s", b, a.ans.name()));
@@ -468,8 +471,8 @@ module tb_mshr;
         ALLOC_FULLW: begin
           if (cam >= 0) begin
             if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam))
-              fail($sformatf("bank %0d full write on a CAM line: want PARK got %s", b,
-                             a.ans.name()));
+              fail($sformatf("bank %0d full write on a CAM line: want PARK got %s", b, a.ans.name()
+                   ));
           end else begin
             resource   = 1'b1;
             rneed_w[b] = r.need_wb;
@@ -490,8 +493,8 @@ module tb_mshr;
         ALLOC_VICPEND: begin
           if (vic >= 0) begin
             if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(vic) || a.mref.gen != gen_t'(m_gen[vic]))
-              fail($sformatf("bank %0d victim pending: want PARK(%0d) got %s", b, vic,
-                             a.ans.name()));
+              fail($sformatf("bank %0d victim pending: want PARK(%0d) got %s", b, vic, a.ans.name()
+                   ));
           end else if (a.ans != ANS_RETRY) begin
             fail($sformatf("bank %0d victim not pending: want RETRY got %s", b, a.ans.name()));
           end
@@ -501,9 +504,9 @@ module tb_mshr;
 
       case (a.ans)
         ANS_GRANT: n_grant++;
-        ANS_PARK: n_park++;
+        ANS_PARK:  n_park++;
         ANS_RETRY: n_retry++;
-        default: n_error_ans++;
+        default:   n_error_ans++;
       endcase
       if (a.ans == ANS_ERROR && released) n_error_after_release++;
 
@@ -516,26 +519,27 @@ module tb_mshr;
             if (m_busy[i] || fully_orphaned(i) || taken_m[i]) begin
               fail($sformatf("bank %0d granted MSHR %0d that is not free", b, i));
             end else if (int'(a.mref.gen) != next_gen_model(i)) begin
-              fail($sformatf("bank %0d MSHR %0d generation %0d, want %0d", b, i, a.mref.gen,
-                             next_gen_model(i)));
+              fail($sformatf(
+                   "bank %0d MSHR %0d generation %0d, want %0d", b, i, a.mref.gen, next_gen_model(i)
+                   ));
             end
             taken_m[i] = 1'b1;
             g_m[r.part]++;
-            m_busy[i]       = 1'b1;
-            m_phase[i]      = P_QUERY;
-            m_line[i]       = r.addr;
-            m_gen[i]        = int'(a.mref.gen);
-            m_part[i]       = r.part;
-            m_set[i]        = r.set;
-            m_way[i]        = r.way;
-            m_install[i]    = r.kind == ALLOC_MISS;
-            m_pwrite[i]     = r.is_write;
-            m_pport[i]      = r.port;
-            m_prtag[i]      = r.rtag;
-            m_pstrb[i]      = r.is_write ? r.strb : '0;
-            m_held[i]       = 1'b0;
-            m_grant_at[i]   = cyc;
-            m_complete[i]   = 1'b0;
+            m_busy[i]     = 1'b1;
+            m_phase[i]    = P_QUERY;
+            m_line[i]     = r.addr;
+            m_gen[i]      = int'(a.mref.gen);
+            m_part[i]     = r.part;
+            m_set[i]      = r.set;
+            m_way[i]      = r.way;
+            m_install[i]  = r.kind == ALLOC_MISS;
+            m_pwrite[i]   = r.is_write;
+            m_pport[i]    = r.port;
+            m_prtag[i]    = r.rtag;
+            m_pstrb[i]    = r.is_write ? r.strb : '0;
+            m_held[i]     = 1'b0;
+            m_grant_at[i] = cyc;
+            m_complete[i] = 1'b0;
           end
           if (a.wb_valid != rneed_w[b]) begin
             fail($sformatf("bank %0d writeback entry %0b, want %0b", b, a.wb_valid, rneed_w[b]));
@@ -571,11 +575,19 @@ module tb_mshr;
       total_w += g_w[p];
     end
     if (total_m > free_m || (shared_m > 0 && shared_m > slack_m))
-      fail($sformatf("MSHR grants break the reservations (%0d grants, %0d shared, slack %0d)",
-                     total_m, shared_m, slack_m));
+      fail($sformatf(
+           "MSHR grants break the reservations (%0d grants, %0d shared, slack %0d)",
+           total_m,
+           shared_m,
+           slack_m
+           ));
     if (total_w > free_w || (shared_w > 0 && shared_w > slack_w))
-      fail($sformatf("WB grants break the reservations (%0d grants, %0d shared, slack %0d)",
-                     total_w, shared_w, slack_w));
+      fail($sformatf(
+           "WB grants break the reservations (%0d grants, %0d shared, slack %0d)",
+           total_w,
+           shared_w,
+           slack_w
+           ));
 
     // Refusals against what is left
     free_m -= total_m;
@@ -601,8 +613,8 @@ module tb_mshr;
     // Writeback entries opened with the answer
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (wb_open_valid[b] !== exp_wb_open[b]) begin
-        fail($sformatf("bank %0d wb_open valid %0b, want %0b", b, wb_open_valid[b],
-                       exp_wb_open[b]));
+        fail($sformatf("bank %0d wb_open valid %0b, want %0b", b, wb_open_valid[b], exp_wb_open[b]
+             ));
       end else if (exp_wb_open[b]) begin
         alloc_req_t r;
         bit bypass;
@@ -621,7 +633,7 @@ module tb_mshr;
     foreach (sav_mfree[k]) begin
       int i;
       i = sav_mfree[k];
-      m_busy[i]  = 1'b0;
+      m_busy[i] = 1'b0;
       m_phase[i] = P_IDLE;
     end
     foreach (sav_wfree[k]) w_busy[sav_wfree[k]] = 1'b0;
@@ -660,8 +672,8 @@ module tb_mshr;
       held_w[p] = 0;
     end
     for (int i = 0; i < NUM_MSHR; i++) begin
-      if (busy[i] !== m_busy[i]) fail($sformatf("o_busy[%0d] = %0b, model %0b", i, busy[i],
-                                                m_busy[i]));
+      if (busy[i] !== m_busy[i])
+        fail($sformatf("o_busy[%0d] = %0b, model %0b", i, busy[i], m_busy[i]));
       if (fully_orphaned(i) && !unusable[i]) fail($sformatf("o_unusable[%0d] low", i));
       if (unusable[i] && !unusable_hi(i)) fail($sformatf("o_unusable[%0d] high", i));
       if (unusable[i]) any_unusable = 1'b1;
@@ -693,8 +705,9 @@ module tb_mshr;
       i = int'(fwdq[b].idx);
       if (seen[i]) fail($sformatf("two queries for MSHR %0d", i));
       seen[i] = 1'b1;
-      if (!m_busy[i] || m_phase[i] != P_QUERY || fwdq[b].addr != m_line[i]
-          || int'(line_bank(m_line[i])) != b) begin
+      if (!m_busy[i] || m_phase[i] != P_QUERY || fwdq[b].addr != m_line[i] || int'(line_bank(
+              m_line[i]
+          )) != b) begin
         fail($sformatf("unexpected query port %0d MSHR %0d phase %0d", b, i, m_phase[i]));
         continue;
       end
@@ -707,10 +720,10 @@ module tb_mshr;
             m_fwd_poison[i] = fwd.poison;
           end else begin
             fwd_item_t item;
-            item.idx    = i;
-            item.data   = random_line();
-            item.poison = chance(10);
-            item.due    = cyc + longint'(range(1, fwd_delay_max));
+            item.idx        = i;
+            item.data       = random_line();
+            item.poison     = chance(10);
+            item.due        = cyc + longint'(range(1, fwd_delay_max));
             m_fwd_data[i]   = item.data;
             m_fwd_poison[i] = item.poison;
             m_phase[i]      = P_FWD;
@@ -727,8 +740,8 @@ module tb_mshr;
     if (fwd_send_valid_r) begin
       int i;
       i = int'(fwd_send_r.idx);
-      if (m_phase[i] != P_FWD) fail($sformatf("forwarded line for MSHR %0d in phase %0d", i,
-                                              m_phase[i]));
+      if (m_phase[i] != P_FWD)
+        fail($sformatf("forwarded line for MSHR %0d in phase %0d", i, m_phase[i]));
       m_phase[i] = P_DONE;
     end
   endtask
@@ -749,6 +762,7 @@ module tb_mshr;
     ar_lat_sum += cyc - m_grant_at[i];
     ar_lat_n++;
     if (int'(cyc - m_grant_at[i]) > ar_lat_max) ar_lat_max = int'(cyc - m_grant_at[i]);
+    if (int'(cyc - m_grant_at[i]) < ar_lat_min) ar_lat_min = int'(cyc - m_grant_at[i]);
     m_phase[i]    = P_DRAM;
     m_ar_at[i]    = cyc;
     m_complete[i] = 1'b0;
@@ -763,7 +777,8 @@ module tb_mshr;
     r.poison[0] = chance(poison_pct);
     r.poison[1] = chance(poison_pct);
     if (r.drop || hold_new) r.ready_at = NEVER;
-    else if (chance(late_pct)) r.ready_at = cyc + longint'(int'(cfg.rd_timeout) + range(late_min, late_max));
+    else if (chance(late_pct))
+      r.ready_at = cyc + longint'(int'(cfg.rd_timeout) + range(late_min, late_max));
     else r.ready_at = cyc + longint'(range(lat_min, lat_max));
     m_exp_err[i]    = r.err[0] | r.err[1];
     m_exp_poison[i] = r.poison[0] | r.poison[1];
@@ -814,10 +829,11 @@ module tb_mshr;
         fail($sformatf("fill for MSHR %0d.%0d that is not live", i, f.mref.gen));
         continue;
       end
-      if (f.addr != m_line[i] || int'(line_bank(f.addr)) != b || f.set != m_set[i]
-          || f.way != m_way[i] || f.owner != m_part[i] || !f.prim_valid
-          || f.prim_write != m_pwrite[i] || f.prim_port != m_pport[i]
-          || f.prim_rtag != m_prtag[i] || f.prim_strb != m_pstrb[i])
+      if (f.addr != m_line[i] || int'(line_bank(
+              f.addr
+          )) != b || f.set != m_set[i] || f.way != m_way[i] || f.owner != m_part[i] ||
+              !f.prim_valid || f.prim_write != m_pwrite[i] || f.prim_port != m_pport[i] ||
+              f.prim_rtag != m_prtag[i] || f.prim_strb != m_pstrb[i])
         fail($sformatf("fill fields of MSHR %0d", i));
       case (m_phase[i])
         P_DONE: begin
@@ -834,9 +850,11 @@ module tb_mshr;
         P_DRAM: begin
           n_fill_dram++;
           if (f.resp == RESP_OKAY) begin
-            if (!m_complete[i] || m_exp_err[i]) fail($sformatf("fill of MSHR %0d before its data", i));
-            else if (f.data != mem_line(m_line[i]) || f.poison != m_exp_poison[i]
-                     || f.install != m_install[i])
+            if (!m_complete[i] || m_exp_err[i])
+              fail($sformatf("fill of MSHR %0d before its data", i));
+            else if (f.data != mem_line(
+                    m_line[i]
+                ) || f.poison != m_exp_poison[i] || f.install != m_install[i])
               fail($sformatf("fill data of MSHR %0d line %0h", i, m_line[i]));
           end else if (f.resp == RESP_SLVERR) begin
             int t;
@@ -899,7 +917,7 @@ module tb_mshr;
     int pick;
     longint tag;
     logic [63:0] victim_tag;
-    r = '0;
+    r   = '0;
     sum = 0;
     for (int k = 0; k < NUM_KINDS; k++) sum += kind_w[k];
     pick = below(sum);
@@ -942,16 +960,17 @@ module tb_mshr;
       if (chance(70)) begin
         int cand[$];
         for (int i = 0; i < NUM_MSHR; i++) begin
-          if (m_busy[i] && int'(line_bank(m_line[i])) == b
-              && (r.kind == ALLOC_SECONDARY || m_install[i]))
+          if (m_busy[i] && int'(line_bank(
+                  m_line[i]
+              )) == b && (r.kind == ALLOC_SECONDARY || m_install[i]))
             cand.push_back(i);
         end
         if (cand.size() > 0) begin
           int i;
           i = cand[below(cand.size())];
           r.addr = m_line[i];
-          r.set  = m_set[i];
-          r.way  = m_way[i];
+          r.set = m_set[i];
+          r.way = m_way[i];
         end
       end
     end
@@ -980,7 +999,7 @@ module tb_mshr;
   function automatic fwd_ans_e pick_fwd();
     int sum;
     int pick;
-    sum = fwd_w[0] + fwd_w[1] + fwd_w[2] + fwd_w[3];
+    sum  = fwd_w[0] + fwd_w[1] + fwd_w[2] + fwd_w[3];
     pick = below(sum);
     if (pick < fwd_w[0]) return FWD_NONE;
     pick -= fwd_w[0];
@@ -1053,10 +1072,10 @@ module tb_mshr;
         if (pick < 0 && fwd_q[k].due <= nxt) pick = k;
       end
       if (pick >= 0) begin
-        fwd_send_valid_r   <= 1'b1;
-        fwd_send_r.idx     <= mshr_idx_t'(fwd_q[pick].idx);
-        fwd_send_r.data    <= fwd_q[pick].data;
-        fwd_send_r.poison  <= fwd_q[pick].poison;
+        fwd_send_valid_r  <= 1'b1;
+        fwd_send_r.idx    <= mshr_idx_t'(fwd_q[pick].idx);
+        fwd_send_r.data   <= fwd_q[pick].data;
+        fwd_send_r.poison <= fwd_q[pick].poison;
         fwd_q.delete(pick);
       end else begin
         fwd_send_valid_r <= 1'b0;
@@ -1080,15 +1099,14 @@ module tb_mshr;
         data = mem_line(rsp_q[k].addr);
         beat = rsp_q[k].sent;
         rsp_q[k].sent++;
-        drv_rsp_serial     = rsp_q[k].serial;
-        drv_rsp_beat       = beat;
-        rbeat_valid        <= 1'b1;
-        rbeat.id           <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
-        rbeat.data         <= data[beat*M_DATA_W+:M_DATA_W];
-        rbeat.resp         <= rsp_q[k].err[beat] ? (chance(50) ? RESP_SLVERR : RESP_DECERR)
-                                                 : RESP_OKAY;
-        rbeat.last         <= beat == 1;
-        rbeat.poison       <= rsp_q[k].poison[beat];
+        drv_rsp_serial = rsp_q[k].serial;
+        drv_rsp_beat   = beat;
+        rbeat_valid  <= 1'b1;
+        rbeat.id     <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
+        rbeat.data   <= data[beat*M_DATA_W+:M_DATA_W];
+        rbeat.resp   <= rsp_q[k].err[beat] ? (chance(50) ? RESP_SLVERR : RESP_DECERR) : RESP_OKAY;
+        rbeat.last   <= beat == 1;
+        rbeat.poison <= rsp_q[k].poison[beat];
       end
     end
 
@@ -1104,13 +1122,27 @@ module tb_mshr;
   always @(posedge clk) begin
     if (rst_n && debug) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (alloc_valid[b]) $display("%0d req b%0d %s %h", cyc, b, alloc[b].kind.name(), alloc[b].addr);
-        if (ans_valid[b]) $display("%0d ans b%0d %s %0d.%0d", cyc, b, ans[b].ans.name(), ans[b].mref.idx, ans[b].mref.gen);
-        if (fwdq_valid[b]) $display("%0d query b%0d %0d %s", cyc, b, fwdq[b].idx, fwd_ans[b].name());
+        if (alloc_valid[b])
+          $display("%0d req b%0d %s %h", cyc, b, alloc[b].kind.name(), alloc[b].addr);
+        if (ans_valid[b])
+          $display(
+              "%0d ans b%0d %s %0d.%0d", cyc, b, ans[b].ans.name(), ans[b].mref.idx, ans[b].mref.gen
+          );
+        if (fwdq_valid[b])
+          $display("%0d query b%0d %0d %s", cyc, b, fwdq[b].idx, fwd_ans[b].name());
         if (fill_valid[b] && fill_ready[b]) $display("%0d fill b%0d %0d", cyc, b, fill[b].mref.idx);
         if (mshr_free_valid[b]) $display("%0d free b%0d %0d", cyc, b, mshr_free_idx[b]);
       end
-      $display("%0d busy %h", cyc, busy);
+      if (rbeat_valid)
+        $display(
+            "%0d beat %0d.%0d last %0b",
+            cyc,
+            rbeat.id[MSHR_W-1:0],
+            rbeat.id[M_ID_W-1:MSHR_W],
+            rbeat.last
+        );
+      if (cmd.release_rd_orphans) $display("%0d release", cyc);
+      $display("%0d busy %h unusable %h", cyc, busy, unusable);
     end
   end
 
@@ -1188,9 +1220,9 @@ module tb_mshr;
     rbeat <= '0;
     cmd <= '0;
     for (int i = 0; i < NUM_MSHR; i++) begin
-      m_busy[i] = 1'b0;
+      m_busy[i]  = 1'b0;
       m_phase[i] = P_IDLE;
-      m_gen[i] = 0;
+      m_gen[i]   = 0;
       for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
     end
     for (int e = 0; e < NUM_WB; e++) w_busy[e] = 1'b0;
@@ -1428,8 +1460,10 @@ module tb_mshr;
   task automatic test_orphans();
     alloc_ans_t a;
     int waited;
+    int picked[$];
+    bit used[NUM_MSHR];
     cfg.rd_timeout = 16'd24;
-    drop_pct = 100;
+    hold_new = 1'b1;
     fwd_w = '{100, 0, 0, 0};
     kind_w = '{70, 5, 5, 5, 15, 0};
     lines_per_bank = 0;
@@ -1462,15 +1496,46 @@ module tb_mshr;
         break;
       end
     end
-    if (n_to_dut != n_to_model) fail($sformatf("%0d timeout events, model %0d", n_to_dut,
-                                                n_to_model));
+    if (n_to_dut != n_to_model)
+      fail($sformatf("%0d timeout events, model %0d", n_to_dut, n_to_model));
     if (n_to_model < NUM_MSHR * 8) fail("fewer timeouts than generations");
+
+    // Late responses of a few entries: each one makes its entry usable again at its last beat
+    foreach (used[i]) used[i] = 1'b0;
+    foreach (rsp_q[k]) begin
+      if (picked.size() < 8 && !used[rsp_q[k].idx]) begin
+        used[rsp_q[k].idx] = 1'b1;
+        picked.push_back(rsp_q[k].serial);
+      end
+    end
+    r_pct = 30;
+    foreach (picked[k]) release_rsp(picked[k]);
+    foreach (picked[k]) while (find_rsp(picked[k]) >= 0) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if ($countones(~unusable) != picked.size()) fail("late responses did not restore their MSHRs");
+    hold_new = 1'b0;
+    cfg.rd_timeout = 16'd800;
+    traffic_on = 1'b1;
+    repeat (400) @(negedge clk);
+    traffic_on = 1'b0;
+    waited = 0;
+    while (model_busy_count() != 0) begin
+      @(negedge clk);
+      if (++waited > 2000) begin
+        fail("entries stay busy");
+        break;
+      end
+    end
+
+    // The remaining responses are lost for good before firmware releases their IDs
+    foreach (rsp_q[k]) begin
+      rsp_q[k].drop = 1'b1;
+      rsp_q[k].ready_at = NEVER;
+    end
     release_req = 1'b1;
     released = 1'b1;
     repeat (3) @(negedge clk);
     if (unusable != '0) fail("o_unusable not cleared by the release");
-    drop_pct = 0;
-    cfg.rd_timeout = 16'd800;
     run_random(3000);
     if (n_error_after_release != 0) fail("ERROR answers after the release");
   endtask
@@ -1498,7 +1563,7 @@ module tb_mshr;
              real'(n_window_fills) / real'(window_end - window_start));
     $display("MEASURE mshr_reads_in_flight %0.1f",
              real'(n_inflight_sum) / real'(window_end - window_start));
-    $display("MEASURE mshr_grant_to_ar min 1 avg %0.2f max %0d cycles",
+    $display("MEASURE mshr_answer_to_ar min %0d avg %0.2f max %0d cycles", ar_lat_min,
              real'(ar_lat_sum) / real'(ar_lat_n), ar_lat_max);
   endtask
 
@@ -1539,12 +1604,19 @@ module tb_mshr;
     endcase
     if (n_to_dut + n_err_dut != n_to_model + n_err_model + n_ambig || n_to_dut < n_to_model
         || n_err_dut < n_err_model)
-      fail($sformatf("events: %0d timeouts %0d errors, model %0d timeouts %0d errors %0d either",
-                     n_to_dut, n_err_dut, n_to_model, n_err_model, n_ambig));
-    $display("%s seed %0d: %0d cycles, grant %0d, park %0d, retry %0d, error %0d", test_name,
-             seed, cyc, n_grant, n_park, n_retry, n_error_ans);
-    $display("fills %0d (dram %0d, forwarded %0d, held %0d), timeouts %0d, errors %0d, late beats %0d",
-             n_fill, n_fill_dram, n_fill_fwd, n_fill_held, n_to_model, n_err_model, n_late_beats);
+      fail($sformatf(
+           "events: %0d timeouts %0d errors, model %0d timeouts %0d errors %0d either",
+           n_to_dut,
+           n_err_dut,
+           n_to_model,
+           n_err_model,
+           n_ambig
+           ));
+    $display("%s seed %0d: %0d cycles, grant %0d, park %0d, retry %0d, error %0d", test_name, seed,
+             cyc, n_grant, n_park, n_retry, n_error_ans);
+    $display(
+        "fills %0d (dram %0d, forwarded %0d, held %0d), timeouts %0d, errors %0d, late beats %0d",
+        n_fill, n_fill_dram, n_fill_fwd, n_fill_held, n_to_model, n_err_model, n_late_beats);
     if (errors != 0) begin
       $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
       $fatal(1);
