@@ -13,118 +13,118 @@ module tb_gyb_wbuf;
   always #1 clk = !clk;
 
   // DUT SIGNALS
-  cfg_t                                i_cfg;
-  cfg_cmd_t                            i_cmd;
-  logic        [NUM_BANKS-1:0]         wb_open_valid;
-  wb_open_t    [NUM_BANKS-1:0]         wb_open;
-  logic        [NUM_WB-1:0]            wb_free;
-  logic        [NUM_BANKS-1:0]         stage_valid;
-  stage_line_t [NUM_BANKS-1:0]         stage;
-  logic        [NUM_BANKS-1:0]         stage_ready;
-  logic        [WB_QUERY_PORTS-1:0]    fwdq_valid;
-  fwd_query_t  [WB_QUERY_PORTS-1:0]    fwdq;
-  fwd_ans_e    [WB_QUERY_PORTS-1:0]    fwd_ans;
-  logic                                fwd_valid;
-  fwd_line_t                           fwd;
-  logic                                wb_done;
-  logic                                rd_valid;
-  dram_rd_t                            rd;
-  logic                                rd_ready;
-  logic                                rbeat_valid;
-  dram_rbeat_t                         rbeat;
-  logic                                wr_timeout_evt;
-  logic                                wr_error_evt;
-  logic                                m_awvalid;
-  logic                                m_awready;
-  logic        [M_ID_W-1:0]            m_awid;
-  logic        [ADDR_W-1:0]            m_awaddr;
-  logic        [7:0]                   m_awlen;
-  logic        [2:0]                   m_awsize;
-  logic        [1:0]                   m_awburst;
-  logic        [USER_W-1:0]            m_awuser;
-  logic                                m_wvalid;
-  logic                                m_wready;
-  logic        [M_DATA_W-1:0]          m_wdata;
-  logic        [M_STRB_W-1:0]          m_wstrb;
-  logic                                m_wlast;
-  logic                                m_wuser;
-  logic                                m_bvalid;
-  logic                                m_bready;
-  logic        [M_ID_W-1:0]            m_bid;
-  logic        [1:0]                   m_bresp;
-  logic                                m_arvalid;
-  logic                                m_arready;
-  logic        [M_ID_W-1:0]            m_arid;
-  logic        [ADDR_W-1:0]            m_araddr;
-  logic        [7:0]                   m_arlen;
-  logic        [2:0]                   m_arsize;
-  logic        [1:0]                   m_arburst;
-  logic        [USER_W-1:0]            m_aruser;
-  logic                                m_rvalid;
-  logic                                m_rready;
-  logic        [M_ID_W-1:0]            m_rid;
-  logic        [M_DATA_W-1:0]          m_rdata;
-  logic        [1:0]                   m_rresp;
-  logic                                m_rlast;
-  logic                                m_ruser;
+  cfg_t                             i_cfg;
+  cfg_cmd_t                         i_cmd;
+  logic        [     NUM_BANKS-1:0] wb_open_valid;
+  wb_open_t    [     NUM_BANKS-1:0] wb_open;
+  logic        [        NUM_WB-1:0] wb_free;
+  logic        [     NUM_BANKS-1:0] stage_valid;
+  stage_line_t [     NUM_BANKS-1:0] stage;
+  logic        [     NUM_BANKS-1:0] stage_ready;
+  logic        [WB_QUERY_PORTS-1:0] fwdq_valid;
+  fwd_query_t  [WB_QUERY_PORTS-1:0] fwdq;
+  fwd_ans_e    [WB_QUERY_PORTS-1:0] fwd_ans;
+  logic                             fwd_valid;
+  fwd_line_t                        fwd;
+  logic                             wb_done;
+  logic                             rd_valid;
+  dram_rd_t                         rd;
+  logic                             rd_ready;
+  logic                             rbeat_valid;
+  dram_rbeat_t                      rbeat;
+  logic                             wr_timeout_evt;
+  logic                             wr_error_evt;
+  logic                             m_awvalid;
+  logic                             m_awready;
+  logic        [        M_ID_W-1:0] m_awid;
+  logic        [        ADDR_W-1:0] m_awaddr;
+  logic        [               7:0] m_awlen;
+  logic        [               2:0] m_awsize;
+  logic        [               1:0] m_awburst;
+  logic        [        USER_W-1:0] m_awuser;
+  logic                             m_wvalid;
+  logic                             m_wready;
+  logic        [      M_DATA_W-1:0] m_wdata;
+  logic        [      M_STRB_W-1:0] m_wstrb;
+  logic                             m_wlast;
+  logic                             m_wuser;
+  logic                             m_bvalid;
+  logic                             m_bready;
+  logic        [        M_ID_W-1:0] m_bid;
+  logic        [               1:0] m_bresp;
+  logic                             m_arvalid;
+  logic                             m_arready;
+  logic        [        M_ID_W-1:0] m_arid;
+  logic        [        ADDR_W-1:0] m_araddr;
+  logic        [               7:0] m_arlen;
+  logic        [               2:0] m_arsize;
+  logic        [               1:0] m_arburst;
+  logic        [        USER_W-1:0] m_aruser;
+  logic                             m_rvalid;
+  logic                             m_rready;
+  logic        [        M_ID_W-1:0] m_rid;
+  logic        [      M_DATA_W-1:0] m_rdata;
+  logic        [               1:0] m_rresp;
+  logic                             m_rlast;
+  logic                             m_ruser;
 
   gyb_wbuf u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_cfg            (i_cfg),
-    .i_cmd            (i_cmd),
-    .i_wb_open_valid  (wb_open_valid),
-    .i_wb_open        (wb_open),
-    .o_wb_free        (wb_free),
-    .i_stage_valid    (stage_valid),
-    .i_stage          (stage),
-    .o_stage_ready    (stage_ready),
-    .i_fwdq_valid     (fwdq_valid),
-    .i_fwdq           (fwdq),
-    .o_fwd_ans        (fwd_ans),
-    .o_fwd_valid      (fwd_valid),
-    .o_fwd            (fwd),
-    .o_wb_done        (wb_done),
-    .i_rd_valid       (rd_valid),
-    .i_rd             (rd),
-    .o_rd_ready       (rd_ready),
-    .o_rbeat_valid    (rbeat_valid),
-    .o_rbeat          (rbeat),
-    .o_wr_timeout_evt (wr_timeout_evt),
-    .o_wr_error_evt   (wr_error_evt),
-    .o_m_awvalid      (m_awvalid),
-    .i_m_awready      (m_awready),
-    .o_m_awid         (m_awid),
-    .o_m_awaddr       (m_awaddr),
-    .o_m_awlen        (m_awlen),
-    .o_m_awsize       (m_awsize),
-    .o_m_awburst      (m_awburst),
-    .o_m_awuser       (m_awuser),
-    .o_m_wvalid       (m_wvalid),
-    .i_m_wready       (m_wready),
-    .o_m_wdata        (m_wdata),
-    .o_m_wstrb        (m_wstrb),
-    .o_m_wlast        (m_wlast),
-    .o_m_wuser        (m_wuser),
-    .i_m_bvalid       (m_bvalid),
-    .o_m_bready       (m_bready),
-    .i_m_bid          (m_bid),
-    .i_m_bresp        (m_bresp),
-    .o_m_arvalid      (m_arvalid),
-    .i_m_arready      (m_arready),
-    .o_m_arid         (m_arid),
-    .o_m_araddr       (m_araddr),
-    .o_m_arlen        (m_arlen),
-    .o_m_arsize       (m_arsize),
-    .o_m_arburst      (m_arburst),
-    .o_m_aruser       (m_aruser),
-    .i_m_rvalid       (m_rvalid),
-    .o_m_rready       (m_rready),
-    .i_m_rid          (m_rid),
-    .i_m_rdata        (m_rdata),
-    .i_m_rresp        (m_rresp),
-    .i_m_rlast        (m_rlast),
-    .i_m_ruser        (m_ruser)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (i_cfg),
+      .i_cmd           (i_cmd),
+      .i_wb_open_valid (wb_open_valid),
+      .i_wb_open       (wb_open),
+      .o_wb_free       (wb_free),
+      .i_stage_valid   (stage_valid),
+      .i_stage         (stage),
+      .o_stage_ready   (stage_ready),
+      .i_fwdq_valid    (fwdq_valid),
+      .i_fwdq          (fwdq),
+      .o_fwd_ans       (fwd_ans),
+      .o_fwd_valid     (fwd_valid),
+      .o_fwd           (fwd),
+      .o_wb_done       (wb_done),
+      .i_rd_valid      (rd_valid),
+      .i_rd            (rd),
+      .o_rd_ready      (rd_ready),
+      .o_rbeat_valid   (rbeat_valid),
+      .o_rbeat         (rbeat),
+      .o_wr_timeout_evt(wr_timeout_evt),
+      .o_wr_error_evt  (wr_error_evt),
+      .o_m_awvalid     (m_awvalid),
+      .i_m_awready     (m_awready),
+      .o_m_awid        (m_awid),
+      .o_m_awaddr      (m_awaddr),
+      .o_m_awlen       (m_awlen),
+      .o_m_awsize      (m_awsize),
+      .o_m_awburst     (m_awburst),
+      .o_m_awuser      (m_awuser),
+      .o_m_wvalid      (m_wvalid),
+      .i_m_wready      (m_wready),
+      .o_m_wdata       (m_wdata),
+      .o_m_wstrb       (m_wstrb),
+      .o_m_wlast       (m_wlast),
+      .o_m_wuser       (m_wuser),
+      .i_m_bvalid      (m_bvalid),
+      .o_m_bready      (m_bready),
+      .i_m_bid         (m_bid),
+      .i_m_bresp       (m_bresp),
+      .o_m_arvalid     (m_arvalid),
+      .i_m_arready     (m_arready),
+      .o_m_arid        (m_arid),
+      .o_m_araddr      (m_araddr),
+      .o_m_arlen       (m_arlen),
+      .o_m_arsize      (m_arsize),
+      .o_m_arburst     (m_arburst),
+      .o_m_aruser      (m_aruser),
+      .i_m_rvalid      (m_rvalid),
+      .o_m_rready      (m_rready),
+      .i_m_rid         (m_rid),
+      .i_m_rdata       (m_rdata),
+      .i_m_rresp       (m_rresp),
+      .i_m_rlast       (m_rlast),
+      .i_m_ruser       (m_ruser)
   );
 
   // RANDOM NUMBERS
@@ -171,8 +171,7 @@ module tb_gyb_wbuf;
     errors++;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
     if (errors == 20) begin
-      $display("FAIL: too many errors");
-      $finish(1);
+      $fatal(1, "FAIL: too many errors");
     end
   endtask
 
@@ -180,8 +179,8 @@ module tb_gyb_wbuf;
   typedef enum int {
     FATE_OK,
     FATE_SLVERR,
-    FATE_LATE,     // B withheld, delivered later
-    FATE_RELEASE   // B withheld, never delivered, hold released by firmware
+    FATE_LATE,    // B withheld, delivered later
+    FATE_RELEASE  // B withheld, never delivered, hold released by firmware
   } fate_e;
 
   typedef struct {
@@ -198,7 +197,7 @@ module tb_gyb_wbuf;
     bit         aw_done;
     longint     aw_cycle;
     bit         w_done;
-    bit         b_done;     // B delivered on time or late
+    bit         b_done;       // B delivered on time or late
     bit         held;
     bit         released;
     int         fwd_waiting;  // DATA answers not yet delivered
@@ -206,24 +205,24 @@ module tb_gyb_wbuf;
     longint     free_cycle;
   } ent_t;
 
-  ent_t   ent[NUM_WB];
+  ent_t   ent           [     NUM_WB];
   longint seq_next = 0;
-  int     young_entry[line_addr_t];  // youngest entry ever opened for the line
-  longint young_seq[line_addr_t];
+  int     young_entry   [line_addr_t];  // youngest entry ever opened for the line
+  longint young_seq     [line_addr_t];
 
   // Forwards expected per MSHR
-  bit    fwd_exp[NUM_MSHR];
-  int    fwd_exp_entry[NUM_MSHR];
-  line_t fwd_exp_data[NUM_MSHR];
-  bit    fwd_exp_poison[NUM_MSHR];
-  longint fwd_exp_cycle[NUM_MSHR];
+  bit     fwd_exp       [   NUM_MSHR];
+  int     fwd_exp_entry [   NUM_MSHR];
+  line_t  fwd_exp_data  [   NUM_MSHR];
+  bit     fwd_exp_poison[   NUM_MSHR];
+  longint fwd_exp_cycle [   NUM_MSHR];
 
   // Victim staging queues per bank
-  int    stage_q[NUM_BANKS][$];
+  int     stage_q       [  NUM_BANKS]                                             [$];
 
   // Expected DRAM contents after every write lands, and the DRAM itself
-  line_t mem_exp[line_addr_t];
-  line_t mem[line_addr_t];
+  line_t  mem_exp       [line_addr_t];
+  line_t  mem           [line_addr_t];
 
   function automatic line_t mem_read(line_addr_t a);
     if (mem.exists(a)) return mem[a];
@@ -246,10 +245,10 @@ module tb_gyb_wbuf;
   // Expected answer from the youngest entry of the line
   function automatic fwd_ans_e model_answer(line_addr_t a, output int data_entry);
     int     young;
-    longint young_seq;
+    longint seq;
     bit     any_held;
-    young     = -1;
-    any_held  = 0;
+    young      = -1;
+    any_held   = 0;
     data_entry = -1;
     for (int e = 0; e < NUM_WB; e++) begin
       if (ent[e].busy && ent[e].addr == a) begin
@@ -259,8 +258,8 @@ module tb_gyb_wbuf;
     // Once the youngest write of the line is gone, DRAM holds the newest data
     if (young_entry.exists(a)) begin
       young = young_entry[a];
-      young_seq = this_young_seq(a);
-      if (!ent[young].busy || ent[young].seq != young_seq) young = -1;
+      seq   = this_young_seq(a);
+      if (!ent[young].busy || ent[young].seq != seq) young = -1;
     end
     if (young < 0) return FWD_NONE;
     if (!ent[young].partial && !(ent[young].held && !ent[young].b_done &&
@@ -293,13 +292,12 @@ module tb_gyb_wbuf;
     bit     withheld;
   } b_pending_t;
 
-  rd_req_t      rd_expect_q[$];  // granted reads in grant order
+  rd_req_t      rd_expect_q    [  $];  // granted reads in grant order
   rd_req_t      rd_cur;
-  bit           rd_cur_valid;
-  rd_inflight_t rd_fly[$];
-  bit           rd_id_busy[256];
+  rd_inflight_t rd_fly         [  $];
+  bit           rd_id_busy     [256];
   int           rd_outstanding;
-  dram_rbeat_t  rbeat_exp_q[$];
+  dram_rbeat_t  rbeat_exp_q    [  $];
   typedef struct {
     logic [M_DATA_W-1:0] data;
     logic [M_STRB_W-1:0] strb;
@@ -307,51 +305,47 @@ module tb_gyb_wbuf;
     logic                user;
   } w_beat_t;
 
-  int           aw_q[$];  // entries whose AW arrived, waiting for W
-  w_beat_t      wbeat_q[$];
-  int           w_beat;
-  line_t        w_data;
-  strb_t        w_strb;
-  b_pending_t   b_q[$];
-  bit           b_cur_valid;
-  int           b_cur_entry;
-  int           b_done_exp;
-  int           b_err_exp;
-  bit           exp_done_pulse;
-  bit           exp_err_pulse;
-  int           timeouts_seen;
+  int aw_q[$];  // entries whose AW arrived, waiting for W
+  w_beat_t wbeat_q[$];
+  int w_beat;
+  b_pending_t b_q[$];
+  bit b_cur_valid;
+  int b_cur_entry;
+  bit exp_done_pulse;
+  bit exp_err_pulse;
+  int timeouts_seen;
 
   // TRAFFIC KNOBS
-  int unsigned  p_open;
-  int unsigned  p_partial;
-  int unsigned  p_query;
-  int unsigned  p_read;
-  int unsigned  p_awready;
-  int unsigned  p_wready;
-  int unsigned  p_arready;
-  int unsigned  p_rvalid;
-  int unsigned  p_slverr;
-  int unsigned  ar_period;  // nonzero: arready every ar_period cycles only
-  int unsigned  aw_period;
-  int unsigned  b_lat_min;
-  int unsigned  b_lat_max;
-  int unsigned  r_lat_min;
-  int unsigned  r_lat_max;
+  int unsigned p_open;
+  int unsigned p_partial;
+  int unsigned p_query;
+  int unsigned p_read;
+  int unsigned p_awready;
+  int unsigned p_wready;
+  int unsigned p_arready;
+  int unsigned p_rvalid;
+  int unsigned p_slverr;
+  int unsigned ar_period;  // nonzero: arready every ar_period cycles only
+  int unsigned aw_period;
+  int unsigned b_lat_min;
+  int unsigned b_lat_max;
+  int unsigned r_lat_min;
+  int unsigned r_lat_max;
   bit [NUM_PARTS-1:0] open_parts;
   bit [NUM_PARTS-1:0] read_parts;
-  int           entry_part[NUM_WB];  // -1: any partition
-  bit           traffic_on;
-  bit           in_reset;
-  bit           part_lines;
-  bit           queries_on;
-  line_addr_t   withhold_line;
-  bit           withhold_valid;
-  fate_e        withhold_fate;
-  line_addr_t   forced_open_line;
-  bit           forced_open_valid;
-  bit           forced_open_partial;
-  int           aw_count[NUM_PARTS];
-  int           ar_count[NUM_PARTS];
+  int entry_part[NUM_WB];  // -1: any partition
+  bit traffic_on;
+  bit in_reset;
+  bit part_lines;
+  bit queries_on;
+  line_addr_t withhold_line;
+  bit withhold_valid;
+  fate_e withhold_fate;
+  line_addr_t forced_open_line;
+  bit forced_open_valid;
+  bit forced_open_partial;
+  int aw_count[NUM_PARTS];
+  int ar_count[NUM_PARTS];
 
   function automatic line_addr_t footprint_line(int bank);
     int unsigned k;
@@ -364,7 +358,7 @@ module tb_gyb_wbuf;
     i_cfg = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       i_cfg.table_active[p].pooled = 1'b1;
-      i_cfg.table_active[p].size   = 4'd8;
+      i_cfg.table_active[p].size = 4'd8;
       i_cfg.table_active[p].way_mask = '1;
     end
   endtask
@@ -381,7 +375,6 @@ module tb_gyb_wbuf;
     rd_fly.delete();
     for (int i = 0; i < 256; i++) rd_id_busy[i] = 0;
     rd_outstanding = 0;
-    rd_cur_valid = 0;
     rbeat_exp_q.delete();
     aw_q.delete();
     wbeat_q.delete();
@@ -395,8 +388,8 @@ module tb_gyb_wbuf;
   endtask
 
   // PER-CYCLE CHECKS (values of the cycle that ends at this edge)
-  task automatic sample();
-    int      de;
+  task automatic sample ();
+    int       de;
     fwd_ans_e exp_ans;
 
     // Frees
@@ -457,24 +450,24 @@ module tb_gyb_wbuf;
         int e;
         e = wb_open[b].idx;
         for (int f = 0; f < NUM_WB; f++)
-          if (f != e && write_open(f) && ent[f].addr == wb_open[b].addr) n_same_line_open++;
+        if (f != e && write_open(f) && ent[f].addr == wb_open[b].addr) n_same_line_open++;
         if (ent[e].free_cycle == cycle - 1) n_reopen_next++;
         if (wb_open[b].partial) n_partial++;
-        ent[e].busy     = 1;
-        ent[e].addr     = wb_open[b].addr;
-        ent[e].partial  = wb_open[b].partial;
-        ent[e].charge   = wb_open[b].charge;
-        ent[e].seq      = seq_next++;
+        ent[e].busy              = 1;
+        ent[e].addr              = wb_open[b].addr;
+        ent[e].partial           = wb_open[b].partial;
+        ent[e].charge            = wb_open[b].charge;
+        ent[e].seq               = seq_next++;
         young_entry[ent[e].addr] = e;
-        young_seq[ent[e].addr] = ent[e].seq;
-        ent[e].gen      = ent[e].gen + 4'd1;
-        ent[e].aw_done  = 0;
-        ent[e].w_done   = 0;
-        ent[e].b_done   = 0;
-        ent[e].held     = 0;
-        ent[e].released = 0;
-        ent[e].staged   = 0;
-        ent[e].fwd_waiting = 0;
+        young_seq[ent[e].addr]   = ent[e].seq;
+        ent[e].gen               = ent[e].gen + 4'd1;
+        ent[e].aw_done           = 0;
+        ent[e].w_done            = 0;
+        ent[e].b_done            = 0;
+        ent[e].held              = 0;
+        ent[e].released          = 0;
+        ent[e].staged            = 0;
+        ent[e].fwd_waiting       = 0;
         if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
           mem_exp[ent[e].addr] = merge(mem_exp_read(ent[e].addr), ent[e].data, ent[e].strb);
       end
@@ -487,13 +480,18 @@ module tb_gyb_wbuf;
         exp_ans = model_answer(fwdq[q].addr, de);
         n_ans[exp_ans]++;
         for (int b = 0; b < NUM_BANKS; b++)
-          if (wb_open_valid[b] && wb_open[b].addr == fwdq[q].addr) n_open_query_same_cycle++;
+        if (wb_open_valid[b] && wb_open[b].addr == fwdq[q].addr) n_open_query_same_cycle++;
         if (fwd_ans[q] != exp_ans)
-          fail($sformatf("query %0d line %h: answer %s, expected %s", q, fwdq[q].addr,
-                         fwd_ans[q].name(), exp_ans.name()));
+          fail($sformatf(
+               "query %0d line %h: answer %s, expected %s",
+               q,
+               fwdq[q].addr,
+               fwd_ans[q].name(),
+               exp_ans.name()
+               ));
         if (exp_ans == FWD_DATA && fwd_ans[q] == FWD_DATA) begin
           int m;
-          m = fwdq[q].idx;
+          m                 = fwdq[q].idx;
           fwd_exp[m]        = 1;
           fwd_exp_entry[m]  = de;
           fwd_exp_data[m]   = ent[de].data;
@@ -545,7 +543,6 @@ module tb_gyb_wbuf;
     if (rd_ready && !rd_valid) fail("read ready without valid");
     if (rd_valid && rd_ready) begin
       rd_expect_q.push_back(rd_cur);
-      rd_cur_valid = 0;
     end
 
     // Read beats passed through one cycle after R
@@ -658,7 +655,9 @@ module tb_gyb_wbuf;
       int e;
       e = b_cur_entry;
       if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
-        mem[ent[e].addr] = merge(mem_read(ent[e].addr), ent[e].data, ent[e].partial ? ent[e].strb : '1);
+        mem[ent[e].addr] = merge(
+            mem_read(ent[e].addr), ent[e].data, ent[e].partial ? ent[e].strb : '1
+        );
       if (!ent[e].released) begin
         ent[e].b_done  = 1;
         exp_done_pulse = 1;
@@ -681,12 +680,11 @@ module tb_gyb_wbuf;
   endtask
 
   // STIMULUS FOR THE NEXT CYCLE
-  int r_cur = -1;
 
   task automatic drive();
-    bit [NUM_WB-1:0] used;
-    line_addr_t      used_line[NUM_BANKS];
-    bit [NUM_MSHR-1:0] mshr_used;
+    bit         [  NUM_WB-1:0] used;
+    line_addr_t                used_line [NUM_BANKS];
+    bit         [NUM_MSHR-1:0] mshr_used;
 
     // Opens, at most one per bank, on distinct free entries
     used = '0;
@@ -701,8 +699,10 @@ module tb_gyb_wbuf;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       used_line[b] = '1;
-      if (traffic_on && (chance(p_open) || (forced_open_valid && b == forced_open_line[1:0])) &&
-          stage_q[b].size() < STAGE_SLOTS) begin
+      if (traffic_on && (chance(
+              p_open
+          ) || (forced_open_valid && b == forced_open_line[1:0])) &&
+              stage_q[b].size() < STAGE_SLOTS) begin
         int e;
         int k;
         int p;
@@ -721,20 +721,20 @@ module tb_gyb_wbuf;
           else begin
             do p = rnd() % NUM_PARTS; while (!open_parts[p]);
           end
-          used[e] = 1;
-          o.idx     = wb_idx_t'(e);
-          o.charge  = part_t'(p);
+          used[e]  = 1;
+          o.idx    = wb_idx_t'(e);
+          o.charge = part_t'(p);
           if (forced_open_valid && b == forced_open_line[1:0]) begin
             o.addr    = forced_open_line;
             o.partial = forced_open_partial;
             forced_open_valid = 0;
           end else begin
-            o.addr    = footprint_line(b);
+            o.addr = footprint_line(b);
             // Separate lines per partition, so no write waits on another partition's line
             if (part_lines) o.addr[33:30] = 4'(p + 1);
             o.partial = chance(p_partial);
           end
-          used_line[b] = o.addr;
+          used_line[b]  = o.addr;
           ent[e].data   = rnd_line();
           ent[e].strb   = o.partial ? strb_t'({rnd(), rnd()}) : '1;
           ent[e].poison = chance(5);
@@ -783,7 +783,7 @@ module tb_gyb_wbuf;
           mshr_used[m] = 1;
           x.idx = mshr_idx_t'(m);
           if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
-          else if (chance(50)) x.addr = ent[rnd() % NUM_WB].addr;
+          else if (chance(50)) x.addr = ent[rnd()%NUM_WB].addr;
           else x.addr = footprint_line(rnd() % NUM_BANKS);
           fwdq_valid[q] <= 1'b1;
           fwdq[q]       <= x;
@@ -794,17 +794,15 @@ module tb_gyb_wbuf;
     // Downstream reads, held until granted
     if (!(rd_valid && !rd_ready && rst_n)) begin
       rd_valid <= 1'b0;
-      rd_cur_valid = 0;
       if (traffic_on && chance(p_read) && rd_outstanding < RD_MAX) begin
         int id;
         int p;
         id = rnd() % 256;
         if (!rd_id_busy[id] && read_parts != '0) begin
           do p = rnd() % NUM_PARTS; while (!read_parts[p]);
-          rd_cur.id   = M_ID_W'(id);
+          rd_cur.id = M_ID_W'(id);
           rd_cur.addr = footprint_line(rnd() % NUM_BANKS);
           rd_cur.part = part_t'(p);
-          rd_cur_valid = 1;
           rd_id_busy[id] = 1;
           rd_outstanding++;
           rd_valid <= 1'b1;
@@ -890,11 +888,10 @@ module tb_gyb_wbuf;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog at cycle %0d", cycle);
-      $finish(1);
+      $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
     end
     if (rst_n) begin
-      sample();
+      sample ();
       dram_sample();
     end
     if (reset_end_pending) begin
@@ -1161,20 +1158,24 @@ module tb_gyb_wbuf;
     p_wready = 100;
     b_lat_min = 1;
     b_lat_max = 3;
-    aw_period = 4;
+    aw_period = 8;
     open_parts = 8'b0000_1111;
-    for (int e = 0; e < NUM_WB; e++) entry_part[e] = (e < 8) ? (e % 3) : 3;
+    // AW takes 16 lines per 128 cycles. Round-robin alone would give partition 3 a quarter of
+    // them, its minimum asks for half.
+    for (int e = 0; e < NUM_WB; e++) entry_part[e] = (e < 12) ? (e % 3) : 3;
+    part_lines = 1;
     i_cfg.table_active[1].reg_rate = 8'd0;
     i_cfg.table_active[2].reg_rate = 8'd0;
-    i_cfg.table_active[3].reg_min = 8'd32;
+    i_cfg.table_active[3].reg_min = 8'd16;
     run(1000);
     for (int p = 0; p < NUM_PARTS; p++) aw_count[p] = 0;
     run(w);
-    exp_lines = w * 32 / 256;
+    exp_lines = w * 16 / 256;
     $display("regulator: partition 3 wrote %0d of %0d lines (minimum %0d)", aw_count[3],
              aw_count[0] + aw_count[1] + aw_count[2] + aw_count[3], exp_lines);
     if (aw_count[3] < exp_lines * 9 / 10) fail("partition 3 did not get its guaranteed minimum");
     if (aw_count[0] == 0 || aw_count[1] == 0 || aw_count[2] == 0) fail("a partition starved");
+    if (aw_count[3] > exp_lines * 3 / 2) fail("partition 3 took more than its minimum and share");
     drain(4000);
     cfg_default();
   endtask
@@ -1263,8 +1264,7 @@ module tb_gyb_wbuf;
       $display("PASS: tb_gyb_wbuf (%0d cycles)", cycle);
       $finish(0);
     end else begin
-      $display("FAIL: tb_gyb_wbuf with %0d errors", errors);
-      $finish(1);
+      $fatal(1, "FAIL: tb_gyb_wbuf with %0d errors", errors);
     end
   end
 

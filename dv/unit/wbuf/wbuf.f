@@ -1,0 +1,10 @@
+rtl/gyb_pkg.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/gyb_ram_1r1w.sv
+rtl/gyb_wb_rr_pick.sv
+rtl/gyb_wb_regulator.sv
+rtl/gyb_wb_entries.sv
+rtl/gyb_wb_fwd.sv
+rtl/gyb_axi_master.sv
+rtl/gyb_wbuf.sv
+dv/unit/wbuf/tb_gyb_wbuf.sv
