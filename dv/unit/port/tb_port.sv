@@ -20,6 +20,8 @@ module tb_port;
   int p_wvalid = 80;
   int p_bad = 6;  // percent of bursts that must be answered SLVERR
   int p_narrow = 25;
+  int p_stray = 10;  // percent of W beats with strobes outside their byte lanes
+  int reset_at = 0;  // completed bursts before a reset in mid-traffic, 0 for none
   int p_wrap = 20;
   longint max_cycles = 2_000_000;
 
@@ -31,7 +33,7 @@ module tb_port;
   longint cycle = 0;
 
   // DUT SIGNALS
-  cfg_t cfg;
+  cfg_t   cfg;
   logic awvalid = 0, awready;
   logic [S_ID_W-1:0] awid = 0;
   logic [ADDR_W-1:0] awaddr = 0;
@@ -200,7 +202,8 @@ module tb_port;
     longint lower = aligned & ~(wrap_bytes - 1);
     t.beat_addr.delete();
     for (longint k = 0; k < n; k++) begin
-      if (t.kind == BURST_WRAP) t.beat_addr.push_back(lower + ((aligned - lower + k * step) % wrap_bytes));
+      if (t.kind == BURST_WRAP)
+        t.beat_addr.push_back(lower + ((aligned - lower + k * step) % wrap_bytes));
       else if (k == 0) t.beat_addr.push_back(t.addr);
       else t.beat_addr.push_back(aligned + k * step);
     end
@@ -247,7 +250,7 @@ module tb_port;
       t.segs[$].beats++;
       t.beat_seg.push_back(t.segs.size() - 1);
       if (!t.touch.exists(line)) t.touch[line] = '0;
-      for (int l = 0; l < 16; l++) if (lanes[l]) t.touch[line][(a & 48) + l] = 1'b1;
+      for (int l = 0; l < 16; l++) if (lanes[l]) t.touch[line][(a&48)+l] = 1'b1;
     end
   endfunction
 
@@ -275,7 +278,8 @@ module tb_port;
       if (o.err || t.err) continue;
       if (!t.is_write && !o.is_write) continue;
       if (t.is_write && o.is_write && t.id == o.id) continue;
-      foreach (t.touch[line]) if (o.touch.exists(line) && |(o.touch[line] & t.touch[line])) return 1;
+      foreach (t.touch[line])
+      if (o.touch.exists(line) && |(o.touch[line] & t.touch[line])) return 1;
     end
     return 0;
   endfunction
@@ -290,7 +294,7 @@ module tb_port;
     t.size = chance(p_narrow) ? rnd(0, 3) : 4;
     if (t.kind == BURST_WRAP) begin
       int l = rnd(0, 3);
-      t.len = (2 << l) - 1;
+      t.len  = (2 << l) - 1;
       t.addr = t.addr & ~((64'd1 << t.size) - 1);
     end else begin
       int max_beats = 256 >> t.size;
@@ -298,23 +302,25 @@ module tb_port;
       if (chance(20)) t.addr = t.addr & ~64'd63;
     end
     if (chance(p_bad)) begin
-      case (rnd(0, 4))
+      case (rnd(
+          0, 4
+      ))
         0: t.kind = BURST_FIXED;
         1: begin
           t.kind = BURST_INCR;
           t.size = 4;
-          t.len = rnd(16, 40);
+          t.len  = rnd(16, 40);
           t.addr = t.addr & ~64'd15;
         end
         2: begin
           t.kind = BURST_INCR;
           t.size = 4;
-          t.len = 3;
+          t.len  = 3;
           t.addr = (t.addr & ~64'hfff) + 4096 - 32;
         end
         3: begin
           t.kind = BURST_WRAP;
-          t.len = 2;
+          t.len  = 2;
         end
         default: t.size = rnd(5, 7);
       endcase
@@ -322,6 +328,13 @@ module tb_port;
     build_burst(t);
     return t;
   endfunction
+
+  int n_resets = 0;
+  bit just_reset = 0;
+
+  task automatic create_burst_now();
+    create_burst();
+  endtask
 
   task automatic create_burst();
     Burst t;
@@ -338,13 +351,16 @@ module tb_port;
     if (t.is_write) begin
       for (int k = 0; k <= t.len; k++) begin
         logic [127:0] d;
-        logic [15:0] s;
+        logic [ 15:0] s;
         for (int w = 0; w < 4; w++) d[w*32+:32] = $urandom;
         s = 16'($urandom);
         if (chance(60)) s = '1;
         if (!t.err) s = s & beat_lanes(t.beat_addr[k], t.size);
         t.wd.push_back(d);
-        t.ws.push_back(s);
+        // strobes outside the beat's byte lanes must be ignored by the port
+        if (!t.err && chance(p_stray))
+          t.ws.push_back(s | (16'($urandom) & ~beat_lanes(t.beat_addr[k], t.size)));
+        else t.ws.push_back(s);
         if (!t.err) begin
           longint a = t.beat_addr[k];
           longint line = a >> 6;
@@ -435,9 +451,11 @@ module tb_port;
     int park_ref;
     longint t_issue;
     bit retried;
+    longint t_woken;
   } md_t;
 
   md_t md[32];
+  longint offer_start[NUM_BANKS];  // first cycle the current offer was seen
 
   typedef struct {
     int rtag;
@@ -458,8 +476,8 @@ module tb_port;
   bit mshr_busy[32];
   longint last_free = -1;
   int n_done = 0, n_miss = 0, n_park = 0, n_retry = 0, n_wake_err = 0, n_both = 0, n_reissue = 0;
-  longint lat_addr_req = 1000;  // fewest cycles from AR or AW to the first line request
-  longint lat_rsp_r = 1000;  // fewest cycles from a read result to its first R beat
+  longint lat_addr_req = 1000;  // fewest cycles from AR or AW to the first line request offered
+  longint lat_rsp_r = 1000;  // fewest cycles from a read result to its first R beat offered
 
   function automatic int alloc_mshr();
     int start = rnd(0, 31);
@@ -467,7 +485,7 @@ module tb_port;
       int m = (start + i) % 32;
       if (!mshr_busy[m]) begin
         mshr_busy[m] = 1;
-        mshr_gen[m] = (mshr_gen[m] + 1) % 8;
+        mshr_gen[m]  = (mshr_gen[m] + 1) % 8;
         return m * 8 + mshr_gen[m];
       end
     end
@@ -487,13 +505,13 @@ module tb_port;
       // re-issue
       if (md[r].st != MD_WAIT) fail($sformatf("rtag %0d issued again in state %0d", r, md[r].st));
       if (q.addr != md[r].line) fail("re-issue changed the address");
-      if (q.replay != md[r].concluded) fail($sformatf("re-issue replay %0d, expected %0d", q.replay,
-                                                      md[r].concluded));
+      if (q.replay != md[r].concluded)
+        fail($sformatf("re-issue replay %0d, expected %0d", q.replay, md[r].concluded));
       if (md[r].retried && !(last_free > md[r].t_issue) && (cycle - md[r].t_issue < 32))
         fail("RETRY re-issued before a free event or 32 cycles");
       n_reissue++;
     end else begin
-      Seg s;
+      Seg   s;
       Burst bb;
       if (q.is_write) begin
         if (wr_exp[b].size() == 0) begin
@@ -511,28 +529,43 @@ module tb_port;
         bb = rd_exp_b[b].pop_front();
       end
       if (q.addr != s.line[33:0])
-        fail($sformatf("bank %0d %s order or split: got line %h, expected %h", b, q.is_write ? "write" :
-                       "read", q.addr, s.line));
+        fail($sformatf(
+             "bank %0d %s order or split: got line %h, expected %h",
+             b,
+             q.is_write ? "write" : "read",
+             q.addr,
+             s.line
+             ));
       if (int'(q.part) != bb.part) fail("wrong partition");
-      if (s.first_beat == 0 && cycle - bb.t_addr < lat_addr_req) lat_addr_req = cycle - bb.t_addr;
+      if (s.first_beat == 0 && offer_start[b] - bb.t_addr < lat_addr_req)
+        lat_addr_req = offer_start[b] - bb.t_addr;
       if (q.replay) fail("first issue with replay set");
       if (q.is_write) begin
         if (q.strb != s.wstrb) fail($sformatf("write strobes %h, expected %h", q.strb, s.wstrb));
         for (int i = 0; i < 64; i++)
-          if (s.wstrb[i] && q.data[i*8+:8] != s.wdata[i*8+:8]) begin
-            fail($sformatf("write data byte %0d of line %h", i, q.addr));
-            break;
-          end
+        if (s.wstrb[i] && q.data[i*8+:8] != s.wdata[i*8+:8]) begin
+          fail($sformatf("write data byte %0d of line %h", i, q.addr));
+          break;
+        end
         if (q.full != (&q.strb)) fail("full flag");
       end
+      // a woken request goes ahead of new ones offered after it woke
+      for (int o = 0; o < 32; o++)
+      if (md[o].st == MD_WAIT && !md[o].retried && int'(md[o].line[1:0]) == b &&
+            md[o].t_woken <= offer_start[b] - 2)
+        fail($sformatf("new request passed woken rtag %0d in bank %0d", o, b));
+
       // same line, or same set of the same partition, with an unresolved request
       for (int o = 0; o < 32; o++) begin
         if (unresolved(o) && int'(md[o].line[1:0]) == b) begin
           if (md[o].line == longint'(q.addr)) fail($sformatf("line %h issued twice", q.addr));
           else if (md[o].part == int'(q.part) &&
-                   (((md[o].line >> 2) ^ (longint'(q.addr) >> 2)) & tb_set_mask(md[o].part, b)) == 0)
-            fail($sformatf("set of partition %0d issued twice (lines %h %h)", md[o].part, md[o].line,
-                           q.addr));
+                   (((md[o].line >> 2) ^ (longint'(q.addr) >> 2)) & tb_set_mask(
+                  md[o].part, b
+              )) == 0)
+            fail($sformatf(
+                 "set of partition %0d issued twice (lines %h %h)", md[o].part, md[o].line, q.addr
+                 ));
         end
       end
       md[r].seg = s;
@@ -546,6 +579,7 @@ module tb_port;
     md[r].st = MD_ISSUED;
     md[r].t_issue = cycle;
     md[r].retried = 0;
+    md[r].t_woken = 0;
     pipe[b].push_back('{rtag: r, due: cycle + rnd(5, 10)});
     if (q.is_write) begin
       // the bank sees the write's data with the request
@@ -576,7 +610,7 @@ module tb_port;
     x.wake_resp = chance(5) ? RESP_SLVERR : RESP_OKAY;
     if (chance(50)) begin
       // fill of another port's miss, whose result part is not ours
-      x.res = RES_DONE;
+      x.res  = RES_DONE;
       x.port = port_t'(OTHER_PORT);
       x.rtag = req_tag_t'($urandom);
       x.data = '1;
@@ -589,14 +623,14 @@ module tb_port;
     int roll = rnd(0, 99);
     if (line_pending.exists(md[r].line)) begin
       // pending hit on an outstanding miss: parked until its fill
-      x.res = RES_PARK;
+      x.res   = RES_PARK;
       x.concl = 1'b1;
-      x.hit = 1'b1;
-      x.mref = mshr_ref_t'(line_pending[md[r].line]);
+      x.hit   = 1'b1;
+      x.mref  = mshr_ref_t'(line_pending[md[r].line]);
     end else if (roll < 45) begin
-      x.res = RES_DONE;
+      x.res   = RES_DONE;
       x.concl = 1'b1;
-      x.hit = 1'b1;
+      x.hit   = 1'b1;
       if (md[r].wr) apply_write(r);
       else begin
         x.data = model_line(md[r].line);
@@ -607,10 +641,10 @@ module tb_port;
       if (m < 0) x.res = RES_RETRY;
       else begin
         bank_rsp_t f = base_rsp(r);
-        x.res = RES_MISS;
+        x.res   = RES_MISS;
         x.concl = 1'b1;
-        x.hit = 1'b0;
-        x.mref = mshr_ref_t'(m);
+        x.hit   = 1'b0;
+        x.mref  = mshr_ref_t'(m);
         if (md[r].wr) apply_write(r);
         line_pending[md[r].line] = m;
         f.res = RES_DONE;
@@ -626,10 +660,10 @@ module tb_port;
       int m = alloc_mshr();
       if (m < 0) x.res = RES_RETRY;
       else begin
-        x.res = RES_PARK;
+        x.res   = RES_PARK;
         x.concl = chance(50);
-        x.hit = x.concl;
-        x.mref = mshr_ref_t'(m);
+        x.hit   = x.concl;
+        x.mref  = mshr_ref_t'(m);
         schedule_wake(b, m);
       end
     end else begin
@@ -637,7 +671,7 @@ module tb_port;
     end
     if (x.res == RES_RETRY) begin
       x.concl = 1'b0;
-      x.hit = 1'b0;
+      x.hit   = 1'b0;
     end
     if (!md[r].concluded && x.concl) begin
       md[r].concluded = 1;
@@ -712,6 +746,7 @@ module tb_port;
             n_wake_err++;
           end else begin
             md[r].st = MD_WAIT;
+            md[r].t_woken = cycle;
           end
         end
       end
@@ -723,7 +758,7 @@ module tb_port;
 
   task automatic check_r();
     Burst t;
-    int k;
+    int   k;
     if (!r_ids.exists(int'(rid)) || r_ids[int'(rid)].size() == 0) begin
       fail($sformatf("R beat for ID %0d with no read outstanding", rid));
       return;
@@ -740,20 +775,26 @@ module tb_port;
       logic [15:0] lanes = beat_lanes(a, t.size);
       if (open_seg != null && open_seg != s) fail("R interleaved inside a line");
       if (!s.done) fail("R beat before its line was answered");
-      if (k == s.first_beat && cycle - s.t_done < lat_rsp_r) lat_rsp_r = cycle - s.t_done;
       if (int'(rresp) != s.resp) fail($sformatf("RRESP %0d, expected %0d", rresp, s.resp));
       if (ruser != s.hit) fail($sformatf("RUSER %0d, expected %0d", ruser, s.hit));
       if (rresp == RESP_OKAY) begin
         for (int l = 0; l < 16; l++)
-          if (lanes[l] && rdata[l*8+:8] != t.rexp[k][l*8+:8]) begin
-            logic [511:0] mv = model_line(a >> 6);
-            fail($sformatf("R data ID %0d beat %0d addr %h lane %0d: %h, expected %h (bank memory %h)",
-                           rid, k, a, l, rdata[l*8+:8], t.rexp[k][l*8+:8],
-                           mv[((a&48)+l)*8+:8]));
-            $display("  burst addr %h len %0d size %0d kind %0d segs %0d", t.addr, t.len, t.size,
-                     t.kind, t.segs.size());
-            break;
-          end
+        if (lanes[l] && rdata[l*8+:8] != t.rexp[k][l*8+:8]) begin
+          logic [511:0] mv = model_line(a >> 6);
+          fail($sformatf(
+               "R data ID %0d beat %0d addr %h lane %0d: %h, expected %h (bank memory %h)",
+               rid,
+               k,
+               a,
+               l,
+               rdata[l*8+:8],
+               t.rexp[k][l*8+:8],
+               mv[((a&48)+l)*8+:8]
+               ));
+          $display("  burst addr %h len %0d size %0d kind %0d segs %0d", t.addr, t.len, t.size,
+                   t.kind, t.segs.size());
+          break;
+        end
       end
       open_seg = (k == s.first_beat + s.beats - 1) ? null : s;
     end
@@ -767,8 +808,8 @@ module tb_port;
 
   task automatic check_b();
     Burst t;
-    int exp_resp = int'(RESP_OKAY);
-    bit exp_user = 1;
+    int   exp_resp = int'(RESP_OKAY);
+    bit   exp_user = 1;
     if (!b_ids.exists(int'(bid)) || b_ids[int'(bid)].size() == 0) begin
       fail($sformatf("B for ID %0d with no write outstanding", bid));
       return;
@@ -790,6 +831,34 @@ module tb_port;
     retire(t);
   endtask
 
+  // ADDRESS DRIVERS
+  task automatic drive_ar();
+    Burst t = ar_q[0];
+    arvalid <= 1'b1;
+    arid <= S_ID_W'(t.id);
+    araddr <= ADDR_W'(t.addr);
+    arlen <= 8'(t.len);
+    arsize <= 3'(t.size);
+    arburst <= 2'(t.kind);
+    aruser <= USER_W'(t.part);
+  endtask
+
+  task automatic drive_aw();
+    Burst t = aw_q[0];
+    awvalid <= 1'b1;
+    awid <= S_ID_W'(t.id);
+    awaddr <= ADDR_W'(t.addr);
+    awlen <= 8'(t.len);
+    awsize <= 3'(t.size);
+    awburst <= 2'(t.kind);
+    awuser <= USER_W'(t.part);
+  endtask
+
+  task automatic drive_addr();
+    drive_ar();
+    drive_aw();
+  endtask
+
   // MAIN LOOP
   int xbar_bank = -1;
   int w_beat = 0;
@@ -805,7 +874,9 @@ module tb_port;
       // handshakes of the cycle that just ended
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (held_valid[b] && !req_valid[b]) fail("request dropped before ready");
-        if (held_valid[b] && req_valid[b] && req[b] != held_req[b]) fail("request changed before ready");
+        if (held_valid[b] && req_valid[b] && req[b] != held_req[b])
+          fail("request changed before ready");
+        if (!held_valid[b]) offer_start[b] = cycle;
         if (req_valid[b] && req_ready[b]) begin
           accept_req(b, req[b]);
           last_progress = cycle;
@@ -819,6 +890,9 @@ module tb_port;
         void'(rspq[xbar_bank].pop_front());
         xbar_bank = -1;
       end
+      if (just_reset && !(arvalid && arready && awvalid && awready))
+        fail("address not taken in the first cycle after reset");
+      just_reset = 0;
       if (arvalid && arready) begin
         Burst t = ar_q.pop_front();
         t.t_addr = cycle;
@@ -848,6 +922,13 @@ module tb_port;
           w_beat = 0;
         end
       end
+      if (rvalid && r_ids.exists(int'(rid)) && r_ids[int'(rid)].size() > 0) begin
+        Burst t = r_ids[int'(rid)][0];
+        if (!t.err && t.sent == t.segs[t.beat_seg[t.sent]].first_beat) begin
+          Seg sg = t.segs[t.beat_seg[t.sent]];
+          if (sg.done && cycle - sg.t_done < lat_rsp_r) lat_rsp_r = cycle - sg.t_done;
+        end
+      end
       if (rvalid && rready) begin
         check_r();
         last_progress = cycle;
@@ -865,34 +946,16 @@ module tb_port;
 
       // drive the next cycle
       arvalid <= 1'b0;
-      if (ar_q.size() > 0 && (arvalid || chance(70))) begin
-        Burst t = ar_q[0];
-        arvalid <= 1'b1;
-        arid <= S_ID_W'(t.id);
-        araddr <= ADDR_W'(t.addr);
-        arlen <= 8'(t.len);
-        arsize <= 3'(t.size);
-        arburst <= 2'(t.kind);
-        aruser <= USER_W'(t.part);
-      end
       awvalid <= 1'b0;
-      if (aw_q.size() > 0 && (awvalid || chance(70))) begin
-        Burst t = aw_q[0];
-        awvalid <= 1'b1;
-        awid <= S_ID_W'(t.id);
-        awaddr <= ADDR_W'(t.addr);
-        awlen <= 8'(t.len);
-        awsize <= 3'(t.size);
-        awburst <= 2'(t.kind);
-        awuser <= USER_W'(t.part);
-      end
+      if (ar_q.size() > 0 && (arvalid || chance(70))) drive_ar();
+      if (aw_q.size() > 0 && (awvalid || chance(70))) drive_aw();
       wvalid <= 1'b0;
       if (w_q.size() > 0 && ((wvalid && !(wready)) || chance(p_wvalid))) begin
         Burst t = w_q[0];
         wvalid <= 1'b1;
-        wdata <= t.wd[w_beat];
-        wstrb <= t.ws[w_beat];
-        wlast <= (w_beat == t.len);
+        wdata  <= t.wd[w_beat];
+        wstrb  <= t.ws[w_beat];
+        wlast  <= (w_beat == t.len);
       end
       rready <= chance(p_rready);
       bready <= chance(p_bready);
@@ -912,6 +975,58 @@ module tb_port;
     end
   endtask
 
+  // RESET IN MID-TRAFFIC
+  // Everything outside the port resets with it, and the master starts a new transfer in the
+  // first cycle after reset.
+  task automatic mid_reset();
+    int dropped;
+    rst_n <= 1'b0;
+    enable <= 1'b0;
+    arvalid <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    rready <= 1'b0;
+    bready <= 1'b0;
+    rsp_valid <= 1'b0;
+    req_ready <= '0;
+    free_evt <= 1'b0;
+    repeat (3) @(posedge clk);
+    dropped = inflight.size();
+    inflight.delete();
+    ar_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    r_ids.delete();
+    b_ids.delete();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_exp[b].delete();
+      wr_exp[b].delete();
+      rd_exp_b[b].delete();
+      wr_exp_b[b].delete();
+      pipe[b].delete();
+      events[b].delete();
+      rspq[b].delete();
+      held_valid[b] = 1'b0;
+    end
+    line_pending.delete();
+    for (int m = 0; m < 32; m++) mshr_busy[m] = 0;
+    for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
+    xbar_bank = -1;
+    w_beat = 0;
+    open_seg = null;
+    // writes cut by the reset leave the bank memory as the reference
+    shadow.delete();
+    foreach (model_mem[line]) shadow[line] = model_mem[line];
+    created -= dropped;
+    n_resets++;
+    while (ar_q.size() == 0 || aw_q.size() == 0) create_burst_now();
+    rst_n  <= 1'b1;
+    enable <= 1'b1;
+    drive_addr();
+    just_reset = 1;
+    @(posedge clk);
+  endtask
+
   // SEQUENCE
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -921,6 +1036,7 @@ module tb_port;
     void'($value$plusargs("p_ready=%d", p_ready));
     void'($value$plusargs("p_rready=%d", p_rready));
     void'($value$plusargs("p_bready=%d", p_bready));
+    void'($value$plusargs("reset_at=%d", reset_at));
     void'($urandom(seed));
     setup_cfg();
     for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
@@ -934,39 +1050,46 @@ module tb_port;
     enable <= 1'b1;
     while ((completed < created || created < num_bursts) && errors == 0) begin
       @(posedge clk);
+      if (reset_at > 0 && completed >= reset_at) begin
+        reset_at = 0;
+        mid_reset();
+      end
       if (cycle > max_cycles) begin
         fail("cycle watchdog expired");
         break;
       end
       if (cycle - last_progress > STALL_LIMIT && inflight.size() > 0) begin
-        fail($sformatf("no progress for %0d cycles with %0d bursts outstanding", STALL_LIMIT,
-                       inflight.size()));
+        fail($sformatf(
+             "no progress for %0d cycles with %0d bursts outstanding", STALL_LIMIT, inflight.size()
+             ));
         break;
       end
     end
     repeat (20) @(posedge clk);
 
     if (errors == 0) begin
-    // every request answered and nothing left over
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (rd_exp[b].size() != 0 || wr_exp[b].size() != 0) fail("line requests never issued");
-      if (rspq[b].size() != 0 || pipe[b].size() != 0) fail("results never taken");
-    end
-    for (int r = 0; r < 32; r++) if (md[r].st != MD_FREE) fail($sformatf("rtag %0d never finished", r));
-    if (rvalid || bvalid) fail("extra R or B");
-
-    // bank memory against the master's view
-    foreach (shadow[line]) begin
-      if (model_line(line) != shadow[line]) begin
-        fail($sformatf("memory line %h differs from the writes issued", line));
+      // every request answered and nothing left over
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rd_exp[b].size() != 0 || wr_exp[b].size() != 0) fail("line requests never issued");
+        if (rspq[b].size() != 0 || pipe[b].size() != 0) fail("results never taken");
       end
-    end
+      for (int r = 0; r < 32; r++)
+      if (md[r].st != MD_FREE) fail($sformatf("rtag %0d never finished", r));
+      if (rvalid || bvalid) fail("extra R or B");
+
+      // bank memory against the master's view
+      foreach (shadow[line]) begin
+        if (model_line(line) != shadow[line]) begin
+          fail($sformatf("memory line %h differs from the writes issued", line));
+        end
+      end
     end
 
     $display("bursts %0d (bad %0d, wrap %0d, narrow %0d, five-line %0d) cycles %0d", completed,
              n_err_bursts, n_wrap, n_narrow, n_five, cycle);
-    $display("results done %0d miss %0d park %0d retry %0d reissue %0d wake-error %0d", n_done, n_miss,
-             n_park, n_retry, n_reissue, n_wake_err);
+    $display("results done %0d miss %0d park %0d retry %0d reissue %0d wake-error %0d", n_done,
+             n_miss, n_park, n_retry, n_reissue, n_wake_err);
+    if (n_resets > 0) $display("resets in mid-traffic %0d", n_resets);
     $display("MEASURE port_addr_to_req %0d", lat_addr_req);
     $display("MEASURE port_rsp_to_r %0d", lat_rsp_r);
     // unloaded path through the slice, from the design's pipeline
