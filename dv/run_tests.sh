@@ -7,6 +7,8 @@ build=${BUILD_DIR:-$root/build/sim}
 jobs=${JOBS:-2}
 filter=${1:-}
 mkdir -p "$build"
+# ccache keeps rebuilds of mutated copies short
+command -v ccache >/dev/null 2>&1 && export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 declare -A built
 build_bench() {

@@ -23,7 +23,7 @@ OPERATORS = [
 CONTROL = re.compile(r"valid|ready|state|grant|hit|pend|busy|free|credit|hold|retry|park|wake|"
                      r"last|done|cnt|count|full|empty|sel|req|ack|en\b|_we\b")
 SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|module|endmodule|import|"
-                  r"assert|assume|cover|`|\$|function|endfunction|end|begin|case|default)")
+                  r"assert|assume|cover|`|\$|function|endfunction|end|begin|case|default|for |genvar)")
 
 
 def read_units():
@@ -113,7 +113,8 @@ def run_one(row, build, jobs):
         return "FAIL", "line no longer matches the table"
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
-    env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"))
+    env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"),
+               CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
     res = subprocess.run([os.path.join(work, "dv", "run_tests.sh"), row["test"]],
                          capture_output=True, text=True, env=env)
     out = res.stdout
