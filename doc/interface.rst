@@ -15,7 +15,7 @@ those units are part of the build. Until then the behaviour listed for the prese
 each gap is in the known-issues list.
 
 Address map
-===========
+-----------
 
 Addresses are 40 bits and byte addressed. A line is 64 bytes.
 
@@ -46,19 +46,20 @@ Each bank holds 256 sets of 16 ways. Which set a line uses depends on the partit
 Partitions).
 
 Clock and reset
-===============
+---------------
 
 The block has one clock (i_clk, 384 MHz) and one synchronous active-low reset (i_rst_n). There is a
 single clock domain, so a reset always resets the whole block, the registers and the master
 included.
 
-* While i_rst_n is low every ready and valid output of the five AXI ports and o_pready are low. A
-  handshake is never completed at a clock edge where i_rst_n is low.
+* While i_rst_n is low every ready and valid output of the five AXI ports is low, so no AXI
+  handshake completes at a clock edge where i_rst_n is low. An APB transfer made while i_rst_n is
+  low has no effect.
 * Registers, counters, status, MSHRs, buffers and queues reset. The cache arrays do not. The banks
   then spend 256 cycles writing every tag entry invalid and every PLRU bit to 0 (tag init).
 * The slave ports accept no transfer until tag init has finished in all four banks. The first
   AR, AW or W handshake can happen no earlier than 256 cycles after the first cycle with i_rst_n
-  high. A status bit shows when the ports are open.
+  high. STATUS.INIT_DONE shows when the ports are open.
 * The APB port is usable from the first cycle with i_rst_n high. Register writes made during tag
   init take effect as usual.
 * A reset in mid-traffic abandons every transaction in flight on every port. No response is given
@@ -68,7 +69,7 @@ included.
   an ID issued after it, and the result is not specified.
 
 Ports
-=====
+-----
 
 .. list-table::
    :header-rows: 1
@@ -127,10 +128,10 @@ slave ports have no QoS, region or response user bits beyond those listed. AxCAC
 accepted and ignored.
 
 Slave ports
-===========
+-----------
 
 Accepted transfers
-------------------
+~~~~~~~~~~~~~~~~~~
 
 Each slave port is an AXI4 slave with 6-bit IDs. AxUSER[2:0] names the partition of the request.
 We accept INCR and WRAP bursts of up to 256 bytes with AxSIZE from 0 (1 byte) to 4 (16 bytes).
@@ -177,7 +178,7 @@ meaning. Write strobes must be set only on a beat's own lanes. Strobes outside t
 error of the master, and their effect is not specified.
 
 Line requests
--------------
+~~~~~~~~~~~~~
 
 A port splits every accepted burst into line requests. Beats are taken in burst order, and a new
 line request starts whenever a beat lies in a different line from the beat before it. A line
@@ -194,7 +195,7 @@ inside a line, whose first line then appears twice).
 Each line request has one outcome, a hit or a miss (see Hits), and one response, OKAY or SLVERR.
 
 Read responses
---------------
+~~~~~~~~~~~~~~
 
 Every beat carries the response of its line request in RRESP, and RUSER[0] is 1 when that line
 request hit. RLAST marks the burst's last beat.
@@ -207,7 +208,7 @@ request hit. RLAST marks the burst's last beat.
   the same burst carry their own data and response.
 
 Write responses
----------------
+~~~~~~~~~~~~~~~
 
 A write burst gets one B after every one of its line requests has been answered. BRESP is SLVERR
 when any line request was answered SLVERR and OKAY otherwise. BUSER[0] is 1 when every line request
@@ -218,7 +219,7 @@ read (see Ordering).
 The slaves return only OKAY and SLVERR, never EXOKAY or DECERR.
 
 Hits and statistics
-===================
+-------------------
 
 A line request hits when its first conclusive lookup finds its line in its translated set, either
 valid or pending (allocated, with the fill still to come). Every other conclusive outcome is a
@@ -246,10 +247,10 @@ a hit, or a miss, and an eviction when a granted miss replaces a valid line. Rej
 nothing. The counters are 48 bits and are described in Registers.
 
 Partitions
-==========
+----------
 
 Partition table
----------------
+~~~~~~~~~~~~~~~
 
 The active partition table has eight entries, indexed by partition ID. A shadow copy is written
 over APB and made active by COMMIT.
@@ -293,12 +294,12 @@ A global POOL_ID names the entry that describes the shared pool. A per-bank reti
 removes ways from allocation (it is set by way retirement, with the error unit and the maintenance
 engine).
 
-After reset POOL_ID is 0, and entry 0 has base 0, size 8, way mask FFFF hex and pooled set. Every
-other entry has pooled set and all other fields 0. Every reservation and regulator field is 0, so
-the block behaves as an ordinary shared cache with no downstream regulation.
+After reset POOL_ID is 0, and every entry has base 0, size 8, way mask FFFF hex, pooled set and
+every reservation and regulator field 0. Every partition therefore uses entry 0, which covers all
+sets and ways, and the block behaves as an ordinary shared cache with no downstream regulation.
 
 Domains and translation
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A request of partition p in bank b uses the domain d given below, and the rest of its handling
 takes the region and the way mask from entry d.
@@ -322,7 +323,7 @@ The table in force for a line request is the one active when the request is arbi
 bank. A request that is re-issued is translated again.
 
 Victim choice and PLRU
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 Each set has a 15-bit tree pseudo-LRU. Node n (0 to 14) has children 2n + 1 (left, lower ways) and
 2n + 2 (right). The leaves under nodes 7 to 14 are the way pairs {0, 1}, {2, 3} up to {14, 15} in
@@ -349,10 +350,10 @@ size) never disturb each other's replacement order. Touches by another domain in
 where p's mask branches do change p's victims.
 
 Commit
-------
+~~~~~~
 
-COMMIT copies the shadow table into the active table after these checks, and a failing commit
-changes nothing and reports its reason in the status register.
+COMMIT copies the shadow table and POOL_ID into the active table after these checks. A failing
+commit is answered with PSLVERR, changes nothing and reports its reasons in COMMIT_STATUS.
 
 * size is at most 8 in every entry.
 * The domains in use are POOL_ID's entry and every entry that is not pooled. Any two of them whose
@@ -373,7 +374,7 @@ dirty lines. *With the maintenance engine* the sweep described under Maintenance
 tables switch.
 
 Shared data and aliases
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A line must be reached through one set mapping at a time. Data shared between partitions is
 accessed with one partition ID, normally a pooled one. When two partitions with different mappings
@@ -387,7 +388,7 @@ When both mappings give the same set, the lookup finds the existing copy whateve
 there is no second copy.
 
 Isolation
----------
+~~~~~~~~~
 
 A partition p is isolated when all of the following hold.
 
@@ -408,7 +409,7 @@ isolated partition from the rules under Victim choice and PLRU, keeping per set 
 predicted.
 
 Ordering
-========
+--------
 
 Every line has one order in which its line requests take effect at its bank. A read line request
 returns every byte as left by the writes before it in that order. The order satisfies these rules
@@ -427,7 +428,7 @@ DRAM holds, for each line the cache does not hold dirty, the value of the last w
 order. A line request answered SLVERR is not part of the order.
 
 Where requests meet
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -470,10 +471,10 @@ Where requests meet
      - each request uses the table active at its arbitration
 
 Downstream master
-=================
+-----------------
 
 Requests
---------
+~~~~~~~~
 
 The master moves whole lines: two 32-byte beats, AxLEN = 1, AxSIZE = 5, INCR, line-aligned
 address. AxUSER[2:0] is the partition charged for the transfer.
@@ -515,7 +516,7 @@ poisoned. Reads of a poisoned line answer SLVERR until a write covers all 64 byt
 dirty line is written back with WUSER set.
 
 Regulator
----------
+~~~~~~~~~
 
 Each partition has a guarantee bucket filled at reg_min lines per 256 cycles and a limit bucket
 filled at reg_rate lines per 256 cycles, reg_burst deep. Every downstream request costs one token
@@ -528,7 +529,7 @@ partitions within their limit. A rate of 0 means no limit.
   reg_min values sum to at most 128 and the controller accepts one request every two cycles.
 
 Timeouts and orphaned IDs
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A read that has no complete response rd_timeout cycles after its AR handshake times out (0
 disables the timeout). Every request waiting on it is answered SLVERR, nothing is installed, the
@@ -537,8 +538,7 @@ late response to an orphaned ID is dropped and ends the orphaning. Firmware can 
 orphaned read ID at once through a register. It must do so only for responses known to be lost,
 because a response that arrives after the release is taken as the answer to the ID's next use.
 
-An MSHR whose eight IDs are all orphaned is taken out of allocation, and the number of such MSHRs
-is visible in a status register. When no MSHR is usable, every miss that needs a DRAM read is
+An MSHR whose eight IDs are all orphaned is taken out of allocation and shown in MSHR_UNUSABLE. When no MSHR is usable, every miss that needs a DRAM read is
 answered SLVERR. Full-line write misses and bypass writes need no read ID and go on.
 
 A write that has no B wr_timeout cycles after its AW handshake times out (0 disables). Its data is
@@ -552,7 +552,7 @@ A fill answered SLVERR or DECERR on either beat installs nothing, and every requ
 answered SLVERR.
 
 Errors
-======
+------
 
 Tag entries (tag, owner, valid, dirty, pending, poison) and 32-bit data words each carry seven
 SECDED check bits. The pending and dirty bits also have shadow copies outside the codeword.
@@ -614,7 +614,7 @@ syndrome, partition) and an overflow count. Injection flips one or two chosen bi
 or data codeword. A way whose correction count reaches the programmed threshold is retired.
 
 Maintenance
-===========
+-----------
 
 *With the maintenance engine.* One command runs at a time: clean, invalidate or clean+invalidate,
 by address (with the partition whose mapping is used), by partition (lines owned by it) or by way
@@ -633,7 +633,7 @@ usable way in a bank falls back to the pool there, and when the pool has none it
 bank are bypass.
 
 Performance
-===========
+-----------
 
 These are targets that the tests measure, not functional rules.
 
@@ -655,14 +655,24 @@ These are targets that the tests measure, not functional rules.
      - 32 reads and 16 writebacks
 
 Protocol checks
-===============
+---------------
 
 The miss, wait, retry, fill, eviction and timeout protocol, and the bank pipeline with its
-forwarding, set hold and second data slot, were checked with Murphi models at small sizes against
-the rules in this document and the unit contract, alongside the RTL rather than before it. The
-sizes and what the models leave out are given in the architecture notes.
+forwarding, set hold and second data slot, were checked with two Murphi models at small sizes
+against this document and the unit contract. The models were written alongside the RTL, not
+before it, and they model the plan, not the RTL source. Their sizes and what they leave out are
+given in the architecture notes. These rules come from them.
 
-Registers
-=========
+* The tag entries that an op in B2 uses must include the update of every older op whose tag write
+  the op's own B0 read could not see, which reaches back to the op that has just left B5.
+* A lookup that matches a line claimed by an undecided miss, which is then refused, is answered
+  RETRY. It is not conclusive and touches no PLRU bit.
+* A fill, or the SLVERR completion of a timed-out read, can be ready before the primary's port has
+  taken its MISS. Both travel in the bank's ordered result stream, so the port always sees the MISS
+  first.
+* Every request is answered only while both timeouts are enabled. With RD_TIMEOUT at 0 a lost
+  read response leaves its requests waiting forever, and with WR_TIMEOUT at 0 a lost write response
+  keeps its entry and stalls later writebacks of that line. The reset value of both is 4096 cycles.
+* Firmware releases a hold or an orphaned ID only for a response known to be lost.
 
 .. include:: registers.rst

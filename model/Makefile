@@ -10,11 +10,12 @@ MODELS  := protocol pipeline
 
 all: $(MODELS)
 
+# Each verifier must finish within five minutes; a time-out fails the target.
 $(MODELS): %: $(BUILD)/%
-	timeout 300 $(BUILD)/$*
+	timeout 300 $(BUILD)/$* > $(BUILD)/$*.log; status=$$?; tail -n 4 $(BUILD)/$*.log; exit $$status
 
 $(BUILD)/%: %.m | $(BUILD)
-	$(RUMUR) --threads $(THREADS) --deadlock-detection stuck --output $@.c $<
+	$(RUMUR) --threads $(THREADS) --pack-state off --deadlock-detection stuck --output $@.c $<
 	$(CC) $(CFLAGS) -o $@ $@.c -lpthread
 
 $(BUILD):

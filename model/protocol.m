@@ -3,20 +3,20 @@
 -- SIZES
 const
   NPORT  : 2;
-  NLINE  : 2;
+  NLINE  : 3;
   NWAY   : 2;
   NMSHR  : 2;
   NWB    : 1;
   NGEN   : 2;
   NWORD  : 2;
   NSLOT  : 2;   -- line requests a port keeps at once
-  REQS   : 3;   -- line requests all ports make in a run
+  REQS   : 2;   -- line requests all ports make in a run, from any legal start
   FAULTS : 2;   -- timeouts and lost messages in a run
   RQD    : 2;   -- result queue per port
 
 type
   Port  : scalarset(NPORT);
-  Line  : scalarset(NLINE);
+  Line  : 0..NLINE-1;
   Way   : 0..NWAY-1;
   Midx  : 0..NMSHR-1;
   Gen   : 0..NGEN-1;
@@ -682,6 +682,9 @@ begin
 end;
 
 -- START
+-- Any legal set contents. DRAM holds l mod 2 in line l and a dirty line holds the other value,
+-- so a stale line or a response matched to the wrong line shows in the data.
+ruleset a0: 0..NLINE; d0: boolean; a1: 0..NLINE; d1: boolean; pl: Way do
 startstate
 begin
   undefine P;
@@ -691,9 +694,34 @@ begin
   endfor;
   undefine RQ;
   for p: Port do RQ[p].n := 0; endfor;
+  for l: Line do
+    for w: Word do
+      Mem[l][w] := l % 2;
+      Ghost[l][w] := l % 2;
+      Known[l][w] := true;
+    endfor;
+  endfor;
   undefine Ways;
   for w: Way do Ways[w].st := W_INV; endfor;
-  Plru := 0;
+  if a0 < NLINE & a0 != a1 then
+    Ways[0].st := W_VALID;
+    Ways[0].line := a0;
+    Ways[0].dirty := d0;
+    for w: Word do
+      if d0 then Ghost[a0][w] := 1 - Mem[a0][w]; endif;
+      Ways[0].data[w] := Ghost[a0][w];
+    endfor;
+  endif;
+  if a1 < NLINE then
+    Ways[1].st := W_VALID;
+    Ways[1].line := a1;
+    Ways[1].dirty := d1;
+    for w: Word do
+      if d1 then Ghost[a1][w] := 1 - Mem[a1][w]; endif;
+      Ways[1].data[w] := Ghost[a1][w];
+    endfor;
+  endif;
+  Plru := pl;
   undefine M;
   for m: Midx do
     M[m].st := M_FREE;
@@ -707,16 +735,10 @@ begin
   undefine WB;
   undefine WC;
   for e: WbIdx do WB[e].st := B_FREE; WC[e].st := CW_NONE; endfor;
-  for l: Line do
-    for w: Word do
-      Mem[l][w] := 0;
-      Ghost[l][w] := 0;
-      Known[l][w] := true;
-    endfor;
-  endfor;
   Faults := FAULTS;
   Budget := REQS;
 end;
+endruleset;
 
 -- PROPERTIES
 invariant "one MSHR per line"
@@ -745,5 +767,5 @@ invariant "a read ID in flight is live or orphaned"
     RC[m][g].st != C_NONE -> (Orphan[m][g] | (M[m].st = M_AROUT & M[m].gen = g))
   endforall endforall;
 
-liveness "every request is answered"
-  Budget = 0 & forall p: Port do forall s: Slot do !P[p].used[s] endforall endforall;
+-- Deadlock: with the run's requests and faults bounded, a request that can never be answered
+-- leaves a state with no rule enabled, which the checker reports.

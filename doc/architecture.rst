@@ -1,0 +1,257 @@
+============
+Architecture
+============
+
+Gybe-L2 runs on one clock at 384 MHz (2.604 ns) with one synchronous active-low reset. A request
+enters at one of four port slices, is split into line requests, crosses to one of four banks and
+is answered there from the data array, or by the MSHR unit after a DRAM read. Dirty victims leave
+through the writeback buffer, which also holds the AXI4 master and the downstream regulator. The
+registers unit drives the active partition table and collects the counters.
+
+The interface specification states what is visible at the ports. These notes describe how the
+present build is organized.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - unit
+     - copies
+     - job
+   * - port slice (gyb_port)
+     - 4
+     - AXI4 slave, burst checks and split into line requests, read reorder buffer (16 line
+       slots), write data buffer (8 line slots), per-ID R and B order, issue of line requests to
+       the banks, re-issue after PARK and RETRY
+   * - bank arbiter (gyb_bank_arb)
+     - 4
+     - arbitration over fills, internal ops and the four ports, index translation, allocation
+       mask, set hold and second-slot bookkeeping, result-queue reservation
+   * - bank (gyb_bank)
+     - 4
+     - tag read and SECDED, tag and PLRU forwarding, hit, pending and miss decision, victim
+       choice, allocation request, data array, victim staging, tag init
+   * - result crossbar (gyb_rsp_xbar)
+     - 1
+     - one FIFO per (bank, port); a fill's record with its wake goes to all four ports of its bank
+   * - MSHR and fill unit (gyb_mshr)
+     - 1
+     - 32 MSHRs, line CAM, MSHR and writeback entry allocation for four banks per cycle with
+       reservations, forwarding queries, DRAM reads, fill assembly, fill ops, timeouts and orphan
+       IDs
+   * - writeback buffer and master (gyb_wbuf)
+     - 1
+     - 16 entries, staging drain, forwarding answers, one write per line downstream, write
+       timeout and holds, token-bucket regulator, AXI4 master
+   * - registers and statistics (gyb_regs)
+     - 1
+     - APB4 slave, shadow and active partition tables, COMMIT checks, 48-bit counters, status,
+       interrupts
+   * - maintenance engine
+     - 1
+     - not in this build; its op source into the arbiters is tied off and COMMIT swaps the tables
+       without a sweep
+   * - error unit
+     - 1
+     - not in this build; its op source is tied off, and a data double-bit error on a read is
+       answered SLVERR by the bank
+
+Bank pipeline
+=============
+
+The arbiter grants in cycle g, and the granted op is registered into the bank. The bank's B0 is
+cycle g + 1, so the earliest data array access (B3) is at g + 4 and the second data slot (B5) at
+g + 6. The pipeline takes one op per cycle and never stalls after the grant. Everything an op may
+need later (a result-queue entry in its port's FIFO, the data array in its second slot, room in
+victim staging when it is granted a writeback entry) is reserved at or before the grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - work
+   * - arbitration
+     - fills first, then internal ops at most one slot in two while ports wait, then ports
+       round-robin; set hold and second-slot checks; domain, translated set, index mask and
+       allocation mask from the active table
+   * - B0
+     - tag RAM read of the translated set
+   * - B1
+     - SECDED syndromes of the 16 tag codewords, raw tag compare, PLRU read from flops
+   * - B2
+     - tag decision, tag forwarding from ops in B3 to B6 and PLRU forwarding from B3 to B5,
+       hit / pending hit / miss, masked victim choice, allocation request (registered)
+   * - B3
+     - allocation decided in the MSHR unit; data array read (hit or victim) or write (fill of a
+       read primary)
+   * - B4
+     - allocation answer registered; data SECDED decode and correction; tag and PLRU write
+   * - B5
+     - second data slot (partial or full write, write-primary fill merge); result record to the
+       crossbar; victim line into staging; statistics event
+
+The tag RAM returns old contents when it is read and written in the same cycle. An op's B0 read
+therefore misses the tag write of the op four places ahead, which is then in B4. By the time the
+reading op reaches B2 that op has left B5, so the bank keeps its tag update one more cycle (B6) and
+forwards it. The PLRU is read from flops in B1 and needs forwarding only from B3 to B5.
+
+A miss in B3 has no answer yet. It is forwarded as if granted, so it claims its way, and a younger
+lookup of its line or of its victim's line is answered RETRY. A younger op in B2 sees the answer of
+ops in B4 and B5. Ops that use the data array twice (every write and the fill of a write primary)
+hold their set from the grant to B5, and a later op to a held set is not granted. Read hits never
+hold a set. An op granted with a second slot owns the array at g + 6, so nothing that uses the array
+at B3 is granted two cycles after it.
+
+Results leave each bank in grant order. A fill's record carries the wake of its MSHR and goes to
+every port, so a wake always follows every PARK on that MSHR.
+
+Allocation and miss handling
+============================
+
+The bank sends one allocation request per op from B2 and gets exactly one answer one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - kind
+     - answer
+   * - ALLOC_MISS
+     - GRANT with an MSHR (and a writeback entry for a dirty victim), RETRY, or ERROR when no MSHR
+       has a usable read ID
+   * - ALLOC_FULLW
+     - GRANT without an MSHR, or PARK when the CAM finds the line
+   * - ALLOC_SECONDARY
+     - PARK on the MSHR of the line, or RETRY when that MSHR has just been freed
+   * - ALLOC_VICPEND
+     - PARK on the MSHR that owns the pending victim way, or RETRY
+   * - ALLOC_BYPASS_RD / _WR
+     - GRANT of a non-installing MSHR, or of a partial writeback entry
+
+Partition p gets an entry when it holds fewer than its reservation, or when the free entries
+exceed the sum of the other partitions' unused reservations. After a grant the MSHR asks the
+writeback buffer whether the line is buffered (data forwarded), in flight (wait for its B), held
+after a timeout (complete with SLVERR) or absent (AR in the next cycle). Read IDs are
+{generation, MSHR index}. An ID whose read timed out is orphaned until its late response is
+dropped or firmware releases it, and an MSHR whose eight IDs are all orphaned leaves allocation.
+
+A granted partial write miss writes its bytes into the allocated way in its second slot, and the
+MSHR keeps only the strobes. The fill of a write primary reads the row at B3 and writes the merge
+at B5. A fill frees its MSHR, its ID and its CAM entry at B3.
+
+RAMs and macros
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 40 26
+
+   * - array
+     - per
+     - organization
+     - implementation
+   * - tag
+     - bank
+     - 256 sets x 16 ways x 48 bits, 1R1W, write enable per way
+     - fakeregfile_128x64, two per way
+   * - data
+     - bank
+     - 4096 rows ({set, way}) x 16 words x 39 bits, one port, write enable per word
+     - fakeram7_2048x39, 16 columns x 2
+   * - PLRU
+     - bank
+     - 256 x 15 bits, bit writes
+     - flops
+   * - victim staging
+     - bank
+     - 2 lines with poison and address
+     - flops
+   * - fill buffer
+     - MSHR unit
+     - 32 lines with poison, 1R1W
+     - register-file macros
+   * - writeback data
+     - writeback buffer
+     - 16 lines with strobes and poison, 1R1W
+     - register-file macros
+   * - read reorder buffer
+     - port
+     - 16 line slots in four beat lanes
+     - flops
+   * - write data buffer
+     - port
+     - 8 line slots with strobes
+     - flops
+
+Every RAM sits behind a gyb_ram_* wrapper, which keeps arrays of 4,096 bits or fewer in flops. The
+project carries its own simulation models of the macros.
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - budget
+   * - hit latency, unloaded
+     - AR handshake, split, arbitration, B0 to B5, reorder buffer, R: about 10 cycles against 12
+   * - hit latency, four ports on one bank
+     - three more arbitration cycles and internal slots: about 15 against 20
+   * - read-hit bandwidth
+     - one line per 5 cycles per port, so one op per 5 cycles per bank on average
+   * - miss bandwidth
+     - an MSHR lives about 64 cycles, so 32 MSHRs keep about 29 reads in flight, one line per 2
+       cycles
+   * - per-port miss limits
+     - 16 read slots give about 0.21 line per cycle, 8 write slots about 0.11 for partial write
+       misses
+   * - dirty evictions
+     - 15 usable writeback entries at about 64 cycles give about 0.23 line per cycle
+   * - clock
+     - tag check split over B1 and B2, allocation registered on both sides, data SECDED in B4,
+       no path from B2 back to the arbiter
+
+Protocol models
+===============
+
+Two Murphi models (``make -C model``) check the miss protocol and the bank pipeline against the
+interface specification and the unit contract. They were written alongside the RTL, not before
+it, and they model the plan rather than the RTL source. Each checks ownership (one MSHR per line,
+one copy of a line per set, every pending way owned by exactly one MSHR), data (every read returns
+the value of the last write that took effect), same-port order, and deadlock (a request that can
+never be answered leaves a state with no enabled rule).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - model
+     - size and scope
+     - left out
+   * - protocol
+     - 2 ports with 2 request slots, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs with 2
+       generations, 1 writeback entry, DRAM with unordered responses; 2 line requests per run
+       from any legal start contents; up to 2 faults (early timeout, lost AR, R, W or B);
+       firmware releases
+     - pipeline timing (each bank op is atomic), partitions, bypass and aliases, victim staging
+       (merged into the writeback entry), a second writeback entry, more than two allocations of
+       one MSHR, so generation wrap onto an orphaned ID is not reached
+   * - pipeline
+     - 2 ports, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs, 1 writeback entry, stages B0 to B6
+       cycle by cycle, arbitration with fill priority, set hold and second-slot check; 2 line
+       requests per run from any legal start contents; other sets take and return MSHRs and the
+       writeback entry up to twice
+     - tag and data errors, timeouts, generations, result FIFOs (results reach the port at B5),
+       internal ops, the 16-way tree PLRU (one bit for two ways), livelock (only states with no
+       enabled rule are reported)
+
+Two rules came out of the models. The tag forwarding window must reach B6, because the tag RAM
+read in B0 misses a same-cycle write from B4. A fill (or its timeout) may reach its primary's
+port before the port has taken the MISS, so the MISS and the fill's DONE must travel in the same
+ordered stream.
