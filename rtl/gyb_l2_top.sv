@@ -181,6 +181,31 @@ module gyb_l2_top
   assign err_iop_valid   = '0;
   assign err_iop         = '0;
 
+  // RESET GATING
+  // Synchronous resets leave the handshake flops set during the first reset cycle, so every
+  // AXI valid and ready is also gated by i_rst_n and no handshake completes in reset.
+  logic [NUM_PORTS-1:0] s_awready;
+  logic [NUM_PORTS-1:0] s_wready;
+  logic [NUM_PORTS-1:0] s_bvalid;
+  logic [NUM_PORTS-1:0] s_arready;
+  logic [NUM_PORTS-1:0] s_rvalid;
+  logic                 m_awvalid;
+  logic                 m_wvalid;
+  logic                 m_bready;
+  logic                 m_arvalid;
+  logic                 m_rready;
+
+  assign o_s_awready = s_awready & {NUM_PORTS{i_rst_n}};
+  assign o_s_wready  = s_wready & {NUM_PORTS{i_rst_n}};
+  assign o_s_bvalid  = s_bvalid & {NUM_PORTS{i_rst_n}};
+  assign o_s_arready = s_arready & {NUM_PORTS{i_rst_n}};
+  assign o_s_rvalid  = s_rvalid & {NUM_PORTS{i_rst_n}};
+  assign o_m_awvalid = m_awvalid & i_rst_n;
+  assign o_m_wvalid  = m_wvalid & i_rst_n;
+  assign o_m_bready  = m_bready & i_rst_n;
+  assign o_m_arvalid = m_arvalid & i_rst_n;
+  assign o_m_rready  = m_rready & i_rst_n;
+
   // PORT SLICES
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     gyb_port #(
@@ -191,7 +216,7 @@ module gyb_l2_top
       .i_enable      (ports_enable),
       .i_cfg         (cfg),
       .i_awvalid     (i_s_awvalid[p]),
-      .o_awready     (o_s_awready[p]),
+      .o_awready     (s_awready[p]),
       .i_awid        (i_s_awid[p]),
       .i_awaddr      (i_s_awaddr[p]),
       .i_awlen       (i_s_awlen[p]),
@@ -202,17 +227,17 @@ module gyb_l2_top
       .i_awprot      (i_s_awprot[p]),
       .i_awuser      (i_s_awuser[p]),
       .i_wvalid      (i_s_wvalid[p]),
-      .o_wready      (o_s_wready[p]),
+      .o_wready      (s_wready[p]),
       .i_wdata       (i_s_wdata[p]),
       .i_wstrb       (i_s_wstrb[p]),
       .i_wlast       (i_s_wlast[p]),
-      .o_bvalid      (o_s_bvalid[p]),
+      .o_bvalid      (s_bvalid[p]),
       .i_bready      (i_s_bready[p]),
       .o_bid         (o_s_bid[p]),
       .o_bresp       (o_s_bresp[p]),
       .o_buser       (o_s_buser[p]),
       .i_arvalid     (i_s_arvalid[p]),
-      .o_arready     (o_s_arready[p]),
+      .o_arready     (s_arready[p]),
       .i_arid        (i_s_arid[p]),
       .i_araddr      (i_s_araddr[p]),
       .i_arlen       (i_s_arlen[p]),
@@ -222,7 +247,7 @@ module gyb_l2_top
       .i_arcache     (i_s_arcache[p]),
       .i_arprot      (i_s_arprot[p]),
       .i_aruser      (i_s_aruser[p]),
-      .o_rvalid      (o_s_rvalid[p]),
+      .o_rvalid      (s_rvalid[p]),
       .i_rready      (i_s_rready[p]),
       .o_rid         (o_s_rid[p]),
       .o_rdata       (o_s_rdata[p]),
@@ -372,7 +397,7 @@ module gyb_l2_top
     .o_rbeat          (dram_rbeat),
     .o_wr_timeout_evt (wr_timeout_evt),
     .o_wr_error_evt   (wr_error_evt),
-    .o_m_awvalid      (o_m_awvalid),
+    .o_m_awvalid      (m_awvalid),
     .i_m_awready      (i_m_awready),
     .o_m_awid         (o_m_awid),
     .o_m_awaddr       (o_m_awaddr),
@@ -380,17 +405,17 @@ module gyb_l2_top
     .o_m_awsize       (o_m_awsize),
     .o_m_awburst      (o_m_awburst),
     .o_m_awuser       (o_m_awuser),
-    .o_m_wvalid       (o_m_wvalid),
+    .o_m_wvalid       (m_wvalid),
     .i_m_wready       (i_m_wready),
     .o_m_wdata        (o_m_wdata),
     .o_m_wstrb        (o_m_wstrb),
     .o_m_wlast        (o_m_wlast),
     .o_m_wuser        (o_m_wuser),
     .i_m_bvalid       (i_m_bvalid),
-    .o_m_bready       (o_m_bready),
+    .o_m_bready       (m_bready),
     .i_m_bid          (i_m_bid),
     .i_m_bresp        (i_m_bresp),
-    .o_m_arvalid      (o_m_arvalid),
+    .o_m_arvalid      (m_arvalid),
     .i_m_arready      (i_m_arready),
     .o_m_arid         (o_m_arid),
     .o_m_araddr       (o_m_araddr),
@@ -399,7 +424,7 @@ module gyb_l2_top
     .o_m_arburst      (o_m_arburst),
     .o_m_aruser       (o_m_aruser),
     .i_m_rvalid       (i_m_rvalid),
-    .o_m_rready       (o_m_rready),
+    .o_m_rready       (m_rready),
     .i_m_rid          (i_m_rid),
     .i_m_rdata        (i_m_rdata),
     .i_m_rresp        (i_m_rresp),

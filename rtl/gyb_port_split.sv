@@ -59,14 +59,13 @@ module gyb_port_split
     if ((i_burst == BURST_FIXED) || (i_burst == BURST_RSVD) || (i_size > 3'(MAX_SIZE))) begin
       in_err = 1'b1;
     end else if (in_wrap) begin
-      in_err = !in_len_wrap_ok;
+      in_err = !in_len_wrap_ok || (|(i_addr[PAGE_W-1:0] & in_size_mask));
     end else if ((in_bytes > BYTES_W'(MAX_BURST_BYTES)) ||
                  (in_page_end > (PAGE_W + 1)'(2 ** PAGE_W))) begin
       in_err = 1'b1;
     end
     in_inline = in_wrap && (in_bytes <= BYTES_W'(LINE_BYTES));
-    // WRAP starts at the size-aligned address, INCR keeps its unaligned first beat
-    in_start  = in_wrap ? (i_addr & ~ADDR_W'(in_size_mask)) : i_addr;
+    in_start  = i_addr;
   end
 
   // SEGMENT

@@ -221,7 +221,9 @@ module tb_port;
     longint bytes = longint'(t.len + 1) << t.size;
     if (t.kind == BURST_FIXED || t.kind == 3) return 1;
     if (t.size > 4) return 1;
-    if (t.kind == BURST_WRAP) return !(t.len == 1 || t.len == 3 || t.len == 7 || t.len == 15);
+    if (t.kind == BURST_WRAP)
+      return !(t.len == 1 || t.len == 3 || t.len == 7 || t.len == 15) ||
+          ((t.addr & ((64'd1 << t.size) - 1)) != 0);
     if (bytes > 256) return 1;
     if (((t.addr & ~((64'd1 << t.size) - 1)) % 4096) + bytes > 4096) return 1;
     return 0;
@@ -303,7 +305,7 @@ module tb_port;
     end
     if (chance(p_bad)) begin
       case (rnd(
-          0, 4
+          0, 5
       ))
         0: t.kind = BURST_FIXED;
         1: begin
@@ -321,6 +323,12 @@ module tb_port;
         3: begin
           t.kind = BURST_WRAP;
           t.len  = 2;
+        end
+        4: begin
+          t.kind = BURST_WRAP;
+          t.size = rnd(1, 4);
+          t.len  = 3;
+          t.addr = t.addr | 64'd1;
         end
         default: t.size = rnd(5, 7);
       endcase
