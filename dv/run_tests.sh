@@ -42,7 +42,7 @@ while read -r bench name rest; do
   if [[ "$rest" == *"#known"* ]]; then known=1; rest=${rest%%#known*}; fi
   build_bench "$bench" || continue
   log="$build/$bench.$name.log"
-  if (cd "$build" && timeout 600 "$build/$bench/sim" +verilator+rand+reset+2 +verilator+seed+1 $rest) \
+  if (cd "$build" && timeout 600 "$build/$bench/sim" +verilator+rand+reset+2 +verilator+seed+1 +CASES="$root/dv/tests/cases" $rest) \
       >"$log" 2>&1 && grep -q '^PASS' "$log" && ! grep -q -E '^FAIL|%Error|Assertion failed' "$log"; then
     if [ $known = 1 ]; then echo "FAIL $bench/$name (listed as known issue but passes)"; else echo "PASS $bench/$name"; fi
   else
