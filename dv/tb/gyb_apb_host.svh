@@ -43,7 +43,7 @@ class gyb_apb_host;
       end
       @(negedge vif.clk);
     end
-    rdata = vif.prdata;
+    rdata  = vif.prdata;
     slverr = vif.pslverr;
     @(negedge vif.clk);
     vif.psel <= 1'b0;

@@ -1,36 +1,36 @@
 // One AXI4 burst on a requester port, with its responses.
 class gyb_axi_txn;
-  bit                      is_write;
-  bit [ADDR_W-1:0]         addr;
-  bit [7:0]                len;
-  bit [2:0]                size;
-  bit [1:0]                burst;
-  bit [S_ID_W-1:0]         id;
-  bit [PART_W-1:0]         part;
-  bit                      lock;
-  int unsigned             delay;  // idle cycles before issue
-  bit [S_DATA_W-1:0]       wdata[$];
-  bit [S_STRB_W-1:0]       wstrb[$];
+  bit is_write;
+  bit [ADDR_W-1:0] addr;
+  bit [7:0] len;
+  bit [2:0] size;
+  bit [1:0] burst;
+  bit [S_ID_W-1:0] id;
+  bit [PART_W-1:0] part;
+  bit lock;
+  int unsigned delay;  // idle cycles before issue
+  bit [S_DATA_W-1:0] wdata[$];
+  bit [S_STRB_W-1:0] wstrb[$];
 
   // RESULTS
-  int unsigned             seq;
-  int unsigned             port;
-  int unsigned             t_accept;
-  int unsigned             t_first;
-  int unsigned             t_done;
-  int unsigned             beats_seen;
-  bit [1:0]                resp[$];
-  bit                      ruser[$];
-  bit                      buser;
-  bit                      done;
-  bit                      stalled;  // no-response error already reported
-  bit                      expect_err;
-  bit                      pred_valid;
-  bit                      pred_hit[$];  // per line, first-beat order
-  bit [LINE_ADDR_W-1:0]    lines[$];
-  int unsigned             beat_line[$];
-  bit                      rd_stable[bit [ADDR_W-1:0]];  // byte checkable, captured at AR
-  int unsigned             rd_epoch[bit [ADDR_W-1:0]];
+  int unsigned seq;
+  int unsigned port;
+  int unsigned t_accept;
+  int unsigned t_first;
+  int unsigned t_done;
+  int unsigned beats_seen;
+  bit [1:0] resp[$];
+  bit ruser[$];
+  bit buser;
+  bit done;
+  bit stalled;  // no-response error already reported
+  bit expect_err;
+  bit pred_valid;
+  bit pred_hit[$];  // per line, first-beat order
+  bit [LINE_ADDR_W-1:0] lines[$];
+  int unsigned beat_line[$];
+  bit rd_stable[bit [ADDR_W-1:0]];  // byte checkable, captured at AR
+  int unsigned rd_epoch[bit [ADDR_W-1:0]];
 
   function gyb_axi_txn clone();
     gyb_axi_txn t;
@@ -80,7 +80,7 @@ class gyb_axi_txn;
     if (i == 0) return addr;
     if (burst == 2'b10) begin
       low = addr & ~(total - 1);
-      a = addr + step * ADDR_W'(i);
+      a   = addr + step * ADDR_W'(i);
       if (a >= low + total) a = a - total;
       return a;
     end
@@ -102,38 +102,43 @@ class gyb_axi_txn;
     bit [ADDR_W-1:0] last;
     total = beats() << size;
     if (burst == 2'b00 || burst == 2'b11) return 1'b1;
-    if (total > MAX_BURST_BYTES) return 1'b1;
+    if (size > 3'd4) return 1'b1;
     if (burst == 2'b10) begin
       if (!(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)) return 1'b1;
-      return 1'b0;
+      return (addr & ((ADDR_W'(1) << size) - 1)) != '0;
     end
+    if (total > MAX_BURST_BYTES) return 1'b1;
     last = (addr & ~((ADDR_W'(1) << size) - 1)) + ADDR_W'(total) - 1;
     return (addr[ADDR_W-1:12] != last[ADDR_W-1:12]);
   endfunction
 
-  // Lines touched, in first-beat order
+  // Line requests: a new one starts whenever a beat lies in another line than the beat before
   function void compute_lines();
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
     bit [LINE_ADDR_W-1:0] line;
-    int found;
     lines.delete();
     beat_line.delete();
     for (int unsigned i = 0; i < beats(); i++) begin
       beat_bytes(i, lo, hi);
       line = lo[ADDR_W-1:OFFSET_W];
-      found = -1;
-      foreach (lines[k]) if (lines[k] == line) found = k;
-      if (found < 0) begin
-        lines.push_back(line);
-        found = lines.size() - 1;
-      end
-      beat_line.push_back(found);
+      if (lines.size() == 0 || lines[lines.size()-1] != line) lines.push_back(line);
+      beat_line.push_back(lines.size() - 1);
     end
   endfunction
 
   function string describe();
-    return $sformatf("%s port%0d id%0d addr %010h len %0d size %0d burst %0d part %0d seq %0d",
-                     is_write ? "WR" : "RD", port, id, addr, len, size, burst, part, seq);
+    return $sformatf(
+        "%s port%0d id%0d addr %010h len %0d size %0d burst %0d part %0d seq %0d",
+        is_write ? "WR" : "RD",
+        port,
+        id,
+        addr,
+        len,
+        size,
+        burst,
+        part,
+        seq
+    );
   endfunction
 endclass

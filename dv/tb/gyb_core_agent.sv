@@ -3,71 +3,72 @@ module gyb_core_agent
   import gyb_pkg::*;
   import gyb_tb_pkg::*;
 #(
-  parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // WRITE ADDRESS
-  output logic                o_awvalid,
-  input  logic                i_awready,
-  output logic [S_ID_W-1:0]   o_awid,
-  output logic [ADDR_W-1:0]   o_awaddr,
-  output logic [7:0]          o_awlen,
-  output logic [2:0]          o_awsize,
-  output logic [1:0]          o_awburst,
-  output logic                o_awlock,
-  output logic [3:0]          o_awcache,
-  output logic [2:0]          o_awprot,
-  output logic [USER_W-1:0]   o_awuser,
+    // WRITE ADDRESS
+    output logic              o_awvalid,
+    input  logic              i_awready,
+    output logic [S_ID_W-1:0] o_awid,
+    output logic [ADDR_W-1:0] o_awaddr,
+    output logic [       7:0] o_awlen,
+    output logic [       2:0] o_awsize,
+    output logic [       1:0] o_awburst,
+    output logic              o_awlock,
+    output logic [       3:0] o_awcache,
+    output logic [       2:0] o_awprot,
+    output logic [USER_W-1:0] o_awuser,
 
-  // WRITE DATA
-  output logic                o_wvalid,
-  input  logic                i_wready,
-  output logic [S_DATA_W-1:0] o_wdata,
-  output logic [S_STRB_W-1:0] o_wstrb,
-  output logic                o_wlast,
+    // WRITE DATA
+    output logic                o_wvalid,
+    input  logic                i_wready,
+    output logic [S_DATA_W-1:0] o_wdata,
+    output logic [S_STRB_W-1:0] o_wstrb,
+    output logic                o_wlast,
 
-  // WRITE RESPONSE
-  input  logic                i_bvalid,
-  output logic                o_bready,
-  input  logic [S_ID_W-1:0]   i_bid,
-  input  logic [1:0]          i_bresp,
-  input  logic                i_buser,
+    // WRITE RESPONSE
+    input  logic              i_bvalid,
+    output logic              o_bready,
+    input  logic [S_ID_W-1:0] i_bid,
+    input  logic [       1:0] i_bresp,
+    input  logic              i_buser,
 
-  // READ ADDRESS
-  output logic                o_arvalid,
-  input  logic                i_arready,
-  output logic [S_ID_W-1:0]   o_arid,
-  output logic [ADDR_W-1:0]   o_araddr,
-  output logic [7:0]          o_arlen,
-  output logic [2:0]          o_arsize,
-  output logic [1:0]          o_arburst,
-  output logic                o_arlock,
-  output logic [3:0]          o_arcache,
-  output logic [2:0]          o_arprot,
-  output logic [USER_W-1:0]   o_aruser,
+    // READ ADDRESS
+    output logic              o_arvalid,
+    input  logic              i_arready,
+    output logic [S_ID_W-1:0] o_arid,
+    output logic [ADDR_W-1:0] o_araddr,
+    output logic [       7:0] o_arlen,
+    output logic [       2:0] o_arsize,
+    output logic [       1:0] o_arburst,
+    output logic              o_arlock,
+    output logic [       3:0] o_arcache,
+    output logic [       2:0] o_arprot,
+    output logic [USER_W-1:0] o_aruser,
 
-  // READ DATA
-  input  logic                i_rvalid,
-  output logic                o_rready,
-  input  logic [S_ID_W-1:0]   i_rid,
-  input  logic [S_DATA_W-1:0] i_rdata,
-  input  logic [1:0]          i_rresp,
-  input  logic                i_rlast,
-  input  logic                i_ruser
+    // READ DATA
+    input  logic                i_rvalid,
+    output logic                o_rready,
+    input  logic [  S_ID_W-1:0] i_rid,
+    input  logic [S_DATA_W-1:0] i_rdata,
+    input  logic [         1:0] i_rresp,
+    input  logic                i_rlast,
+    input  logic                i_ruser
 );
 
   localparam int unsigned NUM_IDS = 1 << S_ID_W;
 
   gyb_axi_txn  cur;  // address being presented
-  gyb_axi_txn  rd_out[NUM_IDS][$];
-  gyb_axi_txn  b_out[NUM_IDS][$];
-  gyb_axi_txn  w_q[$];
+  gyb_axi_txn  rd_out                                        [NUM_IDS] [$];
+  gyb_axi_txn  b_out                                         [NUM_IDS] [$];
+  gyb_axi_txn  w_q                                           [      $];
   gyb_axi_txn  mid_line;  // read burst stopped inside a line
   int unsigned w_beat;
   int unsigned gap;
   int unsigned since_reset;
+  int unsigned w_since_reset;
   bit          ar_pres;
   bit          aw_pres;
   bit          w_pres;
@@ -76,15 +77,18 @@ module gyb_core_agent
   gyb_rng      rng_r;
   gyb_rng      rng_b;
 
+  bit          txn_trace = $test$plusargs("TXN_TRACE");
+
   function automatic void finish_txn(gyb_axi_txn t);
-    t.done = 1'b1;
+    if (txn_trace) tb_info($sformatf("done %s resp %0d %s", t.describe(), t.resp[0], t.outcome()));
+    t.done   = 1'b1;
     t.t_done = cycle;
     if (port_outstanding[PORT] > 0) port_outstanding[PORT]--;
     if (port_keep_log[PORT]) port_log[PORT].push_back(t);
   endfunction
 
   function automatic void check_init_window(string what);
-    if (since_reset < TAG_INIT_CYCLES)
+    if (since_reset < INIT_CYCLES)
       tb_error($sformatf("port%0d %s accepted %0d cycles after reset", PORT, what, since_reset));
   endfunction
 
@@ -106,6 +110,7 @@ module gyb_core_agent
       if (ar_pres && i_arready) begin
         check_init_window("AR");
         cur.t_accept = cycle;
+        if (txn_trace) tb_info({"accept ", cur.describe()});
         ref_model.read_begin(cur, cycle);
         ref_model.predict_txn(cur);
         rd_out[cur.id].push_back(cur);
@@ -115,6 +120,11 @@ module gyb_core_agent
       if (aw_pres && i_awready) begin
         check_init_window("AW");
         cur.t_accept = cycle;
+        if (txn_trace) begin
+          tb_info({"accept ", cur.describe()});
+          foreach (cur.wdata[k])
+          tb_info($sformatf("  W%0d %032h strb %04h", k, cur.wdata[k], cur.wstrb[k]));
+        end
         ref_model.write_begin(cur);
         ref_model.predict_txn(cur);
         b_out[cur.id].push_back(cur);
@@ -176,10 +186,13 @@ module gyb_core_agent
       o_wvalid <= 1'b0;
       w_pres = 1'b0;
       w_beat = 0;
+      w_since_reset = 0;
       w_q.delete();
       rng_w = new(port_seed[PORT] ^ 64'h22);
     end else begin
       if (w_pres && i_wready) begin
+        if (w_since_reset < INIT_CYCLES)
+          tb_error($sformatf("port%0d W accepted %0d cycles after reset", PORT, w_since_reset));
         w_pres = 1'b0;
         w_beat++;
         if (w_beat == w_q[0].beats()) begin
@@ -194,6 +207,7 @@ module gyb_core_agent
         o_wlast <= (w_beat == w_q[0].beats() - 1);
       end
       o_wvalid <= w_pres;
+      w_since_reset++;
     end
   end
 
@@ -214,18 +228,29 @@ module gyb_core_agent
           t = rd_out[i_rid][0];
           i = t.beats_seen;
           if (mid_line != null && mid_line != t)
-            tb_error($sformatf("port%0d R of id %0d interleaved inside a line of %s", PORT, i_rid,
-                               mid_line.describe()));
+            tb_error($sformatf(
+                     "port%0d R of id %0d interleaved inside a line of %s",
+                     PORT,
+                     i_rid,
+                     mid_line.describe()
+                     ));
           if (i == 0) t.t_first = cycle;
-          if (i_rlast != (i == t.len))
+          if (i_rlast != (i == int'(t.len)))
             tb_error($sformatf("%s: RLAST %0d on beat %0d", t.describe(), i_rlast, i));
           msg = ref_model.check_read_beat(t, i, i_rdata, i_rresp);
           if (msg != "") tb_error({t.describe(), ": ", msg});
+          if (t.expect_err && i_ruser)
+            tb_error($sformatf("%s: RUSER set on a rejected burst", t.describe()));
           if (t.pred_valid && !t.expect_err) begin
             ref_model.outcomes_checked++;
             if (i_ruser != t.pred_hit[t.beat_line[i]])
-              tb_error($sformatf("%s: beat %0d RUSER hit %0d, model %0d", t.describe(), i, i_ruser,
-                                 t.pred_hit[t.beat_line[i]]));
+              tb_error($sformatf(
+                       "%s: beat %0d RUSER hit %0d, model %0d",
+                       t.describe(),
+                       i,
+                       i_ruser,
+                       t.pred_hit[t.beat_line[i]]
+                       ));
           end
           t.resp.push_back(i_rresp);
           t.ruser.push_back(i_ruser);
@@ -257,7 +282,9 @@ module gyb_core_agent
           t = b_out[i_bid].pop_front();
           foreach (w_q[k]) if (w_q[k] == t) tb_error({t.describe(), ": B before its last W beat"});
           if (t.expect_err) begin
-            if (i_bresp != 2'b10) tb_error($sformatf("%s: BRESP %0d, expected SLVERR", t.describe(), i_bresp));
+            if (i_bresp != 2'b10)
+              tb_error($sformatf("%s: BRESP %0d, expected SLVERR", t.describe(), i_bresp));
+            if (i_buser) tb_error({t.describe(), ": BUSER set on a rejected burst"});
           end else if (i_bresp != 2'b00) begin
             if (!(i_bresp == 2'b10 && ref_model.any_line_err(t)))
               tb_error($sformatf("%s: BRESP %0d, expected OKAY", t.describe(), i_bresp));

@@ -3,65 +3,66 @@ module gyb_dram_model
   import gyb_pkg::*;
   import gyb_tb_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // WRITE ADDRESS
-  input  logic                i_awvalid,
-  output logic                o_awready,
-  input  logic [M_ID_W-1:0]   i_awid,
-  input  logic [ADDR_W-1:0]   i_awaddr,
-  input  logic [7:0]          i_awlen,
-  input  logic [2:0]          i_awsize,
-  input  logic [1:0]          i_awburst,
-  input  logic [USER_W-1:0]   i_awuser,
+    // WRITE ADDRESS
+    input  logic              i_awvalid,
+    output logic              o_awready,
+    input  logic [M_ID_W-1:0] i_awid,
+    input  logic [ADDR_W-1:0] i_awaddr,
+    input  logic [       7:0] i_awlen,
+    input  logic [       2:0] i_awsize,
+    input  logic [       1:0] i_awburst,
+    input  logic [USER_W-1:0] i_awuser,
 
-  // WRITE DATA
-  input  logic                i_wvalid,
-  output logic                o_wready,
-  input  logic [M_DATA_W-1:0] i_wdata,
-  input  logic [M_STRB_W-1:0] i_wstrb,
-  input  logic                i_wlast,
-  input  logic                i_wuser,
+    // WRITE DATA
+    input  logic                i_wvalid,
+    output logic                o_wready,
+    input  logic [M_DATA_W-1:0] i_wdata,
+    input  logic [M_STRB_W-1:0] i_wstrb,
+    input  logic                i_wlast,
+    input  logic                i_wuser,
 
-  // WRITE RESPONSE
-  output logic                o_bvalid,
-  input  logic                i_bready,
-  output logic [M_ID_W-1:0]   o_bid,
-  output logic [1:0]          o_bresp,
+    // WRITE RESPONSE
+    output logic              o_bvalid,
+    input  logic              i_bready,
+    output logic [M_ID_W-1:0] o_bid,
+    output logic [       1:0] o_bresp,
 
-  // READ ADDRESS
-  input  logic                i_arvalid,
-  output logic                o_arready,
-  input  logic [M_ID_W-1:0]   i_arid,
-  input  logic [ADDR_W-1:0]   i_araddr,
-  input  logic [7:0]          i_arlen,
-  input  logic [2:0]          i_arsize,
-  input  logic [1:0]          i_arburst,
-  input  logic [USER_W-1:0]   i_aruser,
+    // READ ADDRESS
+    input  logic              i_arvalid,
+    output logic              o_arready,
+    input  logic [M_ID_W-1:0] i_arid,
+    input  logic [ADDR_W-1:0] i_araddr,
+    input  logic [       7:0] i_arlen,
+    input  logic [       2:0] i_arsize,
+    input  logic [       1:0] i_arburst,
+    input  logic [USER_W-1:0] i_aruser,
 
-  // READ DATA
-  output logic                o_rvalid,
-  input  logic                i_rready,
-  output logic [M_ID_W-1:0]   o_rid,
-  output logic [M_DATA_W-1:0] o_rdata,
-  output logic [1:0]          o_rresp,
-  output logic                o_rlast,
-  output logic                o_ruser
+    // READ DATA
+    output logic                o_rvalid,
+    input  logic                i_rready,
+    output logic [  M_ID_W-1:0] o_rid,
+    output logic [M_DATA_W-1:0] o_rdata,
+    output logic [         1:0] o_rresp,
+    output logic                o_rlast,
+    output logic                o_ruser
 );
 
   localparam int unsigned LINE_BEATS = LINE_BYTES / (M_DATA_W / 8);
 
-  gyb_dram_req rd_q[$];
-  gyb_dram_req aw_q[$];
-  gyb_dram_req wr_q[$];  // data complete, B pending
-  gyb_dram_req r_cur;
-  gyb_dram_req b_cur;
-  bit [M_DATA_W-1:0] w_data[$];
-  bit [M_STRB_W-1:0] w_strb[$];
-  bit                w_user[$];
-  bit                w_last[$];
-  gyb_rng            rng;
+  gyb_dram_req                rd_q                                 [$];
+  gyb_dram_req                aw_q                                 [$];
+  gyb_dram_req                wr_q                                 [$];  // data complete, B pending
+  gyb_dram_req                r_cur;
+  gyb_dram_req                b_cur;
+  bit          [M_DATA_W-1:0] w_data                               [$];
+  bit          [M_STRB_W-1:0] w_strb                               [$];
+  bit                         w_user                               [$];
+  bit                         w_last                               [$];
+  gyb_rng                     rng = new(64'd1);
+  bit                         trace = $test$plusargs("DRAM_TRACE");
 
   function automatic bit [M_DATA_W-1:0] read_word(bit [DRAM_WORD_W-1:0] w);
     if (!dram_mem.exists(w)) dram_mem[w] = dram_init_word(w);
@@ -81,8 +82,14 @@ module gyb_dram_model
   function automatic void check_shape(string what, bit [ADDR_W-1:0] addr, bit [7:0] len,
                                       bit [2:0] size, bit [1:0] burst);
     if (len != 8'(LINE_BEATS - 1) || size != 3'd5 || burst != 2'b01 || addr[OFFSET_W-1:0] != '0)
-      tb_error($sformatf("DRAM %s addr %010h len %0d size %0d burst %0d is not one aligned line",
-                         what, addr, len, size, burst));
+      tb_error($sformatf(
+               "DRAM %s addr %010h len %0d size %0d burst %0d is not one aligned line",
+               what,
+               addr,
+               len,
+               size,
+               burst
+               ));
   endfunction
 
   function automatic void count_outstanding();
@@ -109,9 +116,11 @@ module gyb_dram_model
       if (rd_q[k].line() == e.line())
         tb_error($sformatf("DRAM second read of line %010h in flight", i_araddr));
     end
-    foreach (aw_q[k]) if (aw_q[k].line() == e.line())
+    foreach (aw_q[k])
+    if (aw_q[k].line() == e.line())
       tb_error($sformatf("DRAM read of line %010h while its write is in flight", i_araddr));
-    foreach (wr_q[k]) if (!wr_q[k].drop && wr_q[k].line() == e.line())
+    foreach (wr_q[k])
+    if (!wr_q[k].drop && wr_q[k].line() == e.line())
       tb_error($sformatf("DRAM read of line %010h while its write is in flight", i_araddr));
 
     e.resp = 2'b00;
@@ -141,9 +150,15 @@ module gyb_dram_model
       e.data.push_back(e.late ? ~read_word(e.word(i)) : read_word(e.word(i)));
       e.poison.push_back(dram_poison.exists(e.word(i)) ? dram_poison[e.word(i)] : 1'b0);
     end
+    foreach (e.poison[k]) if (e.poison[k]) ref_model.mark_line_err(e.line());
     e.ready_at = latency() + (e.late ? dram_late_cycles : 0);
     rd_q.push_back(e);
     dram_rd_count++;
+    if (trace)
+      tb_info(
+          $sformatf(
+          "DRAM read %010h id %0h resp %0d drop %0d late %0d", e.addr, e.id, e.resp, e.drop, e.late
+          ));
   endfunction
 
   function automatic void accept_aw();
@@ -181,6 +196,7 @@ module gyb_dram_model
       dram_poison[w] = e.poison[i];
     end
     e.applied = 1'b1;
+    if (trace) tb_info($sformatf("DRAM write %010h id %0h applied", e.addr, e.id));
   endfunction
 
   // Pair the oldest AW with its W beats
@@ -200,7 +216,8 @@ module gyb_dram_model
         e.poison.push_back(w_user.pop_front());
         void'(w_last.pop_front());
       end
-      foreach (e.poison[k]) if (e.poison[k] && !dram_allow_poison)
+      foreach (e.poison[k])
+      if (e.poison[k] && !dram_allow_poison)
         tb_error($sformatf("DRAM write of line %010h carries poison", e.addr));
       e.resp = 2'b00;
       if (dram_drop_wr_line.exists(e.line())) begin
@@ -241,7 +258,8 @@ module gyb_dram_model
   endfunction
 
   function automatic void remove(ref gyb_dram_req q[$], input gyb_dram_req e);
-    foreach (q[k]) if (q[k] == e) begin
+    foreach (q[k])
+    if (q[k] == e) begin
       q.delete(k);
       return;
     end
@@ -252,11 +270,11 @@ module gyb_dram_model
     if (!i_rst_n) begin
       o_arready <= 1'b0;
       o_awready <= 1'b0;
-      o_wready <= 1'b0;
+      o_wready  <= 1'b0;
     end else begin
       o_arready <= rng.chance(dram_ready_pct);
       o_awready <= rng.chance(dram_ready_pct);
-      o_wready <= rng.chance(dram_ready_pct);
+      o_wready  <= rng.chance(dram_ready_pct);
     end
   end
 
@@ -307,7 +325,7 @@ module gyb_dram_model
           o_rid <= e.id;
           o_rdata <= e.data[e.beat];
           o_rresp <= e.resp;
-          o_rlast <= (e.beat == e.len);
+          o_rlast <= (e.beat == int'(e.len));
           o_ruser <= e.poison[e.beat];
         end else begin
           o_rvalid <= 1'b0;

@@ -1,19 +1,19 @@
 // One downstream burst held by the LPDDR5 controller model.
 class gyb_dram_req;
-  bit                    is_write;
-  bit [M_ID_W-1:0]       id;
-  bit [ADDR_W-1:0]       addr;
-  bit [7:0]              len;
-  bit [USER_W-1:0]       user;
-  int unsigned           ready_at;
-  int unsigned           beat;
-  bit [1:0]              resp;
-  bit                    drop;
-  bit                    late;
-  bit                    applied;
-  bit [M_DATA_W-1:0]     data[$];
-  bit [M_STRB_W-1:0]     strb[$];
-  bit                    poison[$];
+  bit                         is_write;
+  bit          [  M_ID_W-1:0] id;
+  bit          [  ADDR_W-1:0] addr;
+  bit          [         7:0] len;
+  bit          [  USER_W-1:0] user;
+  int unsigned                ready_at;
+  int unsigned                beat;
+  bit          [         1:0] resp;
+  bit                         drop;
+  bit                         late;
+  bit                         applied;
+  bit          [M_DATA_W-1:0] data     [$];
+  bit          [M_STRB_W-1:0] strb     [$];
+  bit                         poison   [$];
 
   function bit [LINE_ADDR_W-1:0] line();
     return addr[ADDR_W-1:OFFSET_W];

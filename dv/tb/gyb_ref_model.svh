@@ -1,24 +1,27 @@
 // Transaction-level reference model: shadow memory and per-access hit prediction.
 class gyb_ref_model;
   // SHADOW MEMORY
-  bit [7:0]    mem        [bit [ADDR_W-1:0]];
-  bit [7:0]    base_mem   [bit [ADDR_W-1:0]];  // DRAM contents at the last reset
-  int unsigned busy       [bit [ADDR_W-1:0]];
-  int unsigned epoch      [bit [ADDR_W-1:0]];
-  int unsigned changed_at [bit [ADDR_W-1:0]];
-  bit          unknown    [bit [ADDR_W-1:0]];
-  bit          err_line   [bit [LINE_ADDR_W-1:0]];
+  bit [7:0] mem[bit [ADDR_W-1:0]];
+  bit [7:0] base_mem[bit [ADDR_W-1:0]];  // DRAM contents at the last reset
+  int unsigned busy[bit [ADDR_W-1:0]];
+  int unsigned epoch[bit [ADDR_W-1:0]];
+  int unsigned changed_at[bit [ADDR_W-1:0]];
+  bit unknown[bit [ADDR_W-1:0]];
+  bit contended[bit [ADDR_W-1:0]];  // writes of two ports overlapped in flight
+  int unsigned busy_port[bit [ADDR_W+1:0]];  // {port, byte}
+  int last_seq[bit [ADDR_W+1:0]];  // newest applied write of a port, in acceptance order
+  bit err_line[bit [LINE_ADDR_W-1:0]];
 
   // PARTITIONS
-  bit                  predict     [NUM_PARTS];
-  bit [SET_W-1:0]      region_base [NUM_PARTS];
-  int unsigned         region_size [NUM_PARTS];
-  bit [NUM_WAYS-1:0]   way_mask    [NUM_PARTS];
+  bit predict[NUM_PARTS];
+  bit [SET_W-1:0] region_base[NUM_PARTS];
+  int unsigned region_size[NUM_PARTS];
+  bit [NUM_WAYS-1:0] way_mask[NUM_PARTS];
 
   // CACHE STATE OF PREDICTED REGIONS
-  bit [LINE_ADDR_W-1:0] way_line  [NUM_BANKS][NUM_SETS][NUM_WAYS];
-  bit                   way_valid [NUM_BANKS][NUM_SETS][NUM_WAYS];
-  bit [PLRU_W-1:0]      plru      [NUM_BANKS][NUM_SETS];
+  bit [LINE_ADDR_W-1:0] way_line[NUM_BANKS][NUM_SETS][NUM_WAYS];
+  bit way_valid[NUM_BANKS][NUM_SETS][NUM_WAYS];
+  bit [PLRU_W-1:0] plru[NUM_BANKS][NUM_SETS];
 
   // STATISTICS
   longint unsigned bytes_checked;
@@ -42,6 +45,9 @@ class gyb_ref_model;
     mem.delete();
     busy.delete();
     unknown.delete();
+    contended.delete();
+    busy_port.delete();
+    last_seq.delete();
     base_mem.delete();
     foreach (dram_mem[k]) begin
       for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
@@ -82,7 +88,16 @@ class gyb_ref_model;
       t.beat_bytes(i, lo, hi);
       for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
         if (t.wstrb[i][a[3:0]]) begin
+          // The order between ports is free while both writes are in flight
+          if (busy.exists(
+                  a
+              ) && busy[a] > (busy_port.exists(
+                  {2'(t.port), a}
+              ) ? busy_port[{2'(t.port), a}] : 0))
+            contended[a] = 1'b1;
           busy[a] = (busy.exists(a) ? busy[a] : 0) + 1;
+          busy_port[{2'(t.port), a}] = (busy_port.exists({2'(t.port), a}) ?
+                                        busy_port[{2'(t.port), a}] : 0) + 1;
           epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
         end
       end
@@ -98,14 +113,21 @@ class gyb_ref_model;
       for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
         if (t.wstrb[i][a[3:0]]) begin
           if (busy.exists(a) && busy[a] > 0) busy[a] = busy[a] - 1;
+          if (busy_port.exists({2'(t.port), a}) && busy_port[{2'(t.port), a}] > 0)
+            busy_port[{2'(t.port), a}] = busy_port[{2'(t.port), a}] - 1;
           epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
           changed_at[a] = now;
-          if (resp == 2'b00) begin
-            mem[a] = t.wdata[i][8*a[3:0]+:8];
-            if (unknown.exists(a)) unknown.delete(a);
-          end else begin
+          if (resp != 2'b00 || contended.exists(a)) begin
             unknown[a] = 1'b1;
+          end else if (!last_seq.exists(
+                  {2'(t.port), a}
+              ) || int'(t.seq) > last_seq[{2'(t.port), a}]) begin
+            // Writes of one port take effect in acceptance order, whatever order their B come in
+            mem[a] = t.wdata[i][8*a[3:0]+:8];
+            last_seq[{2'(t.port), a}] = int'(t.seq);
+            if (unknown.exists(a)) unknown.delete(a);
           end
+          if (busy[a] == 0 && contended.exists(a)) contended.delete(a);
         end
       end
     end
@@ -120,8 +142,8 @@ class gyb_ref_model;
     for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
       for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
-        stable = !(busy.exists(a) && busy[a] > 0) && !unknown.exists(a)
-               && !(changed_at.exists(a) && changed_at[a] == now);
+        stable = !(busy.exists(a) && busy[a] > 0) && !unknown.exists(a) &&
+            !(changed_at.exists(a) && changed_at[a] == now);
         t.rd_stable[a] = stable;
         t.rd_epoch[a] = epoch.exists(a) ? epoch[a] : 0;
       end
@@ -148,8 +170,9 @@ class gyb_ref_model;
         want = expect_byte(a);
         bytes_checked++;
         if (data[8*a[3:0]+:8] != want)
-          return $sformatf("beat %0d byte %010h read %02h expected %02h", i, a,
-                           data[8*a[3:0]+:8], want);
+          return $sformatf(
+              "beat %0d byte %010h read %02h expected %02h", i, a, data[8*a[3:0]+:8], want
+          );
       end else begin
         bytes_skipped++;
       end
@@ -179,7 +202,7 @@ class gyb_ref_model;
     bit [SET_W-1:0] index;
     m = SET_W'((1 << region_size[p]) - 1);
     index = line[BANK_W+:SET_W];
-    return int'((region_base[p] & ~m) | (index & m));
+    return int'(SET_W'((region_base[p] & ~m) | (index & m)));
   endfunction
 
   // PSEUDO-LRU
@@ -202,10 +225,10 @@ class gyb_ref_model;
     bit right_has;
     bit dir;
     node = 0;
-    lo = 0;
+    lo   = 0;
     span = NUM_WAYS;
     for (int level = 0; level < 4; level++) begin
-      left_has = 1'b0;
+      left_has  = 1'b0;
       right_has = 1'b0;
       for (int unsigned w = lo; w < lo + span / 2; w++) left_has |= mask[w];
       for (int unsigned w = lo + span / 2; w < lo + span; w++) right_has |= mask[w];
@@ -224,8 +247,8 @@ class gyb_ref_model;
     int unsigned bank;
     int unsigned set;
     int victim;
-    bank = line[BANK_W-1:0];
-    set = translate(p, line);
+    bank = int'(line[BANK_W-1:0]);
+    set  = translate(p, line);
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       if (way_valid[bank][set][w] && way_line[bank][set][w] == line) begin
         plru_touch(bank, set, w);
@@ -239,7 +262,7 @@ class gyb_ref_model;
     end
     if (victim < 0) victim = plru_victim(bank, set, way_mask[p]);
     way_valid[bank][set][victim] = 1'b1;
-    way_line[bank][set][victim] = line;
+    way_line[bank][set][victim]  = line;
     plru_touch(bank, set, victim);
     predicted_misses++;
     return 1'b0;
@@ -250,6 +273,6 @@ class gyb_ref_model;
     t.pred_hit.delete();
     if (t.expect_err || !predict[t.part]) return;
     t.pred_valid = 1'b1;
-    foreach (t.lines[k]) t.pred_hit.push_back(lookup(t.part, t.lines[k]));
+    foreach (t.lines[k]) t.pred_hit.push_back(lookup(int'(t.part), t.lines[k]));
   endfunction
 endclass

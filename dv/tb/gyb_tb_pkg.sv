@@ -6,17 +6,18 @@ package gyb_tb_pkg;
   int unsigned rsp_timeout = 50_000;  // cycles an agent waits for one response
   int unsigned idle_scale = 1;  // stretches every wait for a slower device
   localparam int unsigned DRAM_WORD_W = ADDR_W - 5;
+  localparam int unsigned INIT_CYCLES = NUM_SETS;  // tag init after reset
 
   // SHARED STATE
   int unsigned cycle;
   int unsigned errors;
   int unsigned error_limit = 20;
-  bit          rst_active;
+  bit rst_active;
   int unsigned rst_release_cycle;
 
   // DRAM BACKING MEMORY
-  bit [M_DATA_W-1:0] dram_mem    [bit [DRAM_WORD_W-1:0]];
-  bit                dram_poison [bit [DRAM_WORD_W-1:0]];
+  bit [M_DATA_W-1:0] dram_mem[bit [DRAM_WORD_W-1:0]];
+  bit dram_poison[bit [DRAM_WORD_W-1:0]];
 
   function automatic bit [7:0] dram_init_byte(bit [ADDR_W-1:0] a);
     bit [31:0] h;
@@ -55,26 +56,26 @@ package gyb_tb_pkg;
   `include "gyb_reg_layer.svh"
   `include "gyb_tb_stim.svh"
 
-  gyb_ref_model ref_model = new();
+gyb_ref_model ref_model = new();
 
   // CORE AGENT CONTROLS
-  gyb_axi_txn  port_q          [NUM_PORTS][$];
-  gyb_axi_txn  port_log        [NUM_PORTS][$];  // completed, in completion order
+  gyb_axi_txn port_q[NUM_PORTS][$];
+  gyb_axi_txn port_log[NUM_PORTS][$];  // completed, in completion order
   int unsigned port_outstanding[NUM_PORTS];
-  int unsigned port_max_out    [NUM_PORTS] = '{16, 16, 16, 16};
-  int unsigned port_rready_pct [NUM_PORTS] = '{100, 100, 100, 100};
-  int unsigned port_bready_pct [NUM_PORTS] = '{100, 100, 100, 100};
-  int unsigned port_wvalid_pct [NUM_PORTS] = '{100, 100, 100, 100};
-  bit          port_ordered    [NUM_PORTS];  // next request waits for the last W beat
-  bit          port_keep_log   [NUM_PORTS];
-  bit [63:0]   port_seed       [NUM_PORTS];
-  int unsigned port_seq        [NUM_PORTS];
+  int unsigned port_max_out[NUM_PORTS] = '{16, 16, 16, 16};
+  int unsigned port_rready_pct[NUM_PORTS] = '{100, 100, 100, 100};
+  int unsigned port_bready_pct[NUM_PORTS] = '{100, 100, 100, 100};
+  int unsigned port_wvalid_pct[NUM_PORTS] = '{100, 100, 100, 100};
+  bit port_ordered[NUM_PORTS];  // next request waits for the last W beat
+  bit port_keep_log[NUM_PORTS];
+  bit [63:0] port_seed[NUM_PORTS];
+  int unsigned port_seq[NUM_PORTS];
 
   // DRAM MODEL CONTROLS
   int unsigned dram_lat_min = 20;
   int unsigned dram_lat_max = 40;
-  bit          dram_reorder = 1'b1;
-  bit          dram_interleave = 1'b1;
+  bit dram_reorder = 1'b1;
+  bit dram_interleave = 1'b1;
   int unsigned dram_ready_pct = 100;
   int unsigned dram_slverr_pm;  // per mille of reads
   int unsigned dram_decerr_pm;
@@ -84,17 +85,17 @@ package gyb_tb_pkg;
   int unsigned dram_drop_wr_pm;
   int unsigned dram_late_wr_pm;
   int unsigned dram_late_cycles = 4000;
-  bit          dram_allow_poison;
-  bit          dram_faults_spare_predicted = 1'b1;  // no random faults on predicted partitions
-  bit [63:0]   dram_seed = 64'd7;
+  bit dram_allow_poison;
+  bit dram_faults_spare_predicted = 1'b1;  // no random faults on predicted partitions
+  bit [63:0] dram_seed = 64'd7;
 
   // One-shot faults by line address
-  bit          dram_drop_rd_line [bit [LINE_ADDR_W-1:0]];
-  bit          dram_late_rd_line [bit [LINE_ADDR_W-1:0]];
-  bit          dram_err_rd_line  [bit [LINE_ADDR_W-1:0]];
-  bit          dram_drop_wr_line [bit [LINE_ADDR_W-1:0]];
-  bit          dram_late_wr_line [bit [LINE_ADDR_W-1:0]];
-  bit          dram_hold_b;  // B responses held while set
+  bit dram_drop_rd_line[bit [LINE_ADDR_W-1:0]];
+  bit dram_late_rd_line[bit [LINE_ADDR_W-1:0]];
+  bit dram_err_rd_line[bit [LINE_ADDR_W-1:0]];
+  bit dram_drop_wr_line[bit [LINE_ADDR_W-1:0]];
+  bit dram_late_wr_line[bit [LINE_ADDR_W-1:0]];
+  bit dram_hold_b;  // B responses held while set
 
   // DRAM STATISTICS
   int unsigned dram_rd_count;
@@ -103,7 +104,7 @@ package gyb_tb_pkg;
   int unsigned dram_wr_out;
   int unsigned dram_rd_out_max;
   int unsigned dram_wr_out_max;
-  int unsigned dram_r_lines;   // completed line reads
+  int unsigned dram_r_lines;  // completed line reads
   int unsigned dram_late_delivered;
 
   function automatic void reset_controls();

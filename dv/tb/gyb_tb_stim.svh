@@ -73,7 +73,7 @@ class gyb_tb_stim;
       beats = rng.range(1, max_bytes >> size);
       if (rng.chance(50)) a = a & ~ADDR_W'((1 << size) - 1);
       total = beats << size;
-      room = 4096 - int'(a[11:0] & ~12'((1 << size) - 1));
+      room  = 4096 - int'(12'(a[11:0] & ~12'((1 << size) - 1)));
       if (total > room) beats = room >> size;
       if (beats == 0) beats = 1;
     end
@@ -81,8 +81,8 @@ class gyb_tb_stim;
   endfunction
 
   // Random burst inside [base, base + span)
-  function gyb_axi_txn random_in(bit wr, bit [ADDR_W-1:0] base, int unsigned span,
-                                 int unsigned id, int unsigned part, int unsigned max_bytes = 256);
+  function gyb_axi_txn random_in(bit wr, bit [ADDR_W-1:0] base, int unsigned span, int unsigned id,
+                                 int unsigned part, int unsigned max_bytes = 256);
     bit [ADDR_W-1:0] a;
     int unsigned room;
     a = base + ADDR_W'(rng.below(span));

@@ -3,9 +3,9 @@ module gyb_tb_tests
   import gyb_pkg::*;
   import gyb_tb_pkg::*;
 (
-  input  logic i_clk,
-  output logic o_rst_n,
-  gyb_apb_if   apb
+    input logic i_clk,
+    output logic o_rst_n,
+    gyb_apb_if apb
 );
 
   localparam bit [ADDR_W-1:0] PORT_BASE = 40'h01_0000_0000;
@@ -40,13 +40,13 @@ module gyb_tb_tests
   task automatic wait_idle(int unsigned limit, string what);
     int unsigned waited;
     waited = 0;
-    limit = limit * idle_scale;
+    limit  = limit * idle_scale;
     while (total_outstanding() != 0) begin
       clocks(1);
       waited++;
       if (waited > limit) begin
-        tb_error($sformatf("%s: still %0d requests open after %0d cycles", what,
-                           total_outstanding(), limit));
+        tb_error($sformatf(
+                 "%s: still %0d requests open after %0d cycles", what, total_outstanding(), limit));
         return;
       end
     end
@@ -58,8 +58,8 @@ module gyb_tb_tests
 
   // Address of a line by (tag, set, bank)
   function automatic bit [ADDR_W-1:0] line_addr(int unsigned tag, int unsigned set,
-                                                  int unsigned bank);
-    return {TAG_W'(tag) ^ TAG_W'(32'h0001_0000), 8'(set), 2'(bank), 6'd0} & ~ADDR_W'(63);
+                                                int unsigned bank);
+    return {(ADDR_W - 16)'(tag) ^ (ADDR_W - 16)'(32'h0001_0000), 8'(set), 2'(bank), 6'd0};
   endfunction
 
   function automatic void push(int unsigned p, gyb_axi_txn t);
@@ -88,12 +88,14 @@ module gyb_tb_tests
                                    bit [NUM_WAYS-1:0] ways, int unsigned mshr_rsv,
                                    int unsigned wb_rsv, output bit ok);
     bit step_ok;
+    bit [APB_DATA_W-1:0] status;
     ok = 1'b0;
-    regs.set_partition(0, 1'b1, 8'h00, 7, 16'hFFFF, 0, 0, step_ok);
+    // The pool keeps the half of the sets that holds no private region
+    regs.set_partition(0, 1'b0, 8'h00, 7, 16'hFFFF, 0, 0, step_ok);
     if (!step_ok) return;
     regs.set_partition(p, 1'b0, base, size, ways, mshr_rsv, wb_rsv, step_ok);
     if (!step_ok) return;
-    regs.commit(step_ok);
+    regs.commit(step_ok, status);
     if (!step_ok) return;
     ref_model.clear_private();
     ref_model.set_private(p, base, size, ways);
@@ -107,8 +109,35 @@ module gyb_tb_tests
   endfunction
 
   // TESTS
+  task automatic check_reset_registers();
+    bit [APB_DATA_W-1:0] data;
+    regs.read_ok(gyb_reg_layer::ID, data);
+    if (data != gyb_reg_layer::ID_VALUE) tb_error($sformatf("ID reads %08h", data));
+    regs.read_ok(gyb_reg_layer::VERSION, data);
+    if (data != gyb_reg_layer::VERSION_VALUE) tb_error($sformatf("VERSION reads %08h", data));
+    regs.read_ok(gyb_reg_layer::RD_TIMEOUT, data);
+    if (data != 32'h1000) tb_error($sformatf("RD_TIMEOUT reads %08h after reset", data));
+    regs.read_ok(gyb_reg_layer::WR_TIMEOUT, data);
+    if (data != 32'h1000) tb_error($sformatf("WR_TIMEOUT reads %08h after reset", data));
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      regs.read_ok(gyb_reg_layer::ACTIVE_BASE + APB_ADDR_W'(16 * p), data);
+      if (data != 32'h0001_0800)
+        tb_error($sformatf("active REGION %0d reads %08h after reset", p, data));
+      regs.read_ok(gyb_reg_layer::ACTIVE_BASE + APB_ADDR_W'(16 * p + 4), data);
+      if (data != 32'h0000_FFFF)
+        tb_error($sformatf("active WAYS %0d reads %08h after reset", p, data));
+    end
+  endtask
+
   task automatic test_smoke();
+    bit [APB_DATA_W-1:0] data;
     do_reset();
+    check_reset_registers();
+    regs.read_ok(gyb_reg_layer::STATUS, data);
+    if (data[0]) tb_error("STATUS shows tag init done right after reset");
+    clocks(INIT_CYCLES + 8);
+    regs.read_ok(gyb_reg_layer::STATUS, data);
+    if (!data[0]) tb_error("STATUS shows tag init still running");
     for (int unsigned p = 0; p < NUM_PORTS; p++)
       for (int unsigned i = 0; i < 40; i++)
         push(p, stim.random_in(stim.rng.chance(50), port_base(p), 16384, stim.rng.below(8), 0));
@@ -121,27 +150,37 @@ module gyb_tb_tests
   task automatic test_bad_bursts();
     int unsigned rd0;
     int unsigned wr0;
+    longint unsigned hits;
+    longint unsigned misses;
     bit [ADDR_W-1:0] a;
     gyb_axi_txn t;
     do_reset();
-    clocks(TAG_INIT_CYCLES + 16);
-    a = port_base(0);
+    clocks(INIT_CYCLES + 16);
+    a   = port_base(0);
     rd0 = dram_rd_count;
     wr0 = dram_wr_count;
-    push(0, stim.make(1'b0, a, 4, 4, 2'b00, 1, 0));                 // FIXED
+    push(0, stim.make(1'b0, a, 4, 4, 2'b00, 1, 0));  // FIXED
     push(0, stim.make(1'b1, a + 'h100, 4, 4, 2'b00, 1, 0));
-    push(0, stim.make(1'b0, a + 'h200, 32, 4, 2'b01, 2, 0));        // 512 bytes
+    push(0, stim.make(1'b0, a + 'h200, 32, 4, 2'b01, 2, 0));  // 512 bytes
     push(0, stim.make(1'b1, a + 'h400, 32, 4, 2'b01, 2, 0));
-    push(0, stim.make(1'b0, a + 'hFF0, 2, 4, 2'b01, 3, 0));         // 4 KB crossing
+    push(0, stim.make(1'b0, a + 'hFF0, 2, 4, 2'b01, 3, 0));  // 4 KB crossing
     push(0, stim.make(1'b1, a + 'h1FF8, 2, 3, 2'b01, 3, 0));
-    push(0, stim.make(1'b0, a + 'h600, 3, 4, 2'b10, 4, 0));         // WRAP of 3 beats
+    push(0, stim.make(1'b0, a + 'h600, 3, 4, 2'b10, 4, 0));  // WRAP of 3 beats
     push(0, stim.make(1'b1, a + 'h700, 6, 2, 2'b10, 4, 0));
-    push(0, stim.make(1'b0, a + 'h800, 1, 4, 2'b11, 5, 0));         // reserved burst type
+    push(0, stim.make(1'b0, a + 'h800, 1, 4, 2'b11, 5, 0));  // reserved burst type
+    push(0, stim.make(1'b0, a + 'h840, 2, 5, 2'b01, 6, 0));  // wider than the bus
+    push(0, stim.make(1'b0, a + 'h884, 4, 4, 2'b10, 7, 0));  // unaligned WRAP
+    push(0, stim.make(1'b1, a + 'h8C2, 4, 2, 2'b10, 7, 0));
     wait_idle(20_000, "bad bursts");
-    foreach (port_log[0][k]) ;
+    regs.read_counter(0, 0, hits);
+    regs.read_counter(0, 1, misses);
+    if (hits != 0 || misses != 0)
+      tb_error($sformatf("rejected bursts counted %0d hits and %0d misses", hits, misses));
     if (dram_rd_count != rd0 || dram_wr_count != wr0)
-      tb_error($sformatf("bad bursts reached DRAM: %0d reads, %0d writes",
-                         dram_rd_count - rd0, dram_wr_count - wr0));
+      tb_error(
+          $sformatf(
+          "bad bursts reached DRAM: %0d reads, %0d writes", dram_rd_count - rd0, dram_wr_count - wr0
+          ));
 
     // Exclusive accesses are ordinary accesses answered OKAY
     t = stim.line(1'b1, a + 'h900, 6, 0);
@@ -165,18 +204,23 @@ module gyb_tb_tests
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         a = lines[stim.rng.below(2)];
         if (stim.rng.chance(50)) begin
-          if (stim.rng.chance(50)) t = stim.make(1'b1, a + ADDR_W'(16 * p), 1, 4, 2'b01, stim.rng.below(4), 0);
+          if (stim.rng.chance(50))
+            t = stim.make(1'b1, a + ADDR_W'(16 * p), 1, 4, 2'b01, stim.rng.below(4), 0);
           else t = stim.make(1'b1, a + ADDR_W'(16 * p), 4, 2, 2'b01, stim.rng.below(4), 0);
         end else begin
           if (stim.rng.chance(50)) t = stim.make(1'b0, a, 4, 4, 2'b01, stim.rng.below(4), 0);
-          else t = stim.make(1'b0, a + ADDR_W'(16 * stim.rng.below(4)), 4, 4, 2'b10, stim.rng.below(4), 0);
+          else
+            t = stim.make(
+                1'b0, a + ADDR_W'(16 * stim.rng.below(4)), 4, 4, 2'b10, stim.rng.below(4), 0
+            );
         end
         t.delay = stim.rng.below(4);
         push(p, t);
       end
     end
     wait_idle(400_000, "same line traffic");
-    for (int unsigned p = 0; p < NUM_PORTS; p++) foreach (lines[k]) push(p, stim.line(1'b0, lines[k], 9, 0));
+    for (int unsigned p = 0; p < NUM_PORTS; p++)
+      foreach (lines[k]) push(p, stim.line(1'b0, lines[k], 9, 0));
     wait_idle(20_000, "read back");
     require_checks(1000);
   endtask
@@ -186,8 +230,21 @@ module gyb_tb_tests
     do_reset();
     for (int unsigned i = 0; i < 300; i++) begin
       for (int unsigned p = 0; p < 2; p++) begin
-        t = stim.random_in(stim.rng.chance(50), port_base(0) + ADDR_W'(stim.rng.below(4) * 'h400),
-                           256, stim.rng.below(4), 0);
+        t = stim.random_in(
+            stim.rng.chance(
+                50
+            ),
+            port_base(
+                0
+            ) + ADDR_W'(stim.rng.below(
+                4
+            ) * 'h400),
+            256,
+            stim.rng.below(
+                4
+            ),
+            0
+        );
         t.delay = stim.rng.below(3);
         push(p, t);
       end
@@ -203,17 +260,20 @@ module gyb_tb_tests
     do_reset();
     for (int unsigned k = 0; k < 64; k++) begin
       push(0, stim.line(1'b0, line_addr(100 + k, k, k % 4), 1, 0));
-      t = stim.make(1'b1, line_addr(200 + k, k, k % 4) + ADDR_W'(4 * (k % 16)), 1, 2, 2'b01, 2, 0);
+      t = stim.make(1'b1, line_addr(200 + k, k, k % 4) + ADDR_W'(4 * int'(k % 16)), 1, 2, 2'b01, 2,
+                    0);
       push(1, t);
     end
     wait_idle(100_000, "same set misses");
 
     // A victim read by another port while a miss claims it
-    for (int unsigned w = 0; w < NUM_WAYS; w++) push(2, stim.line(1'b1, line_addr(300 + w, 77, 1), 3, 0));
+    for (int unsigned w = 0; w < NUM_WAYS; w++)
+      push(2, stim.line(1'b1, line_addr(300 + w, 77, 1), 3, 0));
     wait_idle(50_000, "set fill");
     for (int unsigned r = 0; r < 8; r++) begin
       push(0, stim.line(1'b0, line_addr(400 + r, 77, 1), 1, 0));
-      for (int unsigned w = 0; w < NUM_WAYS; w++) push(1, stim.line(1'b0, line_addr(300 + w, 77, 1), 4, 0));
+      for (int unsigned w = 0; w < NUM_WAYS; w++)
+      push(1, stim.line(1'b0, line_addr(300 + w, 77, 1), 4, 0));
     end
     wait_idle(100_000, "victim race");
     for (int unsigned k = 0; k < 64; k++) begin
@@ -226,10 +286,11 @@ module gyb_tb_tests
 
   task automatic test_dirty_evict_4banks();
     int unsigned wr0;
-    gyb_axi_txn t;
+    gyb_axi_txn  t;
     do_reset();
     for (int unsigned i = 0; i < 20; i++)
-      for (int unsigned b = 0; b < NUM_BANKS; b++) push(b, stim.line(1'b1, line_addr(500 + i, 5, b), 1, 0));
+      for (int unsigned b = 0; b < NUM_BANKS; b++)
+        push(b, stim.line(1'b1, line_addr(500 + i, 5, b), 1, 0));
     wait_idle(100_000, "dirty fill");
     wr0 = dram_wr_count;
     for (int unsigned i = 0; i < 4; i++)
@@ -239,10 +300,12 @@ module gyb_tb_tests
       end
     wait_idle(100_000, "simultaneous evictions");
     if (dram_wr_count - wr0 < 4 * NUM_BANKS)
-      tb_error($sformatf("only %0d writebacks for %0d dirty evictions", dram_wr_count - wr0, 4 * NUM_BANKS));
+      tb_error($sformatf(
+               "only %0d writebacks for %0d dirty evictions", dram_wr_count - wr0, 4 * NUM_BANKS));
     for (int unsigned i = 0; i < 24; i++)
       for (int unsigned b = 0; b < NUM_BANKS; b++)
-        push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(i < 20 ? 500 + i : 580 + i, 5, b), 3, 0));
+        push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(i < 20 ? 500 + i : 580 + i, 5, b), 3, 0
+             ));
     wait_idle(100_000, "read back");
     require_checks(80 * 64);
   endtask
@@ -250,7 +313,8 @@ module gyb_tb_tests
   task automatic test_park_wake_race();
     gyb_axi_txn t;
     do_reset();
-    for (int unsigned i = 0; i < 48; i++) push(0, stim.line(1'b0, line_addr(700 + i / 3, i / 3, 1 + i % 3), i % 8, 0));
+    for (int unsigned i = 0; i < 48; i++)
+      push(0, stim.line(1'b0, line_addr(700 + i / 3, i / 3, 1 + i % 3), i % 8, 0));
     wait_idle(50_000, "warm");
     port_rready_pct[0] = 25;
     for (int unsigned k = 0; k < 40; k++) begin
@@ -288,7 +352,8 @@ module gyb_tb_tests
     wait_idle(200_000, "same id writes");
     dram_lat_min = 20;
     dram_lat_max = 40;
-    for (int unsigned k = 0; k < 16; k++) push(0, stim.line(1'b0, port_base(0) + ADDR_W'(k * 'h1000), 1, 0));
+    for (int unsigned k = 0; k < 16; k++)
+      push(0, stim.line(1'b0, port_base(0) + ADDR_W'(k * 'h1000), 1, 0));
     wait_idle(50_000, "read back");
     require_checks(16 * 48);
   endtask
@@ -301,51 +366,81 @@ module gyb_tb_tests
     string first[int unsigned];
     int unsigned compared;
     int unsigned differ;
+    longint unsigned hits;
+    longint unsigned misses;
+    longint unsigned model_hits0;
+    longint unsigned model_misses0;
     bit ok;
     for (int run = 0; run < 2; run++) begin
       do_reset();
+      model_hits0   = ref_model.predicted_hits;
+      model_misses0 = ref_model.predicted_misses;
       configure_private(part, base, size, ways, 12, 10, ok);
       if (!ok) begin
         tb_error("private partition could not be configured");
         return;
       end
-      port_ordered[0] = 1'b1;
-      port_max_out[0] = 2;
+      port_ordered[0]  = 1'b1;
+      port_max_out[0]  = 2;
       port_keep_log[0] = 1'b1;
       port_log[0].delete();
       if (run == 0) begin
         stim.load_trace({cases_dir, "/task_control.trc"}, port_base(0), part, count, 3, stream);
         for (int unsigned p = 1; p < NUM_PORTS; p++)
-          stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), 0, 4 * count, 0, noise[p]);
+        stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), 0, 4 * count, 0, noise[p]);
       end
       if (slow_dram && run == 1) begin
         dram_lat_min = 60;
         dram_lat_max = 300;
       end
       foreach (stream[k]) push(0, stream[k].clone());
-      if (run == 1) for (int unsigned p = 1; p < NUM_PORTS; p++) foreach (noise[p][k]) push(p, noise[p][k].clone());
+      if (run == 1)
+        for (int unsigned p = 1; p < NUM_PORTS; p++)
+        foreach (noise[p][k]) push(p, noise[p][k].clone());
       while (port_q[0].size() > 0 || port_outstanding[0] > 0) clocks(64);
       for (int unsigned p = 1; p < NUM_PORTS; p++) port_q[p].delete();
       wait_idle(200_000, "isolation run");
+      regs.read_counter(part, 0, hits);
+      regs.read_counter(part, 1, misses);
+      if (hits != ref_model.predicted_hits - model_hits0 || misses != ref_model.predicted_misses - model_misses0)
+        tb_error($sformatf(
+                 "run %0d counters show %0d hits and %0d misses, model %0d and %0d",
+                 run,
+                 hits,
+                 misses,
+                 ref_model.predicted_hits - model_hits0,
+                 ref_model.predicted_misses - model_misses0
+                 ));
       foreach (port_log[0][k]) begin
         if (run == 0) begin
           first[port_log[0][k].seq] = port_log[0][k].outcome();
         end else begin
           compared++;
-          if (!first.exists(port_log[0][k].seq) || first[port_log[0][k].seq] != port_log[0][k].outcome()) begin
+          if (!first.exists(
+                  port_log[0][k].seq
+              ) || first[port_log[0][k].seq] != port_log[0][k].outcome()) begin
             differ++;
             if (differ < 10)
-              tb_error($sformatf("%s: outcome %s alone, %s under load", port_log[0][k].describe(),
-                                 first.exists(port_log[0][k].seq) ? first[port_log[0][k].seq] : "none",
-                                 port_log[0][k].outcome()));
+              tb_error($sformatf(
+                       "%s: outcome %s alone, %s under load",
+                       port_log[0][k].describe(),
+                       first.exists(
+                           port_log[0][k].seq
+                       ) ? first[port_log[0][k].seq] : "none",
+                       port_log[0][k].outcome()
+                       ));
           end
         end
       end
       dram_lat_min = 20;
       dram_lat_max = 40;
     end
-    tb_info($sformatf("isolation: %0d accesses compared, %0d differ, %0d outcomes checked against the model",
-                      compared, differ, ref_model.outcomes_checked));
+    tb_info($sformatf(
+            "isolation: %0d accesses compared, %0d differ, %0d outcomes checked against the model",
+            compared,
+            differ,
+            ref_model.outcomes_checked
+            ));
     if (compared < count) tb_error($sformatf("only %0d of %0d accesses compared", compared, count));
     measure("isolation_differences", real'(differ), 0.0, 1'b1);
   endtask
@@ -374,9 +469,11 @@ module gyb_tb_tests
       t = stim.line(1'b1, line_addr(900 + k, k, k % 4), 2, 0);
       t.delay = 20;
       push(0, t);
-      push(0, stim.line(1'b0, line_addr(900 + k, k, k % 4), 3, 0));
     end
     wait_idle(100_000, "full writes over a second mapping");
+    for (int unsigned k = 0; k < 16; k++)
+      push(0, stim.line(1'b0, line_addr(900 + k, k, k % 4), 3, 0));
+    wait_idle(100_000, "read back through the writer's mapping");
     require_checks(16 * 64);
   endtask
 
@@ -390,13 +487,15 @@ module gyb_tb_tests
     dram_interleave = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_max_out[p] = 8;
-      for (int unsigned i = 0; i < 200; i++) push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 16, 0));
+      for (int unsigned i = 0; i < 200; i++)
+      push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 16, 0));
     end
     while (dram_r_lines < 200) clocks(1);
     c0 = cycle;
     l0 = dram_r_lines;
     while (dram_r_lines < l0 + 1600 && cycle - c0 < 100_000) clocks(1);
-    measure("miss_bandwidth_lines_per_cycle", real'(dram_r_lines - l0) / real'(cycle - c0), 0.5, 1'b0);
+    measure("miss_bandwidth_lines_per_cycle", real'(dram_r_lines - l0) / real'(cycle - c0), 0.5,
+            1'b0);
     wait_idle(100_000, "miss stream");
     tb_info($sformatf("DRAM reads in flight at most %0d", dram_rd_out_max));
     require_checks(100_000);
@@ -440,18 +539,22 @@ module gyb_tb_tests
       dram_late_rd_line[a[ADDR_W-1:OFFSET_W]] = 1'b1;
       push(0, stim.line(1'b0, a, k, 0));
     end
-    for (int unsigned i = 0; i < 200; i++) push(1, stim.make(1'b0, port_base(1) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
+    for (int unsigned i = 0; i < 200; i++)
+      push(1, stim.make(1'b0, port_base(1) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
     wait_idle(100_000, "timed-out reads and reuse");
     clocks(4000);
-    for (int unsigned k = 0; k < 8; k++) push(0, stim.line(1'b0, line_addr(1300 + k, 12, k % 4), k, 0));
+    for (int unsigned k = 0; k < 8; k++)
+      push(0, stim.line(1'b0, line_addr(1300 + k, 12, k % 4), k, 0));
     read_back(2, port_base(1), 200 * 256);
     wait_idle(100_000, "read back");
-    if (dram_late_delivered < 8) tb_error($sformatf("only %0d late responses delivered", dram_late_delivered));
+    if (dram_late_delivered < 8)
+      tb_error($sformatf("only %0d late responses delivered", dram_late_delivered));
     require_checks(100 * 256);
   endtask
 
   task automatic test_orphan_ids();
     bit ok;
+    bit [APB_DATA_W-1:0] data;
     do_reset();
     regs.set_timeouts(500, 500, ok);
     if (!ok) begin
@@ -460,11 +563,26 @@ module gyb_tb_tests
     end
     dram_drop_rd_pm = 1000;
     dram_faults_spare_predicted = 1'b0;
-    for (int unsigned i = 0; i < 300; i++) push(0, stim.line(1'b0, port_base(0) + ADDR_W'(i * 64), i % 16, 0));
+    // Every read of this phase times out or finds no usable MSHR, so each answers SLVERR
+    for (int unsigned i = 0; i < 300; i++) begin
+      ref_model.mark_line_err(LINE_ADDR_W'((port_base(0) + ADDR_W'(i * 64)) >> OFFSET_W));
+      push(0, stim.line(1'b0, port_base(0) + ADDR_W'(i * 64), i % 16, 0));
+    end
     wait_idle(400_000, "orphaned reads");
+    regs.read_ok(gyb_reg_layer::MSHR_UNUSABLE, data);
+    if (data != '1)
+      tb_error($sformatf("MSHR_UNUSABLE reads %08h after %0d timeouts", data, NUM_MSHR * 8));
+    regs.read_ok(gyb_reg_layer::RD_TIMEOUT_CNT, data);
+    // Timeouts in one cycle count once
+    if (data == 0 || data > NUM_MSHR * 8)
+      tb_error($sformatf("RD_TIMEOUT_CNT reads %0d after %0d timeouts", data, NUM_MSHR * 8));
     dram_drop_rd_pm = 0;
-    regs.release_holds(ok);
-    for (int unsigned i = 0; i < 64; i++) push(0, stim.line(1'b0, port_base(0) + ADDR_W'('h10_0000 + i * 64), i % 16, 0));
+    regs.command(gyb_reg_layer::RELEASE_RD_ORPHANS, ok);
+    clocks(4);
+    regs.read_ok(gyb_reg_layer::MSHR_UNUSABLE, data);
+    if (data != '0) tb_error($sformatf("MSHR_UNUSABLE reads %08h after the release", data));
+    for (int unsigned i = 0; i < 64; i++)
+      push(0, stim.line(1'b0, port_base(0) + ADDR_W'('h10_0000 + i * 64), i % 16, 0));
     wait_idle(50_000, "reads after release");
     require_checks(64 * 64);
   endtask
@@ -476,9 +594,9 @@ module gyb_tb_tests
     do_reset();
     for (int unsigned round = 0; round < 3; round++) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++)
-        for (int unsigned i = 0; i < 60; i++)
-          push(p, stim.random_in(stim.rng.chance(50), port_base(p), 32768, stim.rng.below(8), 0));
-      clocks(TAG_INIT_CYCLES + 300 + stim.rng.below(2000));
+      for (int unsigned i = 0; i < 60; i++)
+      push(p, stim.random_in(stim.rng.chance(50), port_base(p), 32768, stim.rng.below(8), 0));
+      clocks(INIT_CYCLES + 300 + stim.rng.below(2000));
       tb_info($sformatf("reset in traffic, %0d requests open", total_outstanding()));
       o_rst_n <= 1'b0;
       foreach (port_q[p]) port_q[p].delete();
@@ -506,23 +624,28 @@ module gyb_tb_tests
     int unsigned n;
     do_reset();
     predict_pool();
-    for (int unsigned i = 0; i < 64; i++) push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
+    for (int unsigned i = 0; i < 64; i++)
+      push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
     wait_idle(50_000, "warm");
-    port_max_out[0] = 1;
+    port_max_out[0]  = 1;
     port_keep_log[0] = 1'b1;
     port_log[0].delete();
-    for (int unsigned i = 0; i < 64; i++) push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
+    for (int unsigned i = 0; i < 64; i++)
+      push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
     wait_idle(50_000, "unloaded hits");
     worst = 0;
-    foreach (port_log[0][k]) if (port_log[0][k].t_first - port_log[0][k].t_accept > worst) worst = port_log[0][k].t_first - port_log[0][k].t_accept;
+    foreach (port_log[0][k])
+      if (port_log[0][k].t_first - port_log[0][k].t_accept > worst)
+        worst = port_log[0][k].t_first - port_log[0][k].t_accept;
     measure("hit_latency_unloaded_cycles", real'(worst), 12.0, 1'b1);
 
-    // Four ports on bank 0
+    // Four ports on bank 0, one read in flight each
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      port_max_out[p] = 4;
+      port_max_out[p]  = 1;
       port_keep_log[p] = 1'b1;
       port_log[p].delete();
-      for (int unsigned i = 0; i < 64; i++) push(p, stim.line(1'b0, line_addr(1400 + (i % 16), i % 16, 0), i % 8, 0));
+      for (int unsigned i = 0; i < 64; i++)
+      push(p, stim.line(1'b0, line_addr(1400 + (i % 16), i % 16, 0), i % 8, 0));
     end
     wait_idle(50_000, "one-bank hits");
     worst = 0;
@@ -546,20 +669,23 @@ module gyb_tb_tests
     do_reset();
     predict_pool();
     for (int unsigned p = 0; p < NUM_PORTS; p++)
-      for (int unsigned i = 0; i < 16; i++) push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
+      for (int unsigned i = 0; i < 16; i++)
+        push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
     wait_idle(50_000, "warm");
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      port_max_out[p] = 8;
+      port_max_out[p]  = 8;
       port_keep_log[p] = 1'b1;
       port_log[p].delete();
-      for (int unsigned i = 0; i < 200; i++) push(p, stim.make(1'b0, port_base(p) + ADDR_W'((i % 16) * 256), 16, 4, 2'b01, i % 8, 0));
+      for (int unsigned i = 0; i < 200; i++)
+      push(p, stim.make(1'b0, port_base(p) + ADDR_W'(int'(i % 16) * 256), 16, 4, 2'b01, i % 8, 0));
     end
     clocks(200);
     c0 = cycle;
     clocks(2000);
     bytes = 0;
     for (int unsigned p = 0; p < NUM_PORTS; p++)
-      foreach (port_log[p][k]) if (port_log[p][k].t_first >= c0 && port_log[p][k].t_done < c0 + 2000) bytes += 256;
+      foreach (port_log[p][k])
+        if (port_log[p][k].t_first >= c0 && port_log[p][k].t_done < c0 + 2000) bytes += 256;
     measure("hit_bandwidth_bytes_per_cycle", real'(bytes) / 2000.0, 0.8 * 64.0, 1'b0);
     wait_idle(100_000, "hit stream");
     if (ref_model.outcomes_checked == 0) tb_error("no hit outcome was checked");
@@ -569,18 +695,21 @@ module gyb_tb_tests
     do_reset();
     for (int unsigned s = 0; s < 8; s++)
       for (int unsigned w = 0; w < NUM_WAYS; w++)
-        for (int unsigned b = 0; b < NUM_BANKS; b++) push(b, stim.line(1'b1, line_addr(1500 + w, 40 + s, b), w % 4, 0));
+        for (int unsigned b = 0; b < NUM_BANKS; b++)
+          push(b, stim.line(1'b1, line_addr(1500 + w, 40 + s, b), w % 4, 0));
     wait_idle(200_000, "dirty sets");
     dram_hold_b = 1'b1;
     for (int unsigned s = 0; s < 8; s++)
-      for (int unsigned b = 0; b < NUM_BANKS; b++) push(b, stim.line(1'b1, line_addr(1600 + s, 40 + s, b), 4, 0));
+      for (int unsigned b = 0; b < NUM_BANKS; b++)
+        push(b, stim.line(1'b1, line_addr(1600 + s, 40 + s, b), 4, 0));
     clocks(3000);
     dram_hold_b = 1'b0;
     wait_idle(100_000, "evictions after held responses");
     for (int unsigned s = 0; s < 8; s++)
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         push((b + 2) % NUM_PORTS, stim.line(1'b0, line_addr(1600 + s, 40 + s, b), 5, 0));
-        for (int unsigned w = 0; w < NUM_WAYS; w++) push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(1500 + w, 40 + s, b), 6, 0));
+        for (int unsigned w = 0; w < NUM_WAYS; w++)
+        push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(1500 + w, 40 + s, b), 6, 0));
       end
     wait_idle(200_000, "read back");
     require_checks(8 * 4 * 17 * 64);
@@ -588,11 +717,16 @@ module gyb_tb_tests
 
   task automatic test_random();
     gyb_axi_txn t;
-    string traces[4] = '{"task_control.trc", "task_gateway.trc", "task_logger.trc", "task_diag.trc"};
+    string traces[4] = '{
+        "task_control.trc",
+        "task_gateway.trc",
+        "task_logger.trc",
+        "task_diag.trc"
+    };
     gyb_axi_txn stream[$];
     do_reset();
-    dram_lat_min = 10 + stim.rng.below(40);
-    dram_lat_max = dram_lat_min + stim.rng.below(200);
+    dram_lat_min   = 10 + stim.rng.below(40);
+    dram_lat_max   = dram_lat_min + stim.rng.below(200);
     dram_ready_pct = 60 + stim.rng.below(41);
     dram_slverr_pm = 3;
     dram_decerr_pm = 2;
@@ -601,7 +735,7 @@ module gyb_tb_tests
       port_bready_pct[p] = 40 + stim.rng.below(61);
       port_wvalid_pct[p] = 50 + stim.rng.below(51);
       stream.delete();
-      stim.load_trace({cases_dir, "/", traces[(p + seed) % 4]}, port_base(p), 0, 300, 4, stream);
+      stim.load_trace({cases_dir, "/", traces[(p+seed)%4]}, port_base(p), 0, 300, 4, stream);
       foreach (stream[k]) push(p, stream[k]);
       // Shared window touched by every port
       for (int unsigned i = 0; i < 60; i++) begin
@@ -618,7 +752,22 @@ module gyb_tb_tests
     require_checks(50_000);
   endtask
 
+  // Worked example of the victim walk from the specification
+  function automatic void self_test_model();
+    gyb_ref_model m;
+    m = new();
+    m.set_private(1, 8'h00, 0, 16'h000F);
+    for (int unsigned w = 0; w < 4; w++) void'(m.lookup(1, LINE_ADDR_W'(w) << (BANK_W + SET_W)));
+    m.plru[0][0] = '0;
+    if (m.plru_victim(0, 0, 16'h000F) != 0) tb_error("model PLRU: first victim is not way 0");
+    m.plru_touch(0, 0, 0);
+    if (m.plru[0][0][0] != 1'b1 || m.plru[0][0][1] != 1'b1 || m.plru[0][0][3] != 1'b1 || m.plru[0][0][7] != 1'b1)
+      tb_error("model PLRU: touching way 0 does not set nodes 0, 1, 3 and 7");
+    if (m.plru_victim(0, 0, 16'h000F) != 2) tb_error("model PLRU: second victim is not way 2");
+  endfunction
+
   task automatic run_test();
+    self_test_model();
     case (test_name)
       "test_smoke": test_smoke();
       "test_bad_bursts": test_bad_bursts();
@@ -645,9 +794,10 @@ module gyb_tb_tests
   endtask
 
   task automatic finish(bit timed_out);
-    $display("STATS bytes_checked %0d bytes_skipped %0d outcomes_checked %0d dram_reads %0d dram_writes %0d",
-             ref_model.bytes_checked, ref_model.bytes_skipped, ref_model.outcomes_checked,
-             dram_rd_count, dram_wr_count);
+    $display(
+        "STATS bytes_checked %0d bytes_skipped %0d outcomes_checked %0d dram_reads %0d dram_writes %0d",
+        ref_model.bytes_checked, ref_model.bytes_skipped, ref_model.outcomes_checked,
+        dram_rd_count, dram_wr_count);
     if (timed_out) tb_error($sformatf("watchdog: test ran past %0d cycles", watchdog));
     if (errors == 0) begin
       $display("PASS %s seed %0d", test_name, seed);

@@ -10,3 +10,5 @@ lint_off -rule MULTIDRIVENPROC -file "*dv/tb/*"
 lint_off -rule PROCASSINIT -file "*dv/tb/*"
 // Test files are grouped by unit, not one file per name
 lint_off -rule DECLFILENAME -file "*dv/tb/*"
+// The register map is listed whole, including registers no test reads yet
+lint_off -rule UNUSEDPARAM -file "*dv/tb/gyb_reg_layer.svh"
