@@ -52,8 +52,10 @@ mutants:
 model:
 	@$(MAKE) --no-print-directory -C model
 
+# Whole design, or one unit with UNIT=gyb_mshr (unit ports then carry the SDC's port budgets)
 synth:
-	@syn/synth.sh $(BUILD)/synth
+	@if [ -n "$(UNIT)" ]; then syn/synth.sh $(BUILD)/synth/units/$(UNIT) $(UNIT); \
+	  else syn/synth.sh $(BUILD)/synth; fi
 
 clean:
 	rm -rf $(BUILD)

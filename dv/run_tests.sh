@@ -22,7 +22,7 @@ build_bench() {
     return 1
   fi
   read -r _ flist top extra <<<"$line"
-  if (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
       -j "$jobs" -O2 --x-assign unique --x-initial unique \
       -f "$flist" --top-module "$top" $extra \
       -Mdir "$build/$bench" -o sim) >"$build/$bench.log" 2>&1; then
