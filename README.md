@@ -2,28 +2,100 @@
 
 Gybe-L2 is a 1 MiB, 16-way, four-bank shared L2 cache for a mixed-criticality quad-core cluster.
 It has eight hardware partitions (set regions plus way masks), 32 MSHRs, a 16-entry writeback
-buffer, SECDED on every tag and data word, four 128-bit AXI4 slave ports, a 256-bit AXI4 master and
-an APB4 register port, and targets 384 MHz on ASAP7.
+buffer, SECDED on every tag and data word, four 128-bit AXI4 slave ports, a 256-bit AXI4 master
+and an APB4 register port. It targets 384 MHz on ASAP7.
 
-## Status
+```
+   AXI4 slave x4 (128-bit, partition in AxUSER)                APB4
+        |        |        |        |                              |
+   +---------+---------+---------+---------+               +-------------+
+   | port 0  | port 1  | port 2  | port 3  |  burst split, | registers,  |
+   | slice   | slice   | slice   | slice   |  reorder, ID  | partition   |
+   +---------+---------+---------+---------+  order        | tables,     |
+        | request channel per bank    ^                    | counters    |
+        v                             |                    +-------------+
+   +----------+ +----------+ +----------+ +----------+  result crossbar
+   | arbiter  | | arbiter  | | arbiter  | | arbiter  |  (per bank, per port,
+   | bank 0   | | bank 1   | | bank 2   | | bank 3   |   in order, wakes)
+   | B0..B5   | | B0..B5   | | B0..B5   | | B0..B5   |
+   +----------+ +----------+ +----------+ +----------+
+        | alloc / fill / victim staging
+   +--------------------------+     +---------------------------------+
+   | MSHR and fill unit (32)  |<--->| writeback buffer (16), regulator |
+   +--------------------------+     | and AXI4 master (256-bit)       |
+                                    +---------------------------------+
+                                                  |
+                                         LPDDR5 controller
+```
 
-The RTL of the main path (port slices, bank arbiters and pipelines, result crossbar, MSHR and fill
-unit, writeback buffer with regulator and master, registers) is written and passes lint as a whole.
-It has not yet passed a top-level test; nothing in this file claims more than that.
+## Features
+
+- Four AXI4 slave ports: INCR and WRAP bursts up to 256 bytes, narrow transfers, per-ID R and B
+  order, R interleaving only at line boundaries, SLVERR for FIXED bursts, bursts over 256 bytes,
+  4 KB crossings and bad WRAP bursts, exclusives answered OKAY. RUSER[0] and BUSER[0] report hits.
+- Four banks of 256 sets by 16 ways, 48-bit tag entries with SECDED and pending and dirty shadow
+  bits, data words with SECDED on fakeram7_2048x39 macros, single-bit correction of returned data.
+- Eight partitions: power-of-two set regions by index translation, way masks, a shared pool,
+  bypass for an empty allocation mask, MSHR and writeback reservations, and a per-partition
+  token-bucket regulator with a guaranteed minimum.
+- Hit and miss outcomes of a partition with a private region and covering reservations do not
+  depend on other traffic (see the isolation rule in doc/interface.rst).
+- 32 MSHRs with a line CAM, secondary parking with wake by index and generation, read timeouts
+  with orphaned IDs and a firmware release; 16 writeback entries with forwarding, one write per
+  line in flight and timed-out write holds.
+- APB4 registers: shadow and active partition tables with checked atomic commit, 48-bit hit,
+  miss and eviction counters per partition, event counters and interrupts. The C header is
+  include/gyb_l2_regs.h.
+
+## Measured results
+
+Each figure is printed by the make target named beside it (MEASURE lines of `make test`).
+
+| target | requirement | measured | make target |
+| --- | --- | --- | --- |
+| hit latency, unloaded | at most 12 cycles | 11 cycles | `make test T=test_hit_latency` |
+| hit latency, four ports on one bank | at most 20 cycles | 14 cycles | `make test T=test_hit_latency` |
+| read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
+| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.434 lines/cycle | `make test T=test_miss_bandwidth` |
+| isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
+
+## Known issues
+
+- Miss bandwidth is 0.434 lines per cycle against one line per two cycles: an MSHR lives about
+  74 cycles with the 58-cycle DRAM model, so 32 MSHRs keep fewer than 29 reads in flight.
+- The maintenance engine is not built: COMMIT swaps the partition tables without a sweep, so a
+  region change can leave lines, dirty ones included, in sets that the new table no longer looks
+  up. Firmware must only change the region of a partition that holds no dirty line.
+- The error unit is not built: no scrubber, no correction op that rewrites a corrected data word,
+  no clean-line refetch or poison on a data double-bit error (the read answers SLVERR instead), no
+  lost-line table (a tag double-bit error on a dirty line answers SLVERR once and later reads
+  return the DRAM copy), no error log, no injection, no automatic way retirement and no CE
+  interrupt source.
+- The read request channel from the MSHR unit to the regulator holds one request at a time, so a
+  rate-limited partition's read at its head delays other partitions' reads.
+- Full-design synthesis did not finish within the machine's budget. Unit runs give about
+  1.5 million cells, and the MSHR allocation path fails 384 MHz by about 1.7 ns.
+- No coverage is collected and no formal proof is run yet.
+- The Murphi models were written alongside the RTL, not before it. They check safety and
+  deadlock but not livelock.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
 | rtl/ | SystemVerilog RTL, file list rtl/gyb_l2.f, macro simulation models in rtl/macros/ |
-| dv/ | unit and top-level testbenches, test lists, mutant table |
-| doc/ | specification (interface.rst, registers.rst), architecture and design review |
-| model/ | Murphi models of the miss protocol and the bank pipeline |
-| syn/ | OpenROAD flow configuration and constraints for ASAP7 |
+| dv/ | unit testbenches (dv/unit, dv/bank, dv/mshr), the top-level testbench (dv/tb), the test list, the mutant table |
+| doc/ | specification (interface.rst with registers.rst), architecture, design review |
+| model/ | Murphi models of the miss protocol and the bank pipeline (`make model`) |
+| syn/ | OpenROAD flow configuration and constraints for ASAP7 (`make synth`) |
 | include/ | C register header |
 
 ## Running
 
-The test command is `.ci/run`, which installs what is missing and runs `make ci` (lint, test,
-elab, mutants). Individual targets: `make lint`, `make test [T=filter]`, `make elab`,
-`make mutants`, `make model`, `make synth`.
+The test command is `.ci/run`. It installs what is missing and runs `make ci`, which runs lint
+(Verilator -Wall and slang), the unit and top-level tests, the Yosys elaboration check and the
+mutants, and ends with `N passed, M failed`. Targets can also be run alone: `make lint`,
+`make test [T=filter]`, `make elab`, `make mutants`, `make model`, `make synth [UNIT=module]`.
+
+The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
+tree and must make its unit's tests fail.
