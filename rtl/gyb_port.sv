@@ -135,9 +135,10 @@ module gyb_port
   logic [WR_LINES-1:0] wr_err_hit;
   logic data_done_valid;
   logic [WR_LINE_W-1:0] data_done_handle;
-  logic [NUM_BANKS-1:0][WDB_W-1:0] wdb_sel;
-  line_t [NUM_BANKS-1:0] wdb_data;
-  strb_t [NUM_BANKS-1:0] wdb_strb;
+  logic wdb_re;
+  logic [WDB_W-1:0] wdb_slot;
+  line_t wdb_data;
+  strb_t wdb_strb;
 
   // READ BUFFER
   gyb_port_rd u_rd (
@@ -180,7 +181,8 @@ module gyb_port
       .i_wlast           (i_wlast),
       .o_data_done_valid (data_done_valid),
       .o_data_done_handle(data_done_handle),
-      .i_wdb_sel         (wdb_sel),
+      .i_wdb_re          (wdb_re),
+      .i_wdb_slot        (wdb_slot),
       .o_wdb_data        (wdb_data),
       .o_wdb_strb        (wdb_strb),
       .i_done_valid      (wr_done_valid),
@@ -225,7 +227,8 @@ module gyb_port
       .o_req_valid       (o_req_valid),
       .o_req             (o_req),
       .i_req_ready       (i_req_ready),
-      .o_wdb_sel         (wdb_sel),
+      .o_wdb_re          (wdb_re),
+      .o_wdb_slot        (wdb_slot),
       .i_wdb_data        (wdb_data),
       .i_wdb_strb        (wdb_strb),
       .i_rsp_valid       (i_rsp_valid),

@@ -203,24 +203,22 @@ module gyb_port_rd
   end
 
   // LINE STORAGE
-  // Four beat lanes, written a line at a time and read a beat at a time.
-  logic [CHUNKS-1:0][S_DATA_W-1:0] lane_rdata;
+  // Written a line at a time and read a line per beat, the beat picked after the read.
+  line_t line_rdata;
 
-  for (genvar c = 0; c < CHUNKS; c++) begin : g_lane
-    gyb_ram_1r1w #(
-        .DEPTH(ROB_SLOTS),
-        .WIDTH(S_DATA_W)
-    ) u_lane (
-        .i_clk  (i_clk),
-        .i_we   (i_done_valid),
-        .i_waddr(i_done_slot),
-        .i_wdata(i_done_data[c*S_DATA_W+:S_DATA_W]),
-        .i_wmask('1),
-        .i_re   (issue && (cur_addr_r[OFFSET_W-1-:CHUNK_W] == CHUNK_W'(c))),
-        .i_raddr(cur_slot_r),
-        .o_rdata(lane_rdata[c])
-    );
-  end
+  gyb_ram_1r1w #(
+      .DEPTH(ROB_SLOTS),
+      .WIDTH(LINE_W)
+  ) u_lines (
+      .i_clk  (i_clk),
+      .i_we   (i_done_valid),
+      .i_waddr(i_done_slot),
+      .i_wdata(i_done_data),
+      .i_wmask('1),
+      .i_re   (issue),
+      .i_raddr(cur_slot_r),
+      .o_rdata(line_rdata)
+  );
 
   // OUTPUT QUEUE
   // A beat read from the lanes goes straight to R when the queue is empty.
@@ -232,7 +230,7 @@ module gyb_port_rd
 
   always_comb begin
     in_beat.info = pend_info_r;
-    in_beat.data = pend_blank_r ? '0 : lane_rdata[pend_chunk_r];
+    in_beat.data = pend_blank_r ? '0 : line_rdata[pend_chunk_r*S_DATA_W+:S_DATA_W];
     head         = (out_cnt_r != '0) ? out_r[out_rd_r] : in_beat;
   end
 

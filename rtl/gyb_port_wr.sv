@@ -29,9 +29,10 @@ module gyb_port_wr
     output logic [WR_LINE_W-1:0] o_data_done_handle,
 
     // LINE DATA TOWARD THE BANKS
-    input  logic  [NUM_BANKS-1:0][WDB_W-1:0] i_wdb_sel,
-    output line_t [NUM_BANKS-1:0]            o_wdb_data,
-    output strb_t [NUM_BANKS-1:0]            o_wdb_strb,
+    input  logic              i_wdb_re,
+    input  logic  [WDB_W-1:0] i_wdb_slot,
+    output line_t             o_wdb_data,
+    output strb_t             o_wdb_strb,
 
     // LINE RESULTS
     input logic                      i_done_valid,
@@ -84,10 +85,8 @@ module gyb_port_wr
   logic [WR_BURSTS-1:0][WR_BURSTS-1:0] burst_dep_r;  // older bursts of the same ID
   logic [WR_BURST_W-1:0] cur_burst_r;
 
-  // DATA BUFFER
+  // DATA SLOTS
   logic [WDB_SLOTS-1:0] slot_busy_r;
-  line_t [WDB_SLOTS-1:0] wdb_data_r;
-  strb_t [WDB_SLOTS-1:0] wdb_strb_r;
 
   // SEGMENTS AWAITING W
   wseg_t [WCUR_DEPTH-1:0] seg_r;
@@ -191,29 +190,46 @@ module gyb_port_wr
     end
   end
 
-  // DATA BUFFER WRITE
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < WDB_SLOTS; s++) begin
-      if (alloc_line && (slot_idx == WDB_W'(s))) begin
-        wdb_strb_r[s] <= '0;
-      end
-      if (beat && !head.err && (head.slot == WDB_W'(s))) begin
-        for (int l = 0; l < S_STRB_W; l++) begin
-          if (beat_strb[l]) begin
-            wdb_data_r[s][(int'(beat_chunk)*S_STRB_W+l)*8+:8] <= i_wdata[l*8+:8];
-            wdb_strb_r[s][int'(beat_chunk)*S_STRB_W+l] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // DATA BUFFER
+  // One word per slot holds the line and its strobes. The first beat of a segment rewrites
+  // every strobe of its slot, which clears those left by the slot's previous line.
+  localparam int unsigned WDB_WORD_W = LINE_W + STRB_W;
+
+  logic first_beat;
+  strb_t line_strb;
+  logic [WDB_WORD_W-1:0] wdb_wdata;
+  logic [WDB_WORD_W-1:0] wdb_wmask;
+  logic [WDB_WORD_W-1:0] wdb_rdata;
+
+  assign first_beat = (wbeat_r == '0);
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_wdb_data[b] = wdb_data_r[i_wdb_sel[b]];
-      o_wdb_strb[b] = wdb_strb_r[i_wdb_sel[b]];
+    line_strb = '0;
+    line_strb[beat_chunk*S_STRB_W+:S_STRB_W] = beat_strb;
+    for (int y = 0; y < STRB_W; y++) begin
+      wdb_wmask[y*8+:8] = {8{line_strb[y]}};
     end
+    wdb_wdata[LINE_W-1:0] = {CHUNKS{i_wdata}};
+    wdb_wdata[LINE_W+:STRB_W] = line_strb;
+    wdb_wmask[LINE_W+:STRB_W] = first_beat ? '1 : line_strb;
   end
+
+  gyb_ram_1r1w #(
+      .DEPTH(WDB_SLOTS),
+      .WIDTH(WDB_WORD_W)
+  ) u_wdb (
+      .i_clk  (i_clk),
+      .i_we   (beat && !head.err),
+      .i_waddr(head.slot),
+      .i_wdata(wdb_wdata),
+      .i_wmask(wdb_wmask),
+      .i_re   (i_wdb_re),
+      .i_raddr(i_wdb_slot),
+      .o_rdata(wdb_rdata)
+  );
+
+  assign o_wdb_data = wdb_rdata[LINE_W-1:0];
+  assign o_wdb_strb = wdb_rdata[LINE_W+:STRB_W];
 
   // LINE RESULTS
   logic [ WR_LINES-1:0] release_line;  // gives its buffer slot back
