@@ -50,10 +50,12 @@ Units
      - 1
      - APB4 slave, shadow and active partition tables, COMMIT checks, 48-bit counters, status,
        interrupts
-   * - maintenance engine
+   * - maintenance engine (gyb_maint)
      - 1
-     - not in this build; its op source into the arbiters is tied off and COMMIT swaps the tables
-       without a sweep
+     - one command at a time: clean, invalidate and clean+invalidate by address, partition or
+       way; the repartition sweep started by COMMIT, with the table swap at one cycle boundary
+       while the arbiters hold; way retirement and restore. Probe and writeback ops go through
+       the arbiters' maintenance source, and the bank side of them is in gyb_bank_maint
    * - error unit
      - 1
      - not in this build; its op source is tied off, and a data double-bit error on a read is
@@ -221,7 +223,7 @@ Protocol models
 ===============
 
 Two Murphi models (``make -C model``) check the miss protocol and the bank pipeline against the
-interface specification and the unit contract. They were written alongside the RTL, not before
+interface specification and the unit interfaces described here. They were written alongside the RTL, not before
 it, and they model the plan rather than the RTL source. Each checks ownership (one MSHR per line,
 one copy of a line per set, every pending way owned by exactly one MSHR), data (every read returns
 the value of the last write that took effect), same-port order, and deadlock (a request that can

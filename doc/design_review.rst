@@ -90,7 +90,7 @@ First review
      - high
      - Lost-line records hold the bank, the index mask and the masked index bits, and match misses
        by address under any table.
-     - not built yet (error unit, maintenance engine); planned directed test
+     - not built yet (error unit); planned directed test
    * - 10
      - A writeback times out and its entry is freed. The line is rewritten and evicted again, and
        the late first write lands after the second. DRAM keeps old data and the loss is not logged.
@@ -112,8 +112,7 @@ First review
        finishes and COMMIT never happens. Losing the pool's last way in a bank hangs the same way.
      - high
      - Every miss with an empty allocation mask is bypass. The sweep waits only for pending fills.
-     - not built yet (maintenance engine); planned directed tests of repartition under a pending
-       miss and of retiring a partition's and then the pool's last way
+     - test_repartition_inflight, test_retire_last_way
 
 The data single-bit correction racing a partial write was not reported as a fault, because the
 correction op re-reads the word before it rewrites it.
@@ -171,9 +170,9 @@ settle them are in the interface specification.
        no longer translates to, so later reads miss and return stale DRAM data, and the old copy
        may later be written back over newer data.
      - high
-     - rule put in the specification (the sweep keeps a line only where the new table translates
-       its address and allows its way); maintenance engine not built yet
-     - planned
+     - fixed: the sweep keeps a line only where the new table translates its address to the set
+       it occupies and allows its way
+     - test_region_grow_dirty
    * - 6
      - Read responses that are truly lost keep their IDs orphaned forever. After enough of them no
        MSHR can issue a read and later misses hang.

@@ -10,9 +10,9 @@ bits.
 
 This document states what is seen at the ports and registers. The reference model and the tests
 are written from it, and where the RTL and this document disagree, this document decides which of
-the two is fixed. Rules marked *with the error unit* or *with the maintenance engine* apply once
-those units are part of the build. Until then the behaviour listed for the present build holds, and
-each gap is in the known-issues list.
+the two is fixed. Rules marked *with the error unit* apply once that unit is part of the build.
+Until then the behaviour listed for the present build holds, and each gap is in the known-issues
+list.
 
 Address map
 -----------
@@ -291,8 +291,7 @@ over APB and made active by COMMIT.
      - guaranteed downstream lines per 256 cycles
 
 A global POOL_ID names the entry that describes the shared pool. A per-bank retired-way mask
-removes ways from allocation (it is set by way retirement, with the error unit and the maintenance
-engine).
+removes ways from allocation. Way retirement sets it and a restore clears it (see Maintenance).
 
 After reset POOL_ID is 0, and every entry has base 0, size 8, way mask FFFF hex, pooled set and
 every reservation and regulator field 0. Every partition therefore uses entry 0, which covers all
@@ -311,8 +310,9 @@ The set looked up is set = (base & ~m) | (addr[15:8] & m), with base and m from 
 lookup compares all 16 ways of that set, whatever their owner, so a set never holds two copies of
 a line.
 
-The allocation mask is d's way mask less the retired ways of bank b (and, with the maintenance
-engine, less the places a running sweep blocks). A miss with an empty allocation mask is a bypass.
+The allocation mask is d's way mask less the retired ways of bank b, and less the places that a
+running repartition or retirement sweep blocks (see Maintenance). A miss with an empty allocation
+mask is a bypass.
 It is served from DRAM, or written to DRAM through a writeback entry, and installs nothing. A
 bypass write is answered once its writeback entry has been accepted.
 
@@ -366,12 +366,8 @@ commit is answered with PSLVERR, changes nothing and reports its reasons in COMM
 The new table takes effect at one clock edge for all four banks. Requests already past arbitration
 finish under the old table.
 
-In the present build COMMIT does not sweep. Lines that the new table places elsewhere stay where
-they are until evicted, and can be found again only through a mapping that still reaches them.
-A dirty line stranded this way can be read stale from DRAM and written back later over newer data.
-Until the maintenance engine exists, firmware changes a region only for partitions that hold no
-dirty lines. *With the maintenance engine* the sweep described under Maintenance runs before the
-tables switch.
+A passing COMMIT does not switch the tables at once. It starts the repartition sweep described
+under Maintenance, and the new table takes effect when the sweep ends.
 
 Shared data and aliases
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -616,21 +612,76 @@ or data codeword. A way whose correction count reaches the programmed threshold 
 Maintenance
 -----------
 
-*With the maintenance engine.* One command runs at a time: clean, invalidate or clean+invalidate,
-by address (with the partition whose mapping is used), by partition (lines owned by it) or by way
-(bank mask and way). While a sweep runs, shadow table writes and new commands are answered with
-PSLVERR.
+The maintenance engine runs one command at a time, under traffic. The commands are clean,
+invalidate and clean+invalidate, by address, by partition or by way, and the repartition and
+retirement sweeps. Firmware starts a command through MAINT_CMD, or a sweep through COMMIT, and
+polls MAINT_STATUS until DONE. While the engine is busy, writes to the shadow table, POOL_ID,
+COMMIT with GO, MAINT_CMD and the maintenance operands are answered with PSLVERR and change
+nothing. The registers are listed in Registers.
 
-A repartition restricts allocation to places legal under both the old and the new table, and a
-partition whose region changes is bypass until the commit. The sweep then keeps a line only if
-the new table translates its stored address, for its owner's new domain, to the set the line
-occupies and allows its way. It cleans and invalidates every other line. A line pending in such a
-place makes the sweep return to the set after its fill. At the end the active table is replaced at
-one clock edge for all banks.
+A command visits the sets it covers with one probe per set and then writes back the dirty lines
+the probe reports, one at a time per bank. Its ops take internal slots of the bank arbiters, so
+while port requests wait they get at most one slot in two. The lines a command affects are these.
 
-Way retirement is a repartition that removes one (bank, way). A partition that loses its last
-usable way in a bank falls back to the pool there, and when the pool has none its misses in that
-bank are bypass.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - command
+     - lines affected
+   * - by address
+     - the line of MAINT_ADDR in the set that partition MAINT_PART's domain gives it under the
+       active table, in bank addr[7:6]
+   * - by partition
+     - every line owned by MAINT_PART, in every set of the banks in MAINT_BANKS
+   * - by way
+     - every line in way MAINT_WAY of every set of the banks in MAINT_BANKS
+   * - repartition or retirement sweep
+     - every line that the new configuration does not keep (see below), in every bank for a
+       repartition and in the banks in MAINT_BANKS for a retirement
+
+Clean writes an affected dirty line back and leaves it valid and clean. Invalidate drops every
+affected line, and the data of a dirty one is lost. Clean+invalidate writes an affected dirty line
+back and then drops it. A sweep always cleans and invalidates. A written-back line goes to DRAM
+through the writeback buffer with AWUSER set to its owner and WUSER set when it is poisoned, and a
+later miss to it finds it there as it would find a victim. A command ends when every affected line
+it has found is dealt with and its writebacks have been accepted by the writeback buffer, not when
+DRAM has answered them. A line that is pending (its fill still to come) when the probe reaches it
+makes the engine probe that set again, until the fill has been written.
+
+The command is not atomic with respect to traffic. A line that a request allocates, or writes,
+after the probe of its set has passed is not affected by a clean or invalidate command. Firmware
+that needs a line to stay out of the cache keeps the requesters away from it during the command.
+
+A repartition or retirement sweep moves the block from the active configuration to a new one: the
+shadow table and POOL_ID for a COMMIT, or the active table with the way added to the retired ways
+of the selected banks for RETIRE. A line of owner o in set s and way w of bank b is kept when the
+new domain d of o in bank b translates the line's address (its tag holds addr[39:8], so
+addr[15:8] is known) to s, and w is in d's way mask and not retired in b. Every other valid line
+is cleaned and invalidated, and every other pending line is revisited after its fill. The sweep
+runs as follows.
+
+1. Allocation is limited for every request granted from the second cycle after the access cycle
+   of the COMMIT or MAINT_CMD write. For partition p in bank b, when the region of p's domain (its base above the index
+   mask and its index mask) differs between the two configurations, p's misses there are bypass.
+   Otherwise p's allocation mask is the active one intersected with the new domain's way mask
+   less the new retired ways. Requests that are re-issued are translated and limited again.
+2. The first probe is granted at least eight cycles after that, so every allocation made under the old limits is already
+   visible to them.
+3. When every affected line is gone, the engine holds all four bank arbiters for one cycle, in
+   which no request is granted. At the end of that cycle the new table and POOL_ID become active
+   (COMMIT) or the retired ways are updated (RETIRE), in all banks at once, and the limits end.
+   BUSY falls and DONE rises in the next cycle.
+
+Requests granted before the swap finish under the old table and the old limits. Lines allocated
+under the limits are always kept by the new configuration, so no line of the new configuration
+is ever out of place.
+
+Way retirement removes one way in the banks of MAINT_BANKS. A partition that loses its last usable
+way in a bank falls back to the pool there, and when the pool has none its misses in that bank
+are bypass. A retired way is never allocated, lookups ignore it, and tag errors in it are ignored.
+RESTORE writes every tag entry of the way invalid in the selected banks, 256 sets per bank, and
+then clears the way's retired bit there. It does not sweep, because a retired way holds no line.
 
 Performance
 -----------
@@ -659,7 +710,7 @@ Protocol checks
 
 The miss, wait, retry, fill, eviction and timeout protocol, and the bank pipeline with its
 forwarding, set hold and second data slot, were checked with two Murphi models at small sizes
-against this document and the unit contract. The models were written alongside the RTL, not
+against this document and the unit interfaces of the architecture notes. The models were written alongside the RTL, not
 before it, and they model the plan, not the RTL source. Their sizes and what they leave out are
 given in the architecture notes. These rules come from them.
 

@@ -16,7 +16,10 @@ A transfer answered with PSLVERR changes nothing. PSLVERR is raised for:
 
 - an unmapped address, read or write;
 - a write to a read-only register or to a reserved range;
-- a COMMIT that fails its checks (COMMIT_STATUS records why).
+- a COMMIT that fails its checks (COMMIT_STATUS records why);
+- while the maintenance engine is busy, a write to the shadow table, POOL_ID, COMMIT with GO,
+  MAINT_CMD or a maintenance operand register;
+- a MAINT_CMD write with an encoding that is not defined.
 
 Reserved ranges read as 0 with OKAY.
 
@@ -30,7 +33,8 @@ Range           Contents                                         Access
 0x100 - 0x17F   shadow partition table, 8 entries x 16 bytes     RW
 0x180 - 0x1FF   active partition table, same layout              RO
 0x200 - 0x2FF   statistics counters, 8 partitions x 32 bytes     RO
-0x300 - 0x3FF   maintenance engine, reserved                     reserved
+0x300 - 0x32F   maintenance engine                               see below
+0x330 - 0x3FF   maintenance engine, reserved                     reserved
 0x400 - 0x407   interrupt status and enable                      RW
 0x408 - 0x5FF   error unit, reserved                             reserved
 0x600 - 0xFFF   unmapped                                         PSLVERR
@@ -113,12 +117,13 @@ s with s >> SIZE = BASE >> SIZE. The commit passes when:
 - the MSHR reservations of all eight entries sum to at most 31;
 - the writeback reservations of all eight entries sum to at most 15.
 
-A passing commit copies the shadow table and POOL_ID into the active table and POOL_ID_ACTIVE
-at the end of the access cycle, all entries at once, and the new configuration reaches the
-banks in the next cycle. A failing commit answers PSLVERR and changes neither table. A COMMIT
-write without GO, or with PSTRB[0] clear, is accepted and does nothing. The shadow table is not
-changed by a commit. In this release the tables are swapped without a maintenance sweep, so
-lines already held in ways that change domain stay there until they are evicted.
+A passing commit starts the repartition sweep described under Maintenance, with
+MAINT_STATUS.BUSY and COMMIT set. When the sweep ends, the shadow table and POOL_ID are copied
+into the active table and POOL_ID_ACTIVE, all entries at once, and the new configuration reaches
+the banks in the next cycle. A failing commit answers PSLVERR, changes neither table and starts
+no sweep. A COMMIT write without GO, or with PSTRB[0] clear, is accepted and does nothing. A
+COMMIT with GO while MAINT_STATUS.BUSY is set answers PSLVERR and leaves COMMIT_STATUS
+unchanged. The shadow table is not changed by a commit.
 
 ===== ============== ===================================================================
 Bits  COMMIT_STATUS  Meaning
@@ -179,11 +184,82 @@ them ends a request with SLVERR or loses data. o_irq_ce and o_irq_ue are levels,
 the cycle after a status bit and its enable are both set, and they fall in the cycle after the
 last such bit is cleared or disabled.
 
+Maintenance
+~~~~~~~~~~~
+
+Firmware writes the operands first and then MAINT_CMD, which starts the command. One command
+runs at a time, and so does the sweep started by a passing COMMIT. While either runs
+(MAINT_STATUS.BUSY), writes to MAINT_CMD, to the operand registers, to the shadow table
+(0x100 - 0x17F), to POOL_ID and to COMMIT with GO answer PSLVERR and change nothing. Reads are
+always answered.
+
+======= ================= ====== ============ ==============================================
+Offset  Name              Access Reset        Description
+======= ================= ====== ============ ==============================================
+0x300   MAINT_CMD         WO     0x00000000   command, started by a write with PSTRB[0] set
+0x304   MAINT_ADDR_LO     RW     0x00000000   [31:6] address bits [31:6] of a by-address
+                                              command, [5:0] read 0
+0x308   MAINT_ADDR_HI     RW     0x00000000   [7:0] address bits [39:32]
+0x30C   MAINT_PART        RW     0x00000000   [2:0] partition: the mapping of a by-address
+                                              command, the owner of a by-partition command
+0x310   MAINT_WAY         RW     0x00000000   [3:0] way of a by-way, retire or restore command
+0x314   MAINT_BANKS       RW     0x0000000F   [3:0] bank mask of a by-partition, by-way,
+                                              retire or restore command
+0x318   MAINT_STATUS      RO     0x00000000   state of the engine and of the last command
+0x31C   MAINT_WB_COUNT    RO     0x00000000   [15:0] dirty lines written back by the last
+                                              command or commit sweep
+0x320   RETIRED0          RO     0x00000000   [15:0] retired ways of bank 0
+0x324   RETIRED1          RO     0x00000000   [15:0] retired ways of bank 1
+0x328   RETIRED2          RO     0x00000000   [15:0] retired ways of bank 2
+0x32C   RETIRED3          RO     0x00000000   [15:0] retired ways of bank 3
+======= ================= ====== ============ ==============================================
+
+MAINT_CMD has two fields, OP in [1:0] and SCOPE in [3:2]. Bits [31:4] must be written 0. A write
+with an encoding not listed below answers PSLVERR.
+
+===== ===== ================= ================================================================
+SCOPE OP    Command           Action
+===== ===== ================= ================================================================
+0     0     CLEAN_ADDR        write back the line of MAINT_ADDR if dirty, keep it valid
+0     1     INVAL_ADDR        invalidate the line of MAINT_ADDR, dirty data is discarded
+0     2     CLEANINV_ADDR     write back the line if dirty, then invalidate it
+1     0-2   ..._PART          the same for every line owned by MAINT_PART in the banks of
+                              MAINT_BANKS
+2     0-2   ..._WAY           the same for every line in way MAINT_WAY of the banks of
+                              MAINT_BANKS
+3     0     RETIRE            retire way MAINT_WAY in the banks of MAINT_BANKS
+3     1     RESTORE           initialize the tags of way MAINT_WAY in the banks of
+                              MAINT_BANKS, then return the way to allocation
+===== ===== ================= ================================================================
+
+A by-address command looks up the set that partition MAINT_PART's domain gives the address in
+its bank (addr[7:6]) under the active table, and ignores MAINT_BANKS. The by-partition and by-way
+commands visit all 256 sets of each selected bank. RETIRE is a repartition whose new
+configuration differs from the active one only in the retired ways, and its sweep follows the
+rules under Maintenance. RESTORE does not sweep. A RESTORE of a way that is not retired in a
+selected bank rewrites that way's tags there as well, so it must be used only on retired ways.
+
+===== ============== ===================================================================
+Bits  MAINT_STATUS   Meaning
+===== ============== ===================================================================
+0     BUSY           a command or a commit sweep is running
+1     DONE           the last command or commit sweep has finished
+2     ERROR          the last command or commit sweep wrote back a poisoned line
+3     COMMIT         the running or last sweep was started by COMMIT
+===== ============== ===================================================================
+
+BUSY is set at the end of the access cycle of the starting write, and DONE, ERROR, COMMIT and
+MAINT_WB_COUNT are cleared then. When the command ends, BUSY falls and DONE rises in the same
+cycle. Every dirty line the command wrote back has been accepted by the writeback buffer by then,
+but its DRAM write may still be in flight. A commit sweep ends with the table swap, so
+POOL_ID_ACTIVE and the active table show the new entries in the cycle in which DONE rises.
+
+The retired-way masks are 0 after reset. A way is set in RETIREDb in the cycle in which its
+RETIRE command ends and cleared in the cycle in which its RESTORE command ends.
+
 Reserved ranges
 ~~~~~~~~~~~~~~~
 
-The maintenance engine will take 0x300 to 0x3FF (commands, address, partition, way, bank mask,
-status and retired ways). The error unit will take 0x408 to 0x5FF (scrubber interval, error log
-FIFO, injection, correction and uncorrectable counters, retirement thresholds and lost-line
-records). Until then these ranges read as 0 and refuse writes with PSLVERR, and no way is
-retired.
+The error unit will take 0x408 to 0x5FF (scrubber interval, error log FIFO, injection,
+correction and uncorrectable counters, retirement thresholds and lost-line records). Until then
+this range and 0x330 to 0x3FF read as 0 and refuse writes with PSLVERR.

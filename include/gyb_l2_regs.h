@@ -119,9 +119,63 @@
 #define GYB_L2_STAT_HI_SHIFT           0u
 #define GYB_L2_STAT_HI_MASK            0x0000FFFFu
 
-/* Reserved ranges: reads return 0, writes answer PSLVERR */
+/* Maintenance engine; writes while MAINT_STATUS.BUSY answer PSLVERR */
 #define GYB_L2_MAINT_BASE              0x300u
 #define GYB_L2_MAINT_END               0x3FFu
+#define GYB_L2_MAINT_CMD               0x300u
+#define GYB_L2_MAINT_CMD_OP_SHIFT      0u
+#define GYB_L2_MAINT_CMD_OP_MASK       0x00000003u
+#define GYB_L2_MAINT_CMD_SCOPE_SHIFT   2u
+#define GYB_L2_MAINT_CMD_SCOPE_MASK    0x0000000Cu
+#define GYB_L2_MAINT_OP_CLEAN          0u
+#define GYB_L2_MAINT_OP_INVAL          1u
+#define GYB_L2_MAINT_OP_CLEANINV       2u
+#define GYB_L2_MAINT_SCOPE_ADDR        0u
+#define GYB_L2_MAINT_SCOPE_PART        1u
+#define GYB_L2_MAINT_SCOPE_WAY         2u
+#define GYB_L2_MAINT_SCOPE_RETIRE      3u
+#define GYB_L2_MAINT_OP_RETIRE         0u
+#define GYB_L2_MAINT_OP_RESTORE        1u
+#define GYB_L2_MAINT_CMD_VALUE(scope, op) \
+    ((((scope) << GYB_L2_MAINT_CMD_SCOPE_SHIFT) & GYB_L2_MAINT_CMD_SCOPE_MASK) | \
+     (((op) << GYB_L2_MAINT_CMD_OP_SHIFT) & GYB_L2_MAINT_CMD_OP_MASK))
+#define GYB_L2_MAINT_CMD_RETIRE \
+    GYB_L2_MAINT_CMD_VALUE(GYB_L2_MAINT_SCOPE_RETIRE, GYB_L2_MAINT_OP_RETIRE)
+#define GYB_L2_MAINT_CMD_RESTORE \
+    GYB_L2_MAINT_CMD_VALUE(GYB_L2_MAINT_SCOPE_RETIRE, GYB_L2_MAINT_OP_RESTORE)
+
+#define GYB_L2_MAINT_ADDR_LO           0x304u
+#define GYB_L2_MAINT_ADDR_LO_MASK      0xFFFFFFC0u
+#define GYB_L2_MAINT_ADDR_HI           0x308u
+#define GYB_L2_MAINT_ADDR_HI_MASK      0x000000FFu
+#define GYB_L2_MAINT_PART              0x30Cu
+#define GYB_L2_MAINT_PART_MASK         0x00000007u
+#define GYB_L2_MAINT_WAY               0x310u
+#define GYB_L2_MAINT_WAY_MASK          0x0000000Fu
+#define GYB_L2_MAINT_BANKS             0x314u
+#define GYB_L2_MAINT_BANKS_MASK        0x0000000Fu
+#define GYB_L2_MAINT_BANKS_RESET       0x0000000Fu
+
+#define GYB_L2_MAINT_STATUS            0x318u
+#define GYB_L2_MAINT_STATUS_BUSY_SHIFT    0u
+#define GYB_L2_MAINT_STATUS_BUSY_MASK     0x00000001u
+#define GYB_L2_MAINT_STATUS_DONE_SHIFT    1u
+#define GYB_L2_MAINT_STATUS_DONE_MASK     0x00000002u
+#define GYB_L2_MAINT_STATUS_ERROR_SHIFT   2u
+#define GYB_L2_MAINT_STATUS_ERROR_MASK    0x00000004u
+#define GYB_L2_MAINT_STATUS_COMMIT_SHIFT  3u
+#define GYB_L2_MAINT_STATUS_COMMIT_MASK   0x00000008u
+
+#define GYB_L2_MAINT_WB_COUNT          0x31Cu
+#define GYB_L2_MAINT_WB_COUNT_MASK     0x0000FFFFu
+
+/* Retired ways, one word per bank */
+#define GYB_L2_RETIRED_BASE            0x320u
+#define GYB_L2_RETIRED(b)              (GYB_L2_RETIRED_BASE + 4u * (b))
+#define GYB_L2_RETIRED_MASK            0x0000FFFFu
+
+/* Reserved ranges: reads return 0, writes answer PSLVERR */
+#define GYB_L2_MAINT_RSVD_BASE         0x330u
 #define GYB_L2_ERROR_BASE              0x400u
 #define GYB_L2_ERROR_END               0x5FFu
 

@@ -230,42 +230,28 @@ module gyb_axi_master
     if (fill_r) lb_data_r[fill_slot_r] <= i_ram_data;
   end
 
-  assign o_m_wvalid = run && lb_full_r[lb_head_r];
-  assign o_m_wdata  = lb_data_r[lb_head_r][beat_r*M_DATA_W+:M_DATA_W];
-  assign o_m_wstrb  = lb_strb_r[lb_head_r][beat_r*M_STRB_W+:M_STRB_W];
-  assign o_m_wlast  = (beat_r == '1);
-  assign o_m_wuser  = lb_poison_r[lb_head_r];
+  assign o_m_wvalid     = run && lb_full_r[lb_head_r];
+  assign o_m_wdata      = lb_data_r[lb_head_r][beat_r*M_DATA_W+:M_DATA_W];
+  assign o_m_wstrb      = lb_strb_r[lb_head_r][beat_r*M_STRB_W+:M_STRB_W];
+  assign o_m_wlast      = (beat_r == '1);
+  assign o_m_wuser      = lb_poison_r[lb_head_r];
 
   // B CHANNEL
-  assign o_m_bready = run;
-  assign o_b_valid  = i_m_bvalid && run;
-  assign o_b_id     = i_m_bid;
-  assign o_b_resp   = axi_resp_e'(i_m_bresp);
+  assign o_m_bready     = run;
+  assign o_b_valid      = i_m_bvalid && run;
+  assign o_b_id         = i_m_bid;
+  assign o_b_resp       = axi_resp_e'(i_m_bresp);
 
   // R CHANNEL
-  // The MSHR unit takes every beat, so R is always ready and only registered.
-  logic        rbeat_valid_r;
-  dram_rbeat_t rbeat_r;
-
-  assign o_m_rready = run;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rbeat_valid_r <= 1'b0;
-    else rbeat_valid_r <= i_m_rvalid && run;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_m_rvalid && run) begin
-      rbeat_r.id     <= i_m_rid;
-      rbeat_r.data   <= i_m_rdata;
-      rbeat_r.resp   <= axi_resp_e'(i_m_rresp);
-      rbeat_r.last   <= i_m_rlast;
-      rbeat_r.poison <= i_m_ruser;
-    end
-  end
-
-  assign o_rbeat_valid = rbeat_valid_r;
-  assign o_rbeat       = rbeat_r;
+  // The MSHR unit takes every beat in the cycle it arrives, so R is always ready and the beat
+  // passes straight through.
+  assign o_m_rready     = run;
+  assign o_rbeat_valid  = i_m_rvalid && run;
+  assign o_rbeat.id     = i_m_rid;
+  assign o_rbeat.data   = i_m_rdata;
+  assign o_rbeat.resp   = axi_resp_e'(i_m_rresp);
+  assign o_rbeat.last   = i_m_rlast;
+  assign o_rbeat.poison = i_m_ruser;
 
 `ifndef SYNTHESIS
   // AXI handshakes hold their payload until accepted

@@ -21,7 +21,10 @@ module gyb_bank
     input  logic        i_stage_ready,
     output logic        o_rsp_valid,
     output bank_rsp_t   o_rsp,
-    output stat_evt_t   o_stat
+    output stat_evt_t   o_stat,
+    input  maint_ctx_t  i_mctx,
+    output logic        o_maint_valid,
+    output maint_rsp_t  o_maint
 );
 
   // PIPELINE REGISTERS
@@ -95,6 +98,11 @@ module gyb_bank
 
   // B2 LOOKUP
   logic       stage_free;
+  ctl_t       lu_ctl;
+  way_mask_t  lu_wmask;
+  tag_set_t   lu_post;
+  logic       lu_alloc_valid;
+  alloc_req_t lu_alloc;
   ctl_t       lk_ctl;
   way_mask_t  lk_wmask;
   tag_set_t   lk_post;
@@ -122,11 +130,44 @@ module gyb_bank
       .i_claim_vic_valid   (b3_ctl_r.vic_valid),
       .i_claim_vic_tag     (b3_ctl_r.vic_tag),
       .i_stage_free        (stage_free),
-      .o_ctl               (lk_ctl),
-      .o_wmask             (lk_wmask),
-      .o_post              (lk_post),
-      .o_alloc_valid       (lk_alloc_valid),
-      .o_alloc             (lk_alloc)
+      .i_retired           (i_mctx.retired),
+      .o_ctl               (lu_ctl),
+      .o_wmask             (lu_wmask),
+      .o_post              (lu_post),
+      .o_alloc_valid       (lu_alloc_valid),
+      .o_alloc             (lu_alloc)
+  );
+
+  // B2 MAINTENANCE OPS
+  logic grant4;
+  logic maint_poison4;
+
+  gyb_bank_maint #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_maint (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx        (i_mctx),
+      .i_valid      (b2_valid_r),
+      .i_op         (b2_op_r),
+      .i_stage_free (stage_free),
+      .i_claim_valid(b3_valid_r && b3_ctl_r.claim),
+      .i_claim_set  (b3_op_r.set),
+      .i_claim_way  (b3_ctl_r.way),
+      .i_ctl        (lu_ctl),
+      .i_wmask      (lu_wmask),
+      .i_post       (lu_post),
+      .i_alloc_valid(lu_alloc_valid),
+      .i_alloc      (lu_alloc),
+      .o_ctl        (lk_ctl),
+      .o_wmask      (lk_wmask),
+      .o_post       (lk_post),
+      .o_alloc_valid(lk_alloc_valid),
+      .o_alloc      (lk_alloc),
+      .i_grant4     (grant4),
+      .i_poison4    (maint_poison4),
+      .o_maint_valid(o_maint_valid),
+      .o_maint      (o_maint)
   );
 
   always_ff @(posedge i_clk) begin
@@ -172,6 +213,13 @@ module gyb_bank
     if (b3_ctl_r.claim) begin
       fwd3.mask                = b3_wmask_r | way_bit(b3_ctl_r.way);
       fwd3.entry[b3_ctl_r.way] = b3_ctl_r.claim_entry;
+      // Until its answer a maintenance writeback shows its line pending, so that no younger
+      // miss takes the way or drops the line as clean.
+      if (b3_ctl_r.act == ACT_WBACK) begin
+        fwd3.entry[b3_ctl_r.way]         = '0;
+        fwd3.entry[b3_ctl_r.way].pending = 1'b1;
+        fwd3.entry[b3_ctl_r.way].tag     = b3_ctl_r.vic_tag;
+      end
     end
     plru3.valid = b3_valid_r && b3_ctl_r.touch;
     plru3.set   = b3_op_r.set;
@@ -208,13 +256,12 @@ module gyb_bank
 
   // B4 ANSWER
   logic alloc4;
-  logic grant4;
   logic park4;
   logic first4;
   logic touch4;
   logic claim4;
 
-  assign alloc4 = b4_valid_r && (b4_ctl_r.act == ACT_ALLOC);
+  assign alloc4 = b4_valid_r && ((b4_ctl_r.act == ACT_ALLOC) || (b4_ctl_r.act == ACT_WBACK));
   assign grant4 = alloc4 && (i_ans.ans == ANS_GRANT);
   assign park4 = alloc4 && (i_ans.ans == ANS_PARK);
   assign first4 = !b4_op_r.replay;
@@ -238,6 +285,7 @@ module gyb_bank
   end
 
   assign tag_we = fwd4.valid;
+  assign maint_poison4 = b4_ctl_r.vic_poison || (ddouble != '0);
 
   // B4 RESULT
   word_mask_t  word_any4;
@@ -372,6 +420,13 @@ module gyb_bank
         endcase
       end
 
+      ACT_WBACK: begin
+        if (grant4) begin
+          push4         = 1'b1;
+          stage4.poison = b4_ctl_r.vic_poison || (ddouble != '0);
+        end
+      end
+
       ACT_FILL: begin
         rsp_valid4     = 1'b1;
         rsp4.res       = b4_op_r.prim_valid ? RES_DONE : RES_NONE;
@@ -503,7 +558,7 @@ module gyb_bank
       b4_valid_r && wr4 |-> b4_op_r.second_slot);
   a_claim_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim4 |-> b4_op_r.alloc_mask[b4_ctl_r.way]);
+      claim4 && (b4_ctl_r.act == ACT_ALLOC) |-> b4_op_r.alloc_mask[b4_ctl_r.way]);
   a_wake_only_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && o_rsp.wake |-> o_rsp.res
       inside {RES_NONE, RES_DONE});

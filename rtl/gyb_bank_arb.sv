@@ -4,25 +4,27 @@ module gyb_bank_arb
 #(
     parameter int unsigned BANK_INDEX = 0
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  cfg_t                      i_cfg,
-    input  logic                      i_init_done,
-    input  logic      [NUM_PORTS-1:0] i_req_valid,
-    input  port_req_t [NUM_PORTS-1:0] i_req,
-    output logic      [NUM_PORTS-1:0] o_req_ready,
-    input  logic                      i_fill_valid,
-    input  fill_op_t                  i_fill,
-    output logic                      o_fill_ready,
-    input  logic                      i_maint_valid,
-    input  iop_t                      i_maint,
-    output logic                      o_maint_ready,
-    input  logic                      i_err_valid,
-    input  iop_t                      i_err,
-    output logic                      o_err_ready,
-    input  logic      [NUM_PORTS-1:0] i_rspq_pop,
-    output logic                      o_op_valid,
-    output bank_op_t                  o_op
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  cfg_t                            i_cfg,
+    input  logic                            i_init_done,
+    input  logic            [NUM_PORTS-1:0] i_req_valid,
+    input  port_req_t       [NUM_PORTS-1:0] i_req,
+    output logic            [NUM_PORTS-1:0] o_req_ready,
+    input  logic                            i_fill_valid,
+    input  fill_op_t                        i_fill,
+    output logic                            o_fill_ready,
+    input  logic                            i_maint_valid,
+    input  iop_t                            i_maint,
+    output logic                            o_maint_ready,
+    input  logic                            i_err_valid,
+    input  iop_t                            i_err,
+    output logic                            o_err_ready,
+    input  logic            [NUM_PORTS-1:0] i_rspq_pop,
+    input  logic                            i_hold,
+    input  maint_restrict_t                 i_restrict,
+    output logic                            o_op_valid,
+    output bank_op_t                        o_op
 );
 
   localparam bank_t BANK = bank_t'(BANK_INDEX);
@@ -44,7 +46,8 @@ module gyb_bank_arb
   endfunction
 
   // Domain, region and allocation mask under the active table; ports also translate the index.
-  function automatic bank_op_t place(bank_op_t op_in, cfg_t cfg, logic translate);
+  function automatic bank_op_t place(bank_op_t op_in, cfg_t cfg, maint_restrict_t limits,
+                                     logic translate);
     bank_op_t op;
     set_t base;
     logic [REGION_SIZE_W-1:0] size;
@@ -59,10 +62,14 @@ module gyb_bank_arb
     if (translate) begin
       op.set = translate_set(line_index(op.addr), base, size);
     end
+    // A sweep in progress leaves only places legal under both tables.
+    if (limits.active) begin
+      op.alloc_mask = limits.bypass[op.part] ? '0 : (op.alloc_mask & limits.ways[op.part]);
+    end
     return op;
   endfunction
 
-  function automatic bank_op_t map_port(port_req_t req, cfg_t cfg);
+  function automatic bank_op_t map_port(port_req_t req, cfg_t cfg, maint_restrict_t limits);
     bank_op_t op;
     op             = blank_op();
     op.op          = req.is_write ? OP_WRITE : OP_READ;
@@ -74,13 +81,13 @@ module gyb_bank_arb
     op.full        = req.full;
     op.strb        = req.strb;
     op.data        = req.data;
-    op             = place(op, cfg, 1'b1);
+    op             = place(op, cfg, limits, 1'b1);
     op.hold_set    = req.is_write;
     op.second_slot = req.is_write;
     return op;
   endfunction
 
-  function automatic bank_op_t map_fill(fill_op_t fill, cfg_t cfg);
+  function automatic bank_op_t map_fill(fill_op_t fill, cfg_t cfg, maint_restrict_t limits);
     bank_op_t op;
     op             = blank_op();
     op.op          = OP_FILL;
@@ -98,13 +105,13 @@ module gyb_bank_arb
     op.rtag        = fill.prim_rtag;
     op.strb        = fill.prim_strb;
     op.data        = fill.data;
-    op             = place(op, cfg, 1'b0);
+    op             = place(op, cfg, limits, 1'b0);
     op.hold_set    = fill.prim_valid && fill.prim_write;
     op.second_slot = fill.prim_valid && fill.prim_write;
     return op;
   endfunction
 
-  function automatic bank_op_t map_iop(iop_t iop, cfg_t cfg);
+  function automatic bank_op_t map_iop(iop_t iop, cfg_t cfg, maint_restrict_t limits);
     bank_op_t op;
     logic     twice;
     twice          = (iop.op == OP_CORRECT) || (iop.op == OP_INJECT);
@@ -119,7 +126,7 @@ module gyb_bank_arb
     op.word        = iop.word;
     op.target_tag  = iop.target_tag;
     op.flip        = iop.flip;
-    op             = place(op, cfg, 1'b0);
+    op             = place(op, cfg, limits, 1'b0);
     op.hold_set    = twice;
     op.second_slot = twice;
     return op;
@@ -133,11 +140,11 @@ module gyb_bank_arb
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_op[p] = map_port(i_req[p], i_cfg);
+      port_op[p] = map_port(i_req[p], i_cfg, i_restrict);
     end
-    fill_op  = map_fill(i_fill, i_cfg);
-    maint_op = map_iop(i_maint, i_cfg);
-    err_op   = map_iop(i_err, i_cfg);
+    fill_op  = map_fill(i_fill, i_cfg, i_restrict);
+    maint_op = map_iop(i_maint, i_cfg, i_restrict);
+    err_op   = map_iop(i_err, i_cfg, i_restrict);
   end
 
   // HELD SETS AND SECOND SLOTS
@@ -172,7 +179,8 @@ module gyb_bank_arb
   logic maint_ok;
   logic err_ok;
 
-  assign open_cycle = i_init_done && !slot_r[SLOT_GAP-1];
+  // Nothing is granted in the cycle in which the partition tables are swapped.
+  assign open_cycle = i_init_done && !slot_r[SLOT_GAP-1] && !i_hold;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -277,6 +285,12 @@ module gyb_bank_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {grant_fill, grant_err, grant_maint, grant_port}
   ));
+  a_no_grant_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !grant_any);
+  a_restricted_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_port && i_restrict.active |->
+      (grant_op.alloc_mask & ~i_restrict.ways[grant_op.part]) == '0);
   a_no_grant_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !grant_any);
   a_second_slot_free :

@@ -26,6 +26,7 @@ module gyb_bank_lookup
     input  logic                             i_claim_vic_valid,
     input  tag_t                             i_claim_vic_tag,
     input  logic                             i_stage_free,
+    input  way_mask_t                        i_retired,
     output ctl_t                             o_ctl,
     output way_mask_t                        o_wmask,
     output tag_set_t                         o_post,
@@ -76,9 +77,15 @@ module gyb_bank_lookup
       fix[w]  = !fwd_way[w] && i_ram_single[w];
       kill[w] = !fwd_way[w] && i_ram_double[w] && !i_ram_pending_shadow[w];
       bad[w]  = !fwd_way[w] && i_ram_double[w] && i_ram_pending_shadow[w];
+      // A retired way holds nothing, and its tag errors are ignored.
+      if (i_retired[w]) begin
+        fix[w]  = 1'b0;
+        kill[w] = 1'b0;
+        bad[w]  = 1'b0;
+      end
       lost[w] = kill[w] && i_ram_dirty_shadow[w];
       // An unreadable pending way keeps its MSHR: it matches nothing and stays pending.
-      if (kill[w]) begin
+      if (kill[w] || i_retired[w]) begin
         view[w] = '0;
       end
       if (bad[w]) begin
@@ -272,7 +279,8 @@ module gyb_bank_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_valid && (o_ctl.kind == ALLOC_VICPEND) |-> i_op.alloc_mask[o_ctl.way]);
   a_known_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> is_port || is_fill);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> is_port || is_fill || (i_op.op
+      inside {OP_PROBE, OP_WBACK, OP_TINIT}));
   a_fill_way_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && is_fill && i_op.install && !bad[i_op.way] |->

@@ -18,7 +18,8 @@ package gyb_bank_pkg;
     ACT_ALLOC = 3'd2,  // outcome from the allocation answer
     ACT_RETRY = 3'd3,  // refused in the bank
     ACT_LOST  = 3'd4,  // set holds a lost dirty line
-    ACT_FILL  = 3'd5
+    ACT_FILL  = 3'd5,
+    ACT_WBACK = 3'd6   // maintenance writeback, outcome from the allocation answer
   } act_e;
 
   // Lookup decision carried from B2 to B4

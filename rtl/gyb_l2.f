@@ -7,11 +7,15 @@ rtl/gyb_bank.sv
 rtl/gyb_bank_arb.sv
 rtl/gyb_bank_data.sv
 rtl/gyb_bank_lookup.sv
+rtl/gyb_bank_maint.sv
 rtl/gyb_bank_plru.sv
 rtl/gyb_bank_stage.sv
 rtl/gyb_bank_tag.sv
 rtl/gyb_fifo.sv
 rtl/gyb_l2_top.sv
+rtl/gyb_maint.sv
+rtl/gyb_maint_plan.sv
+rtl/gyb_maint_walk.sv
 rtl/gyb_mshr.sv
 rtl/gyb_mshr_alloc.sv
 rtl/gyb_mshr_fill.sv

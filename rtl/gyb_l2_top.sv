@@ -2,184 +2,216 @@
 module gyb_l2_top
   import gyb_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // AXI4 SLAVE PORTS
-  input  logic [NUM_PORTS-1:0]                i_s_awvalid,
-  output logic [NUM_PORTS-1:0]                o_s_awready,
-  input  logic [NUM_PORTS-1:0][S_ID_W-1:0]    i_s_awid,
-  input  logic [NUM_PORTS-1:0][ADDR_W-1:0]    i_s_awaddr,
-  input  logic [NUM_PORTS-1:0][7:0]           i_s_awlen,
-  input  logic [NUM_PORTS-1:0][2:0]           i_s_awsize,
-  input  logic [NUM_PORTS-1:0][1:0]           i_s_awburst,
-  input  logic [NUM_PORTS-1:0]                i_s_awlock,
-  input  logic [NUM_PORTS-1:0][3:0]           i_s_awcache,
-  input  logic [NUM_PORTS-1:0][2:0]           i_s_awprot,
-  input  logic [NUM_PORTS-1:0][USER_W-1:0]    i_s_awuser,
-  input  logic [NUM_PORTS-1:0]                i_s_wvalid,
-  output logic [NUM_PORTS-1:0]                o_s_wready,
-  input  logic [NUM_PORTS-1:0][S_DATA_W-1:0]  i_s_wdata,
-  input  logic [NUM_PORTS-1:0][S_STRB_W-1:0]  i_s_wstrb,
-  input  logic [NUM_PORTS-1:0]                i_s_wlast,
-  output logic [NUM_PORTS-1:0]                o_s_bvalid,
-  input  logic [NUM_PORTS-1:0]                i_s_bready,
-  output logic [NUM_PORTS-1:0][S_ID_W-1:0]    o_s_bid,
-  output logic [NUM_PORTS-1:0][1:0]           o_s_bresp,
-  output logic [NUM_PORTS-1:0]                o_s_buser,
-  input  logic [NUM_PORTS-1:0]                i_s_arvalid,
-  output logic [NUM_PORTS-1:0]                o_s_arready,
-  input  logic [NUM_PORTS-1:0][S_ID_W-1:0]    i_s_arid,
-  input  logic [NUM_PORTS-1:0][ADDR_W-1:0]    i_s_araddr,
-  input  logic [NUM_PORTS-1:0][7:0]           i_s_arlen,
-  input  logic [NUM_PORTS-1:0][2:0]           i_s_arsize,
-  input  logic [NUM_PORTS-1:0][1:0]           i_s_arburst,
-  input  logic [NUM_PORTS-1:0]                i_s_arlock,
-  input  logic [NUM_PORTS-1:0][3:0]           i_s_arcache,
-  input  logic [NUM_PORTS-1:0][2:0]           i_s_arprot,
-  input  logic [NUM_PORTS-1:0][USER_W-1:0]    i_s_aruser,
-  output logic [NUM_PORTS-1:0]                o_s_rvalid,
-  input  logic [NUM_PORTS-1:0]                i_s_rready,
-  output logic [NUM_PORTS-1:0][S_ID_W-1:0]    o_s_rid,
-  output logic [NUM_PORTS-1:0][S_DATA_W-1:0]  o_s_rdata,
-  output logic [NUM_PORTS-1:0][1:0]           o_s_rresp,
-  output logic [NUM_PORTS-1:0]                o_s_rlast,
-  output logic [NUM_PORTS-1:0]                o_s_ruser,
+    // AXI4 SLAVE PORTS
+    input  logic [NUM_PORTS-1:0]               i_s_awvalid,
+    output logic [NUM_PORTS-1:0]               o_s_awready,
+    input  logic [NUM_PORTS-1:0][  S_ID_W-1:0] i_s_awid,
+    input  logic [NUM_PORTS-1:0][  ADDR_W-1:0] i_s_awaddr,
+    input  logic [NUM_PORTS-1:0][         7:0] i_s_awlen,
+    input  logic [NUM_PORTS-1:0][         2:0] i_s_awsize,
+    input  logic [NUM_PORTS-1:0][         1:0] i_s_awburst,
+    input  logic [NUM_PORTS-1:0]               i_s_awlock,
+    input  logic [NUM_PORTS-1:0][         3:0] i_s_awcache,
+    input  logic [NUM_PORTS-1:0][         2:0] i_s_awprot,
+    input  logic [NUM_PORTS-1:0][  USER_W-1:0] i_s_awuser,
+    input  logic [NUM_PORTS-1:0]               i_s_wvalid,
+    output logic [NUM_PORTS-1:0]               o_s_wready,
+    input  logic [NUM_PORTS-1:0][S_DATA_W-1:0] i_s_wdata,
+    input  logic [NUM_PORTS-1:0][S_STRB_W-1:0] i_s_wstrb,
+    input  logic [NUM_PORTS-1:0]               i_s_wlast,
+    output logic [NUM_PORTS-1:0]               o_s_bvalid,
+    input  logic [NUM_PORTS-1:0]               i_s_bready,
+    output logic [NUM_PORTS-1:0][  S_ID_W-1:0] o_s_bid,
+    output logic [NUM_PORTS-1:0][         1:0] o_s_bresp,
+    output logic [NUM_PORTS-1:0]               o_s_buser,
+    input  logic [NUM_PORTS-1:0]               i_s_arvalid,
+    output logic [NUM_PORTS-1:0]               o_s_arready,
+    input  logic [NUM_PORTS-1:0][  S_ID_W-1:0] i_s_arid,
+    input  logic [NUM_PORTS-1:0][  ADDR_W-1:0] i_s_araddr,
+    input  logic [NUM_PORTS-1:0][         7:0] i_s_arlen,
+    input  logic [NUM_PORTS-1:0][         2:0] i_s_arsize,
+    input  logic [NUM_PORTS-1:0][         1:0] i_s_arburst,
+    input  logic [NUM_PORTS-1:0]               i_s_arlock,
+    input  logic [NUM_PORTS-1:0][         3:0] i_s_arcache,
+    input  logic [NUM_PORTS-1:0][         2:0] i_s_arprot,
+    input  logic [NUM_PORTS-1:0][  USER_W-1:0] i_s_aruser,
+    output logic [NUM_PORTS-1:0]               o_s_rvalid,
+    input  logic [NUM_PORTS-1:0]               i_s_rready,
+    output logic [NUM_PORTS-1:0][  S_ID_W-1:0] o_s_rid,
+    output logic [NUM_PORTS-1:0][S_DATA_W-1:0] o_s_rdata,
+    output logic [NUM_PORTS-1:0][         1:0] o_s_rresp,
+    output logic [NUM_PORTS-1:0]               o_s_rlast,
+    output logic [NUM_PORTS-1:0]               o_s_ruser,
 
-  // AXI4 MASTER
-  output logic                 o_m_awvalid,
-  input  logic                 i_m_awready,
-  output logic [M_ID_W-1:0]    o_m_awid,
-  output logic [ADDR_W-1:0]    o_m_awaddr,
-  output logic [7:0]           o_m_awlen,
-  output logic [2:0]           o_m_awsize,
-  output logic [1:0]           o_m_awburst,
-  output logic [USER_W-1:0]    o_m_awuser,
-  output logic                 o_m_wvalid,
-  input  logic                 i_m_wready,
-  output logic [M_DATA_W-1:0]  o_m_wdata,
-  output logic [M_STRB_W-1:0]  o_m_wstrb,
-  output logic                 o_m_wlast,
-  output logic                 o_m_wuser,
-  input  logic                 i_m_bvalid,
-  output logic                 o_m_bready,
-  input  logic [M_ID_W-1:0]    i_m_bid,
-  input  logic [1:0]           i_m_bresp,
-  output logic                 o_m_arvalid,
-  input  logic                 i_m_arready,
-  output logic [M_ID_W-1:0]    o_m_arid,
-  output logic [ADDR_W-1:0]    o_m_araddr,
-  output logic [7:0]           o_m_arlen,
-  output logic [2:0]           o_m_arsize,
-  output logic [1:0]           o_m_arburst,
-  output logic [USER_W-1:0]    o_m_aruser,
-  input  logic                 i_m_rvalid,
-  output logic                 o_m_rready,
-  input  logic [M_ID_W-1:0]    i_m_rid,
-  input  logic [M_DATA_W-1:0]  i_m_rdata,
-  input  logic [1:0]           i_m_rresp,
-  input  logic                 i_m_rlast,
-  input  logic                 i_m_ruser,
+    // AXI4 MASTER
+    output logic                o_m_awvalid,
+    input  logic                i_m_awready,
+    output logic [  M_ID_W-1:0] o_m_awid,
+    output logic [  ADDR_W-1:0] o_m_awaddr,
+    output logic [         7:0] o_m_awlen,
+    output logic [         2:0] o_m_awsize,
+    output logic [         1:0] o_m_awburst,
+    output logic [  USER_W-1:0] o_m_awuser,
+    output logic                o_m_wvalid,
+    input  logic                i_m_wready,
+    output logic [M_DATA_W-1:0] o_m_wdata,
+    output logic [M_STRB_W-1:0] o_m_wstrb,
+    output logic                o_m_wlast,
+    output logic                o_m_wuser,
+    input  logic                i_m_bvalid,
+    output logic                o_m_bready,
+    input  logic [  M_ID_W-1:0] i_m_bid,
+    input  logic [         1:0] i_m_bresp,
+    output logic                o_m_arvalid,
+    input  logic                i_m_arready,
+    output logic [  M_ID_W-1:0] o_m_arid,
+    output logic [  ADDR_W-1:0] o_m_araddr,
+    output logic [         7:0] o_m_arlen,
+    output logic [         2:0] o_m_arsize,
+    output logic [         1:0] o_m_arburst,
+    output logic [  USER_W-1:0] o_m_aruser,
+    input  logic                i_m_rvalid,
+    output logic                o_m_rready,
+    input  logic [  M_ID_W-1:0] i_m_rid,
+    input  logic [M_DATA_W-1:0] i_m_rdata,
+    input  logic [         1:0] i_m_rresp,
+    input  logic                i_m_rlast,
+    input  logic                i_m_ruser,
 
-  // APB4
-  input  logic                   i_psel,
-  input  logic                   i_penable,
-  input  logic                   i_pwrite,
-  input  logic [APB_ADDR_W-1:0]  i_paddr,
-  input  logic [APB_DATA_W-1:0]  i_pwdata,
-  input  logic [3:0]             i_pstrb,
-  input  logic [2:0]             i_pprot,
-  output logic                   o_pready,
-  output logic [APB_DATA_W-1:0]  o_prdata,
-  output logic                   o_pslverr,
+    // APB4
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic                  o_pready,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pslverr,
 
-  // INTERRUPTS
-  output logic o_irq_ce,
-  output logic o_irq_ue
+    // INTERRUPTS
+    output logic o_irq_ce,
+    output logic o_irq_ue
 );
 
   // CONFIGURATION
-  cfg_t     cfg;
-  cfg_cmd_t cfg_cmd;
-  logic [NUM_BANKS-1:0] bank_init_done;
-  logic                 ports_enable;
+  cfg_t                     cfg;
+  cfg_cmd_t                 cfg_cmd;
+  logic     [NUM_BANKS-1:0] bank_init_done;
+  logic                     ports_enable;
 
   assign ports_enable = &bank_init_done;
 
   // PORT TO BANK REQUESTS
-  logic      [NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_valid;
-  port_req_t [NUM_PORTS-1:0][NUM_BANKS-1:0] port_req;
-  logic      [NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_ready;
-  logic      [NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_valid;
-  port_req_t [NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req;
-  logic      [NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_ready;
+  logic            [     NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_valid;
+  port_req_t       [     NUM_PORTS-1:0][NUM_BANKS-1:0] port_req;
+  logic            [     NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_ready;
+  logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_valid;
+  port_req_t       [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req;
+  logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_ready;
 
   // RESULTS
-  logic      [NUM_BANKS-1:0]                bank_rsp_valid;
-  bank_rsp_t [NUM_BANKS-1:0]                bank_rsp;
-  logic      [NUM_BANKS-1:0][NUM_PORTS-1:0] rspq_pop;
-  logic      [NUM_PORTS-1:0]                port_rsp_valid;
-  bank_rsp_t [NUM_PORTS-1:0]                port_rsp;
-  logic      [NUM_PORTS-1:0]                port_rsp_ready;
-  logic                                     free_evt;
+  logic            [     NUM_BANKS-1:0]                bank_rsp_valid;
+  bank_rsp_t       [     NUM_BANKS-1:0]                bank_rsp;
+  logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] rspq_pop;
+  logic            [     NUM_PORTS-1:0]                port_rsp_valid;
+  bank_rsp_t       [     NUM_PORTS-1:0]                port_rsp;
+  logic            [     NUM_PORTS-1:0]                port_rsp_ready;
+  logic                                                free_evt;
 
   // BANK OPS
-  logic     [NUM_BANKS-1:0] op_valid;
-  bank_op_t [NUM_BANKS-1:0] op;
-  logic     [NUM_BANKS-1:0] fill_valid;
-  fill_op_t [NUM_BANKS-1:0] fill;
-  logic     [NUM_BANKS-1:0] fill_ready;
-  logic     [NUM_BANKS-1:0] maint_iop_valid;
-  iop_t     [NUM_BANKS-1:0] maint_iop;
-  logic     [NUM_BANKS-1:0] maint_iop_ready;
-  logic     [NUM_BANKS-1:0] err_iop_valid;
-  iop_t     [NUM_BANKS-1:0] err_iop;
-  logic     [NUM_BANKS-1:0] err_iop_ready;
+  logic            [     NUM_BANKS-1:0]                op_valid;
+  bank_op_t        [     NUM_BANKS-1:0]                op;
+  logic            [     NUM_BANKS-1:0]                fill_valid;
+  fill_op_t        [     NUM_BANKS-1:0]                fill;
+  logic            [     NUM_BANKS-1:0]                fill_ready;
+  logic            [     NUM_BANKS-1:0]                maint_iop_valid;
+  iop_t            [     NUM_BANKS-1:0]                maint_iop;
+  logic            [     NUM_BANKS-1:0]                maint_iop_ready;
+  logic            [     NUM_BANKS-1:0]                err_iop_valid;
+  iop_t            [     NUM_BANKS-1:0]                err_iop;
+  logic            [     NUM_BANKS-1:0]                err_iop_ready;
 
   // ALLOCATION AND FILL
-  logic        [NUM_BANKS-1:0] alloc_valid;
-  alloc_req_t  [NUM_BANKS-1:0] alloc;
-  logic        [NUM_BANKS-1:0] ans_valid;
-  alloc_ans_t  [NUM_BANKS-1:0] ans;
-  logic        [NUM_BANKS-1:0] mshr_free_valid;
-  mshr_idx_t   [NUM_BANKS-1:0] mshr_free_idx;
-  logic        [NUM_BANKS-1:0] wb_open_valid;
-  wb_open_t    [NUM_BANKS-1:0] wb_open;
-  logic        [NUM_WB-1:0]    wb_free;
-  logic        [NUM_BANKS-1:0] stage_valid;
-  stage_line_t [NUM_BANKS-1:0] stage;
-  logic        [NUM_BANKS-1:0] stage_ready;
+  logic            [     NUM_BANKS-1:0]                alloc_valid;
+  alloc_req_t      [     NUM_BANKS-1:0]                alloc;
+  logic            [     NUM_BANKS-1:0]                ans_valid;
+  alloc_ans_t      [     NUM_BANKS-1:0]                ans;
+  logic            [     NUM_BANKS-1:0]                mshr_free_valid;
+  mshr_idx_t       [     NUM_BANKS-1:0]                mshr_free_idx;
+  logic            [     NUM_BANKS-1:0]                wb_open_valid;
+  wb_open_t        [     NUM_BANKS-1:0]                wb_open;
+  logic            [        NUM_WB-1:0]                wb_free;
+  logic            [     NUM_BANKS-1:0]                stage_valid;
+  stage_line_t     [     NUM_BANKS-1:0]                stage;
+  logic            [     NUM_BANKS-1:0]                stage_ready;
 
   // FORWARDING
-  logic       [WB_QUERY_PORTS-1:0] fwdq_valid;
-  fwd_query_t [WB_QUERY_PORTS-1:0] fwdq;
-  fwd_ans_e   [WB_QUERY_PORTS-1:0] fwd_ans;
-  logic                            fwd_valid;
-  fwd_line_t                       fwd;
-  logic                            wb_done;
+  logic            [WB_QUERY_PORTS-1:0]                fwdq_valid;
+  fwd_query_t      [WB_QUERY_PORTS-1:0]                fwdq;
+  fwd_ans_e        [WB_QUERY_PORTS-1:0]                fwd_ans;
+  logic                                                fwd_valid;
+  fwd_line_t                                           fwd;
+  logic                                                wb_done;
 
   // DOWNSTREAM READS
-  logic        dram_rd_valid;
-  dram_rd_t    dram_rd;
-  logic        dram_rd_ready;
-  logic        dram_rbeat_valid;
-  dram_rbeat_t dram_rbeat;
+  logic            [     NUM_PARTS-1:0]                dram_rd_valid;
+  dram_rd_t        [     NUM_PARTS-1:0]                dram_rd;
+  logic            [     NUM_PARTS-1:0]                dram_rd_ready;
+  logic                                                dram_rbeat_valid;
+  dram_rbeat_t                                         dram_rbeat;
 
   // EVENTS
-  stat_evt_t [NUM_BANKS-1:0] stat_evt;
-  logic      [NUM_MSHR-1:0]  mshr_busy;
-  logic      [NUM_MSHR-1:0]  mshr_unusable;
-  logic                      rd_timeout_evt;
-  logic                      wr_timeout_evt;
-  logic                      wr_error_evt;
-  logic                      rd_error_evt;
+  stat_evt_t       [     NUM_BANKS-1:0]                stat_evt;
+  logic            [      NUM_MSHR-1:0]                mshr_busy;
+  logic            [      NUM_MSHR-1:0]                mshr_unusable;
+  logic                                                rd_timeout_evt;
+  logic                                                wr_timeout_evt;
+  logic                                                wr_error_evt;
+  logic                                                rd_error_evt;
 
-  // The maintenance engine and the error unit are not part of this build: their op
-  // sources stay idle.
-  assign maint_iop_valid = '0;
-  assign maint_iop       = '0;
-  assign err_iop_valid   = '0;
-  assign err_iop         = '0;
+  // MAINTENANCE
+  logic                                                maint_start;
+  maint_cmd_t                                          maint_cmd;
+  part_table_t                                         shadow_table;
+  part_t                                               shadow_pool;
+  maint_status_t                                       maint_status;
+  logic                                                maint_swap;
+  logic            [     NUM_BANKS-1:0][ NUM_WAYS-1:0] retired;
+  logic                                                maint_hold;
+  maint_restrict_t [     NUM_BANKS-1:0]                maint_restrict;
+  maint_ctx_t      [     NUM_BANKS-1:0]                maint_ctx;
+  logic            [     NUM_BANKS-1:0]                maint_rsp_valid;
+  maint_rsp_t      [     NUM_BANKS-1:0]                maint_rsp;
+
+  gyb_maint u_maint (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_start      (maint_start),
+      .i_cmd        (maint_cmd),
+      .i_shadow     (shadow_table),
+      .i_shadow_pool(shadow_pool),
+      .o_status     (maint_status),
+      .o_retired    (retired),
+      .o_swap       (maint_swap),
+      .o_hold       (maint_hold),
+      .o_restrict   (maint_restrict),
+      .o_ctx        (maint_ctx),
+      .o_iop_valid  (maint_iop_valid),
+      .o_iop        (maint_iop),
+      .i_iop_ready  (maint_iop_ready),
+      .i_rsp_valid  (maint_rsp_valid),
+      .i_rsp        (maint_rsp)
+  );
+
+  // The error unit is not part of this build: its op source stays idle.
+  assign err_iop_valid = '0;
+  assign err_iop       = '0;
 
   // RESET GATING
   // Synchronous resets leave the handshake flops set during the first reset cycle, so every
@@ -209,58 +241,58 @@ module gyb_l2_top
   // PORT SLICES
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     gyb_port #(
-      .PORT_INDEX(p)
+        .PORT_INDEX(p)
     ) u_port (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (ports_enable),
-      .i_cfg         (cfg),
-      .i_awvalid     (i_s_awvalid[p]),
-      .o_awready     (s_awready[p]),
-      .i_awid        (i_s_awid[p]),
-      .i_awaddr      (i_s_awaddr[p]),
-      .i_awlen       (i_s_awlen[p]),
-      .i_awsize      (i_s_awsize[p]),
-      .i_awburst     (i_s_awburst[p]),
-      .i_awlock      (i_s_awlock[p]),
-      .i_awcache     (i_s_awcache[p]),
-      .i_awprot      (i_s_awprot[p]),
-      .i_awuser      (i_s_awuser[p]),
-      .i_wvalid      (i_s_wvalid[p]),
-      .o_wready      (s_wready[p]),
-      .i_wdata       (i_s_wdata[p]),
-      .i_wstrb       (i_s_wstrb[p]),
-      .i_wlast       (i_s_wlast[p]),
-      .o_bvalid      (s_bvalid[p]),
-      .i_bready      (i_s_bready[p]),
-      .o_bid         (o_s_bid[p]),
-      .o_bresp       (o_s_bresp[p]),
-      .o_buser       (o_s_buser[p]),
-      .i_arvalid     (i_s_arvalid[p]),
-      .o_arready     (s_arready[p]),
-      .i_arid        (i_s_arid[p]),
-      .i_araddr      (i_s_araddr[p]),
-      .i_arlen       (i_s_arlen[p]),
-      .i_arsize      (i_s_arsize[p]),
-      .i_arburst     (i_s_arburst[p]),
-      .i_arlock      (i_s_arlock[p]),
-      .i_arcache     (i_s_arcache[p]),
-      .i_arprot      (i_s_arprot[p]),
-      .i_aruser      (i_s_aruser[p]),
-      .o_rvalid      (s_rvalid[p]),
-      .i_rready      (i_s_rready[p]),
-      .o_rid         (o_s_rid[p]),
-      .o_rdata       (o_s_rdata[p]),
-      .o_rresp       (o_s_rresp[p]),
-      .o_rlast       (o_s_rlast[p]),
-      .o_ruser       (o_s_ruser[p]),
-      .o_req_valid   (port_req_valid[p]),
-      .o_req         (port_req[p]),
-      .i_req_ready   (port_req_ready[p]),
-      .i_rsp_valid   (port_rsp_valid[p]),
-      .i_rsp         (port_rsp[p]),
-      .o_rsp_ready   (port_rsp_ready[p]),
-      .i_free_evt    (free_evt)
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_enable   (ports_enable),
+        .i_cfg      (cfg),
+        .i_awvalid  (i_s_awvalid[p]),
+        .o_awready  (s_awready[p]),
+        .i_awid     (i_s_awid[p]),
+        .i_awaddr   (i_s_awaddr[p]),
+        .i_awlen    (i_s_awlen[p]),
+        .i_awsize   (i_s_awsize[p]),
+        .i_awburst  (i_s_awburst[p]),
+        .i_awlock   (i_s_awlock[p]),
+        .i_awcache  (i_s_awcache[p]),
+        .i_awprot   (i_s_awprot[p]),
+        .i_awuser   (i_s_awuser[p]),
+        .i_wvalid   (i_s_wvalid[p]),
+        .o_wready   (s_wready[p]),
+        .i_wdata    (i_s_wdata[p]),
+        .i_wstrb    (i_s_wstrb[p]),
+        .i_wlast    (i_s_wlast[p]),
+        .o_bvalid   (s_bvalid[p]),
+        .i_bready   (i_s_bready[p]),
+        .o_bid      (o_s_bid[p]),
+        .o_bresp    (o_s_bresp[p]),
+        .o_buser    (o_s_buser[p]),
+        .i_arvalid  (i_s_arvalid[p]),
+        .o_arready  (s_arready[p]),
+        .i_arid     (i_s_arid[p]),
+        .i_araddr   (i_s_araddr[p]),
+        .i_arlen    (i_s_arlen[p]),
+        .i_arsize   (i_s_arsize[p]),
+        .i_arburst  (i_s_arburst[p]),
+        .i_arlock   (i_s_arlock[p]),
+        .i_arcache  (i_s_arcache[p]),
+        .i_arprot   (i_s_arprot[p]),
+        .i_aruser   (i_s_aruser[p]),
+        .o_rvalid   (s_rvalid[p]),
+        .i_rready   (i_s_rready[p]),
+        .o_rid      (o_s_rid[p]),
+        .o_rdata    (o_s_rdata[p]),
+        .o_rresp    (o_s_rresp[p]),
+        .o_rlast    (o_s_rlast[p]),
+        .o_ruser    (o_s_ruser[p]),
+        .o_req_valid(port_req_valid[p]),
+        .o_req      (port_req[p]),
+        .i_req_ready(port_req_ready[p]),
+        .i_rsp_valid(port_rsp_valid[p]),
+        .i_rsp      (port_rsp[p]),
+        .o_rsp_ready(port_rsp_ready[p]),
+        .i_free_evt (free_evt)
     );
   end
 
@@ -278,186 +310,198 @@ module gyb_l2_top
   // BANKS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     gyb_bank_arb #(
-      .BANK_INDEX(b)
+        .BANK_INDEX(b)
     ) u_arb (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (cfg),
-      .i_init_done       (bank_init_done[b]),
-      .i_req_valid       (arb_req_valid[b]),
-      .i_req             (arb_req[b]),
-      .o_req_ready       (arb_req_ready[b]),
-      .i_fill_valid      (fill_valid[b]),
-      .i_fill            (fill[b]),
-      .o_fill_ready      (fill_ready[b]),
-      .i_maint_valid     (maint_iop_valid[b]),
-      .i_maint           (maint_iop[b]),
-      .o_maint_ready     (maint_iop_ready[b]),
-      .i_err_valid       (err_iop_valid[b]),
-      .i_err             (err_iop[b]),
-      .o_err_ready       (err_iop_ready[b]),
-      .i_rspq_pop        (rspq_pop[b]),
-      .o_op_valid        (op_valid[b]),
-      .o_op              (op[b])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_cfg        (cfg),
+        .i_init_done  (bank_init_done[b]),
+        .i_req_valid  (arb_req_valid[b]),
+        .i_req        (arb_req[b]),
+        .o_req_ready  (arb_req_ready[b]),
+        .i_fill_valid (fill_valid[b]),
+        .i_fill       (fill[b]),
+        .o_fill_ready (fill_ready[b]),
+        .i_maint_valid(maint_iop_valid[b]),
+        .i_maint      (maint_iop[b]),
+        .o_maint_ready(maint_iop_ready[b]),
+        .i_err_valid  (err_iop_valid[b]),
+        .i_err        (err_iop[b]),
+        .o_err_ready  (err_iop_ready[b]),
+        .i_rspq_pop   (rspq_pop[b]),
+        .i_hold       (maint_hold),
+        .i_restrict   (maint_restrict[b]),
+        .o_op_valid   (op_valid[b]),
+        .o_op         (op[b])
     );
 
     gyb_bank #(
-      .BANK_INDEX(b)
+        .BANK_INDEX(b)
     ) u_bank (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .o_init_done       (bank_init_done[b]),
-      .i_op_valid        (op_valid[b]),
-      .i_op              (op[b]),
-      .o_alloc_valid     (alloc_valid[b]),
-      .o_alloc           (alloc[b]),
-      .i_ans_valid       (ans_valid[b]),
-      .i_ans             (ans[b]),
-      .o_mshr_free_valid (mshr_free_valid[b]),
-      .o_mshr_free_idx   (mshr_free_idx[b]),
-      .o_stage_valid     (stage_valid[b]),
-      .o_stage           (stage[b]),
-      .i_stage_ready     (stage_ready[b]),
-      .o_rsp_valid       (bank_rsp_valid[b]),
-      .o_rsp             (bank_rsp[b]),
-      .o_stat            (stat_evt[b])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .o_init_done      (bank_init_done[b]),
+        .i_op_valid       (op_valid[b]),
+        .i_op             (op[b]),
+        .o_alloc_valid    (alloc_valid[b]),
+        .o_alloc          (alloc[b]),
+        .i_ans_valid      (ans_valid[b]),
+        .i_ans            (ans[b]),
+        .o_mshr_free_valid(mshr_free_valid[b]),
+        .o_mshr_free_idx  (mshr_free_idx[b]),
+        .o_stage_valid    (stage_valid[b]),
+        .o_stage          (stage[b]),
+        .i_stage_ready    (stage_ready[b]),
+        .o_rsp_valid      (bank_rsp_valid[b]),
+        .o_rsp            (bank_rsp[b]),
+        .o_stat           (stat_evt[b]),
+        .i_mctx           (maint_ctx[b]),
+        .o_maint_valid    (maint_rsp_valid[b]),
+        .o_maint          (maint_rsp[b])
     );
   end
 
   // RESULT CROSSBAR
   gyb_rsp_xbar u_rsp_xbar (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_rsp_valid  (bank_rsp_valid),
-    .i_rsp        (bank_rsp),
-    .o_pop        (rspq_pop),
-    .o_port_valid (port_rsp_valid),
-    .o_port_rsp   (port_rsp),
-    .i_port_ready (port_rsp_ready)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rsp_valid (bank_rsp_valid),
+      .i_rsp       (bank_rsp),
+      .o_pop       (rspq_pop),
+      .o_port_valid(port_rsp_valid),
+      .o_port_rsp  (port_rsp),
+      .i_port_ready(port_rsp_ready)
   );
 
   // MSHR AND FILL UNIT
   gyb_mshr u_mshr (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_cfg              (cfg),
-    .i_cmd              (cfg_cmd),
-    .i_alloc_valid      (alloc_valid),
-    .i_alloc            (alloc),
-    .o_ans_valid        (ans_valid),
-    .o_ans              (ans),
-    .o_wb_open_valid    (wb_open_valid),
-    .o_wb_open          (wb_open),
-    .i_wb_free          (wb_free),
-    .i_mshr_free_valid  (mshr_free_valid),
-    .i_mshr_free_idx    (mshr_free_idx),
-    .o_fill_valid       (fill_valid),
-    .o_fill             (fill),
-    .i_fill_ready       (fill_ready),
-    .o_fwdq_valid       (fwdq_valid),
-    .o_fwdq             (fwdq),
-    .i_fwd_ans          (fwd_ans),
-    .i_fwd_valid        (fwd_valid),
-    .i_fwd              (fwd),
-    .i_wb_done          (wb_done),
-    .o_rd_valid         (dram_rd_valid),
-    .o_rd               (dram_rd),
-    .i_rd_ready         (dram_rd_ready),
-    .i_rbeat_valid      (dram_rbeat_valid),
-    .i_rbeat            (dram_rbeat),
-    .o_free_evt         (free_evt),
-    .o_busy             (mshr_busy),
-    .o_unusable         (mshr_unusable),
-    .o_rd_timeout_evt   (rd_timeout_evt),
-    .o_rd_error_evt     (rd_error_evt)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_cmd            (cfg_cmd),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc          (alloc),
+      .o_ans_valid      (ans_valid),
+      .o_ans            (ans),
+      .o_wb_open_valid  (wb_open_valid),
+      .o_wb_open        (wb_open),
+      .i_wb_free        (wb_free),
+      .i_mshr_free_valid(mshr_free_valid),
+      .i_mshr_free_idx  (mshr_free_idx),
+      .o_fill_valid     (fill_valid),
+      .o_fill           (fill),
+      .i_fill_ready     (fill_ready),
+      .o_fwdq_valid     (fwdq_valid),
+      .o_fwdq           (fwdq),
+      .i_fwd_ans        (fwd_ans),
+      .i_fwd_valid      (fwd_valid),
+      .i_fwd            (fwd),
+      .i_wb_done        (wb_done),
+      .o_rd_valid       (dram_rd_valid),
+      .o_rd             (dram_rd),
+      .i_rd_ready       (dram_rd_ready),
+      .i_rbeat_valid    (dram_rbeat_valid),
+      .i_rbeat          (dram_rbeat),
+      .o_free_evt       (free_evt),
+      .o_busy           (mshr_busy),
+      .o_unusable       (mshr_unusable),
+      .o_rd_timeout_evt (rd_timeout_evt),
+      .o_rd_error_evt   (rd_error_evt)
   );
 
   // WRITEBACK BUFFER AND MASTER
   gyb_wbuf u_wbuf (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_cfg            (cfg),
-    .i_cmd            (cfg_cmd),
-    .i_wb_open_valid  (wb_open_valid),
-    .i_wb_open        (wb_open),
-    .o_wb_free        (wb_free),
-    .i_stage_valid    (stage_valid),
-    .i_stage          (stage),
-    .o_stage_ready    (stage_ready),
-    .i_fwdq_valid     (fwdq_valid),
-    .i_fwdq           (fwdq),
-    .o_fwd_ans        (fwd_ans),
-    .o_fwd_valid      (fwd_valid),
-    .o_fwd            (fwd),
-    .o_wb_done        (wb_done),
-    .i_rd_valid       (dram_rd_valid),
-    .i_rd             (dram_rd),
-    .o_rd_ready       (dram_rd_ready),
-    .o_rbeat_valid    (dram_rbeat_valid),
-    .o_rbeat          (dram_rbeat),
-    .o_wr_timeout_evt (wr_timeout_evt),
-    .o_wr_error_evt   (wr_error_evt),
-    .o_m_awvalid      (m_awvalid),
-    .i_m_awready      (i_m_awready),
-    .o_m_awid         (o_m_awid),
-    .o_m_awaddr       (o_m_awaddr),
-    .o_m_awlen        (o_m_awlen),
-    .o_m_awsize       (o_m_awsize),
-    .o_m_awburst      (o_m_awburst),
-    .o_m_awuser       (o_m_awuser),
-    .o_m_wvalid       (m_wvalid),
-    .i_m_wready       (i_m_wready),
-    .o_m_wdata        (o_m_wdata),
-    .o_m_wstrb        (o_m_wstrb),
-    .o_m_wlast        (o_m_wlast),
-    .o_m_wuser        (o_m_wuser),
-    .i_m_bvalid       (i_m_bvalid),
-    .o_m_bready       (m_bready),
-    .i_m_bid          (i_m_bid),
-    .i_m_bresp        (i_m_bresp),
-    .o_m_arvalid      (m_arvalid),
-    .i_m_arready      (i_m_arready),
-    .o_m_arid         (o_m_arid),
-    .o_m_araddr       (o_m_araddr),
-    .o_m_arlen        (o_m_arlen),
-    .o_m_arsize       (o_m_arsize),
-    .o_m_arburst      (o_m_arburst),
-    .o_m_aruser       (o_m_aruser),
-    .i_m_rvalid       (i_m_rvalid),
-    .o_m_rready       (m_rready),
-    .i_m_rid          (i_m_rid),
-    .i_m_rdata        (i_m_rdata),
-    .i_m_rresp        (i_m_rresp),
-    .i_m_rlast        (i_m_rlast),
-    .i_m_ruser        (i_m_ruser)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_cmd           (cfg_cmd),
+      .i_wb_open_valid (wb_open_valid),
+      .i_wb_open       (wb_open),
+      .o_wb_free       (wb_free),
+      .i_stage_valid   (stage_valid),
+      .i_stage         (stage),
+      .o_stage_ready   (stage_ready),
+      .i_fwdq_valid    (fwdq_valid),
+      .i_fwdq          (fwdq),
+      .o_fwd_ans       (fwd_ans),
+      .o_fwd_valid     (fwd_valid),
+      .o_fwd           (fwd),
+      .o_wb_done       (wb_done),
+      .i_rd_valid      (dram_rd_valid),
+      .i_rd            (dram_rd),
+      .o_rd_ready      (dram_rd_ready),
+      .o_rbeat_valid   (dram_rbeat_valid),
+      .o_rbeat         (dram_rbeat),
+      .o_wr_timeout_evt(wr_timeout_evt),
+      .o_wr_error_evt  (wr_error_evt),
+      .o_m_awvalid     (m_awvalid),
+      .i_m_awready     (i_m_awready),
+      .o_m_awid        (o_m_awid),
+      .o_m_awaddr      (o_m_awaddr),
+      .o_m_awlen       (o_m_awlen),
+      .o_m_awsize      (o_m_awsize),
+      .o_m_awburst     (o_m_awburst),
+      .o_m_awuser      (o_m_awuser),
+      .o_m_wvalid      (m_wvalid),
+      .i_m_wready      (i_m_wready),
+      .o_m_wdata       (o_m_wdata),
+      .o_m_wstrb       (o_m_wstrb),
+      .o_m_wlast       (o_m_wlast),
+      .o_m_wuser       (o_m_wuser),
+      .i_m_bvalid      (i_m_bvalid),
+      .o_m_bready      (m_bready),
+      .i_m_bid         (i_m_bid),
+      .i_m_bresp       (i_m_bresp),
+      .o_m_arvalid     (m_arvalid),
+      .i_m_arready     (i_m_arready),
+      .o_m_arid        (o_m_arid),
+      .o_m_araddr      (o_m_araddr),
+      .o_m_arlen       (o_m_arlen),
+      .o_m_arsize      (o_m_arsize),
+      .o_m_arburst     (o_m_arburst),
+      .o_m_aruser      (o_m_aruser),
+      .i_m_rvalid      (i_m_rvalid),
+      .o_m_rready      (m_rready),
+      .i_m_rid         (i_m_rid),
+      .i_m_rdata       (i_m_rdata),
+      .i_m_rresp       (i_m_rresp),
+      .i_m_rlast       (i_m_rlast),
+      .i_m_ruser       (i_m_ruser)
   );
 
   // REGISTERS AND STATISTICS
   gyb_regs u_regs (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_psel           (i_psel),
-    .i_penable        (i_penable),
-    .i_pwrite         (i_pwrite),
-    .i_paddr          (i_paddr),
-    .i_pwdata         (i_pwdata),
-    .i_pstrb          (i_pstrb),
-    .i_pprot          (i_pprot),
-    .o_pready         (o_pready),
-    .o_prdata         (o_prdata),
-    .o_pslverr        (o_pslverr),
-    .o_cfg            (cfg),
-    .o_cmd            (cfg_cmd),
-    .i_init_done      (ports_enable),
-    .i_stat           (stat_evt),
-    .i_mshr_busy      (mshr_busy),
-    .i_mshr_unusable  (mshr_unusable),
-    .i_rd_timeout_evt (rd_timeout_evt),
-    .i_rd_error_evt   (rd_error_evt),
-    .i_wr_timeout_evt (wr_timeout_evt),
-    .i_wr_error_evt   (wr_error_evt),
-    .o_irq_ce         (o_irq_ce),
-    .o_irq_ue         (o_irq_ue)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .i_pprot         (i_pprot),
+      .o_pready        (o_pready),
+      .o_prdata        (o_prdata),
+      .o_pslverr       (o_pslverr),
+      .o_cfg           (cfg),
+      .o_cmd           (cfg_cmd),
+      .i_init_done     (ports_enable),
+      .i_stat          (stat_evt),
+      .i_mshr_busy     (mshr_busy),
+      .i_mshr_unusable (mshr_unusable),
+      .i_rd_timeout_evt(rd_timeout_evt),
+      .i_rd_error_evt  (rd_error_evt),
+      .i_wr_timeout_evt(wr_timeout_evt),
+      .i_wr_error_evt  (wr_error_evt),
+      .o_irq_ce        (o_irq_ce),
+      .o_irq_ue        (o_irq_ue),
+      .o_maint_start   (maint_start),
+      .o_maint_cmd     (maint_cmd),
+      .o_shadow        (shadow_table),
+      .o_shadow_pool   (shadow_pool),
+      .i_maint_status  (maint_status),
+      .i_maint_swap    (maint_swap),
+      .i_retired       (retired)
   );
 
 endmodule

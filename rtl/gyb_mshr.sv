@@ -24,9 +24,9 @@ module gyb_mshr
     input  logic                             i_fwd_valid,
     input  fwd_line_t                        i_fwd,
     input  logic                             i_wb_done,
-    output logic                             o_rd_valid,
-    output dram_rd_t                         o_rd,
-    input  logic                             i_rd_ready,
+    output logic        [     NUM_PARTS-1:0] o_rd_valid,
+    output dram_rd_t    [     NUM_PARTS-1:0] o_rd,
+    input  logic        [     NUM_PARTS-1:0] i_rd_ready,
     input  logic                             i_rbeat_valid,
     input  dram_rbeat_t                      i_rbeat,
     output logic                             o_free_evt,
@@ -50,7 +50,7 @@ module gyb_mshr
     ST_QUERY      = 4'd2,  // in its bank's query register
     ST_FWD_WAIT   = 4'd3,  // write of the line in flight
     ST_FWD_LINE   = 4'd4,  // forwarded line expected
-    ST_AR_QUEUE   = 4'd5,
+    ST_AR_QUEUE   = 4'd5,  // read waits in or for its partition's slot
     ST_READ       = 4'd6,  // AR accepted, beats expected
     ST_READY      = 4'd7,  // fill op to issue
     ST_FILL       = 4'd8   // fill op issued, waits for the bank's free
@@ -97,12 +97,19 @@ module gyb_mshr
   logic         [NUM_MSHR-1:0]                busy;
   logic         [NUM_MSHR-1:0]                unusable;
   logic         [NUM_MSHR-1:0]                usable_free;
+  logic         [NUM_MSHR-1:0]                freeing;
   bank_t        [NUM_MSHR-1:0]                entry_bank;
   part_t        [NUM_MSHR-1:0]                entry_part;
   gen_t         [NUM_MSHR-1:0]                next_gen;
   logic                                       all_unusable;
 
+  // An entry whose free pulse arrives now leaves the CAM at once and is granted from the next
+  // cycle, so the grant does not wait for the free pulse.
   always_comb begin
+    freeing = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_mshr_free_valid[b]) freeing[i_mshr_free_idx[b]] = 1'b1;
+    end
     for (int i = 0; i < NUM_MSHR; i++) begin
       busy[i]        = state_r[i] != ST_IDLE;
       unusable[i]    = &orphan_r[i];
@@ -133,7 +140,7 @@ module gyb_mshr
 
   // LINE CAM
   // Each entry compares only against the request of its own bank, because the bank is part of
-  // the line address.
+  // the line address. An entry being freed has left the CAM.
   logic      [ NUM_MSHR-1:0] cam_match;
   logic      [ NUM_MSHR-1:0] victim_match;
   logic      [NUM_BANKS-1:0] cam_hit;
@@ -143,9 +150,9 @@ module gyb_mshr
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      cam_match[i] = busy[i] && i_alloc_valid[entry_bank[i]]
+      cam_match[i] = busy[i] && !freeing[i] && i_alloc_valid[entry_bank[i]]
                      && addr_r[i] == i_alloc[entry_bank[i]].addr;
-      victim_match[i] = busy[i] && install_r[i] && i_alloc_valid[entry_bank[i]]
+      victim_match[i] = busy[i] && !freeing[i] && install_r[i] && i_alloc_valid[entry_bank[i]]
                         && set_r[i] == i_alloc[entry_bank[i]].set
                         && way_r[i] == i_alloc[entry_bank[i]].way;
     end
@@ -177,6 +184,8 @@ module gyb_mshr
   logic      [NUM_BANKS-1:0] refuse_error;
   mshr_ref_t [NUM_BANKS-1:0] park_ref;
 
+  // Whether a request needs an MSHR or a writeback entry does not depend on the CAM, so the
+  // allocation judges it while the CAM compares; only want waits for the CAM.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       want[b]         = 1'b0;
@@ -187,23 +196,16 @@ module gyb_mshr
       park_ref[b]     = cam_ref[b];
       case (i_alloc[b].kind)
         ALLOC_MISS, ALLOC_BYPASS_RD: begin
-          if (cam_hit[b]) begin
-            park[b] = 1'b1;
-          end else if (all_unusable) begin
-            refuse_error[b] = 1'b1;
-          end else begin
-            want[b]      = 1'b1;
-            need_mshr[b] = 1'b1;
-            need_wb[b]   = i_alloc[b].kind == ALLOC_MISS && i_alloc[b].need_wb;
-          end
+          park[b]         = cam_hit[b];
+          refuse_error[b] = !cam_hit[b] && all_unusable;
+          want[b]         = !cam_hit[b] && !all_unusable;
+          need_mshr[b]    = 1'b1;
+          need_wb[b]      = i_alloc[b].kind == ALLOC_MISS && i_alloc[b].need_wb;
         end
         ALLOC_FULLW: begin
-          if (cam_hit[b]) begin
-            park[b] = 1'b1;
-          end else begin
-            want[b]    = 1'b1;
-            need_wb[b] = i_alloc[b].need_wb;
-          end
+          park[b]    = cam_hit[b];
+          want[b]    = !cam_hit[b];
+          need_wb[b] = i_alloc[b].need_wb;
         end
         ALLOC_BYPASS_WR: begin
           want[b]    = 1'b1;
@@ -225,6 +227,9 @@ module gyb_mshr
   // ALLOCATION
   logic      [NUM_BANKS-1:0]             grant;
   mshr_idx_t [NUM_BANKS-1:0]             grant_mshr;
+  logic      [NUM_BANKS-1:0][       1:0] grant_pick;
+  mshr_idx_t [          3:0]             mshr_cand;
+  gen_t      [          3:0]             cand_gen;
   wb_idx_t   [NUM_BANKS-1:0]             grant_wb;
   logic      [NUM_BANKS-1:0]             alloc_we;
   logic      [NUM_BANKS-1:0]             wb_we;
@@ -261,11 +266,18 @@ module gyb_mshr
       .i_wb_free          (i_wb_free),
       .o_grant            (grant),
       .o_mshr_idx         (grant_mshr),
+      .o_mshr_pick        (grant_pick),
+      .o_mshr_cand        (mshr_cand),
       .o_wb_idx           (grant_wb)
   );
 
   assign alloc_we = want & grant & need_mshr;
   assign wb_we    = want & grant & need_wb;
+
+  // Generation of each candidate, ahead of the grant
+  always_comb begin
+    for (int j = 0; j < 4; j++) cand_gen[j] = next_gen[mshr_cand[j]];
+  end
 
   // ANSWERS
   logic       [NUM_BANKS-1:0] ans_valid_r;
@@ -289,7 +301,7 @@ module gyb_mshr
         ans_nxt[b].ans = ANS_GRANT;
         if (need_mshr[b]) begin
           ans_nxt[b].mref.idx = grant_mshr[b];
-          ans_nxt[b].mref.gen = next_gen[grant_mshr[b]];
+          ans_nxt[b].mref.gen = cand_gen[grant_pick[b]];
         end
         ans_nxt[b].wb_valid = need_wb[b];
         ans_nxt[b].wb_idx   = need_wb[b] ? grant_wb[b] : '0;
@@ -445,33 +457,40 @@ module gyb_mshr
   end
 
   // DOWNSTREAM READS
+  // A read is offered to the regulator in the cycle of its forwarding answer. Each partition
+  // has its own slot, so a partition held by its limit never blocks another's reads.
   logic      [NUM_BANKS-1:0] rdq_push;
-  logic                      rdq_valid;
-  mshr_idx_t                 rdq_idx;
+  logic      [ NUM_MSHR-1:0] rd_wait;
+  dram_rd_t  [ NUM_MSHR-1:0] entry_rd;
   logic                      rd_pop;
+  mshr_idx_t                 rdq_idx;
   logic      [TIMEOUT_W-1:0] now_r;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       rdq_push[b] = query_issue[b] && i_fwd_ans[b] == FWD_NONE;
     end
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      rd_wait[i]       = state_r[i] == ST_AR_QUEUE;
+      entry_rd[i].id   = {gen_r[i], mshr_idx_t'(i)};
+      entry_rd[i].addr = addr_r[i];
+      entry_rd[i].part = part_r[i];
+    end
   end
 
   gyb_mshr_rdq u_rdq (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_push    (rdq_push),
-      .i_push_idx(query_idx_r),
-      .i_pop     (rd_pop),
-      .o_valid   (rdq_valid),
-      .o_idx     (rdq_idx)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fresh_valid(rdq_push),
+      .i_fresh_idx  (query_idx_r),
+      .i_wait       (rd_wait),
+      .i_entry_rd   (entry_rd),
+      .o_rd_valid   (o_rd_valid),
+      .o_rd         (o_rd),
+      .i_rd_ready   (i_rd_ready),
+      .o_issue_valid(rd_pop),
+      .o_issue_idx  (rdq_idx)
   );
-
-  assign rd_pop     = rdq_valid && i_rd_ready;
-  assign o_rd_valid = rdq_valid;
-  assign o_rd.id    = {gen_r[rdq_idx], rdq_idx};
-  assign o_rd.addr  = addr_r[rdq_idx];
-  assign o_rd.part  = part_r[rdq_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -546,22 +565,64 @@ module gyb_mshr
     end
   end
 
+  function automatic fill_op_t make_meta(mshr_idx_t idx, gen_t gen, line_addr_t addr, set_t set,
+                                         way_t way, part_t owner, logic install, logic err,
+                                         logic poison, logic prim_write, port_t prim_port,
+                                         req_tag_t prim_rtag, strb_t prim_strb);
+    fill_op_t f;
+    f            = '0;
+    f.mref.idx   = idx;
+    f.mref.gen   = gen;
+    f.addr       = addr;
+    f.set        = set;
+    f.way        = way;
+    f.owner      = owner;
+    f.install    = install && !err;
+    f.poison     = poison;
+    f.resp       = err ? RESP_SLVERR : RESP_OKAY;
+    f.prim_valid = 1'b1;
+    f.prim_write = prim_write;
+    f.prim_port  = prim_port;
+    f.prim_rtag  = prim_rtag;
+    f.prim_strb  = prim_strb;
+    return f;
+  endfunction
+
+  // The completing beat's own error and poison count at once
+  fill_op_t beat_meta;
+  logic     beat_fill;
+
   always_comb begin
-    meta            = '0;
-    meta.mref.idx   = meta_idx;
-    meta.mref.gen   = gen_r[meta_idx];
-    meta.addr       = addr_r[meta_idx];
-    meta.set        = set_r[meta_idx];
-    meta.way        = way_r[meta_idx];
-    meta.owner      = part_r[meta_idx];
-    meta.install    = install_r[meta_idx] && !err_r[meta_idx];
-    meta.poison     = poison_r[meta_idx];
-    meta.resp       = err_r[meta_idx] ? RESP_SLVERR : RESP_OKAY;
-    meta.prim_valid = 1'b1;
-    meta.prim_write = prim_write_r[meta_idx];
-    meta.prim_port  = prim_port_r[meta_idx];
-    meta.prim_rtag  = prim_rtag_r[meta_idx];
-    meta.prim_strb  = prim_strb_r[meta_idx];
+    meta = make_meta(
+      meta_idx,
+      gen_r[meta_idx],
+      addr_r[meta_idx],
+      set_r[meta_idx],
+      way_r[meta_idx],
+      part_r[meta_idx],
+      install_r[meta_idx],
+      err_r[meta_idx],
+      poison_r[meta_idx],
+      prim_write_r[meta_idx],
+      prim_port_r[meta_idx],
+      prim_rtag_r[meta_idx],
+      prim_strb_r[meta_idx]
+    );
+    beat_meta = make_meta(
+      beat_idx,
+      gen_r[beat_idx],
+      addr_r[beat_idx],
+      set_r[beat_idx],
+      way_r[beat_idx],
+      part_r[beat_idx],
+      install_r[beat_idx],
+      err_r[beat_idx] || beat_err,
+      poison_r[beat_idx] || i_rbeat.poison,
+      prim_write_r[beat_idx],
+      prim_port_r[beat_idx],
+      prim_rtag_r[beat_idx],
+      prim_strb_r[beat_idx]
+    );
   end
 
   gyb_mshr_fill #(
@@ -570,9 +631,13 @@ module gyb_mshr
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_beat_we         (beat_live),
+      .i_beat_done       (beat_done),
       .i_beat_idx        (beat_idx),
       .i_beat_half       (i_rbeat.last),
       .i_beat_data       (i_rbeat.data),
+      .i_beat_bank       (entry_bank[beat_idx]),
+      .i_beat_meta       (beat_meta),
+      .o_beat_fill       (beat_fill),
       .i_fwd_we          (fwd_accept),
       .i_fwd_slot        (fwd_slot),
       .i_fwd_data        (i_fwd.data),
@@ -611,7 +676,7 @@ module gyb_mshr
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (alloc_we[b]) begin
         state_nxt[grant_mshr[b]]    = ST_QUERY;
-        gen_nxt[grant_mshr[b]]      = next_gen[grant_mshr[b]];
+        gen_nxt[grant_mshr[b]]      = cand_gen[grant_pick[b]];
         err_nxt[grant_mshr[b]]      = 1'b0;
         poison_nxt[grant_mshr[b]]   = 1'b0;
         from_fwd_nxt[grant_mshr[b]] = 1'b0;
@@ -668,7 +733,7 @@ module gyb_mshr
       beats_nxt[beat_idx]  = beats_r[beat_idx] | beat_bit;
       err_nxt[beat_idx]    = err_r[beat_idx] | beat_err;
       poison_nxt[beat_idx] = poison_r[beat_idx] | i_rbeat.poison;
-      if (beat_done) state_nxt[beat_idx] = ST_READY;
+      if (beat_done) state_nxt[beat_idx] = beat_fill ? ST_FILL : ST_READY;
     end
 
     // Timeout
@@ -777,13 +842,12 @@ module gyb_mshr
   a_way_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !victim_duplicate);
 
+  // A request in the last reset cycle gets no answer, because its bank was reset with it
   a_one_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ans_valid == $past(i_alloc_valid));
-
-  a_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
-      o_rd
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ans_valid == $past(
+      i_alloc_valid
   ));
 
   a_fwd_expected :

@@ -18,6 +18,8 @@ module gyb_mshr_alloc
     input  logic      [   NUM_WB-1:0]             i_wb_free,
     output logic      [NUM_BANKS-1:0]             o_grant,
     output mshr_idx_t [NUM_BANKS-1:0]             o_mshr_idx,
+    output logic      [NUM_BANKS-1:0][       1:0] o_mshr_pick,
+    output mshr_idx_t [          3:0]             o_mshr_cand,
     output wb_idx_t   [NUM_BANKS-1:0]             o_wb_idx
 );
 
@@ -26,10 +28,13 @@ module gyb_mshr_alloc
   localparam int unsigned WCNT_W = WB_W + 1;
   localparam int unsigned SUM_W = MCNT_W + PART_W;
   localparam int unsigned SLACK_W = SUM_W + 1;
+  localparam int unsigned SUBSETS = 1 << (NUM_BANKS - 1);
 
   typedef logic [MCNT_W-1:0] mcnt_t;
   typedef logic [WCNT_W-1:0] wcnt_t;
   typedef logic signed [SLACK_W-1:0] slack_t;
+  typedef logic [1:0] pick_t;
+  typedef logic [2:0] small_t;
 
   // Balanced adder tree, so that the count stays shallow without logic optimization.
   function automatic logic [5:0] count32(input logic [31:0] v);
@@ -42,6 +47,15 @@ module gyb_mshr_alloc
     for (int i = 0; i < 4; i++) s3[i] = {1'b0, s2[2*i]} + {1'b0, s2[2*i+1]};
     for (int i = 0; i < 2; i++) s4[i] = {1'b0, s3[2*i]} + {1'b0, s3[2*i+1]};
     return {1'b0, s4[0]} + {1'b0, s4[1]};
+  endfunction
+
+  // Balanced sum of the unused reservations
+  function automatic logic [SUM_W-1:0] sum8(input mcnt_t [NUM_PARTS-1:0] v);
+    logic [3:0][SUM_W-1:0] s1;
+    logic [1:0][SUM_W-1:0] s2;
+    for (int i = 0; i < 4; i++) s1[i] = SUM_W'(v[2*i]) + SUM_W'(v[2*i+1]);
+    for (int i = 0; i < 2; i++) s2[i] = s1[2*i] + s1[2*i+1];
+    return s2[0] + s2[1];
   endfunction
 
   // WRITEBACK ENTRY STATE
@@ -167,112 +181,219 @@ module gyb_mshr_alloc
 
   // RESERVATION SLACK
   // A partition is granted from its own unused reservation first; otherwise it needs free
-  // entries beyond the sum of every unused reservation (slack above zero).
-  mcnt_t  [NUM_PARTS-1:0] mshr_unused;
-  wcnt_t  [NUM_PARTS-1:0] wb_unused;
-  slack_t                 mshr_slack;
-  slack_t                 wb_slack;
+  // entries beyond the sum of every unused reservation (slack above zero). The reservations are
+  // registered, so a new table counts from the next cycle, and an MSHR released now is free and
+  // no longer held from the next cycle.
+  logic   [NUM_PARTS-1:0][MSHR_W-1:0] mshr_rsv_r;
+  logic   [NUM_PARTS-1:0][  WB_W-1:0] wb_rsv_r;
+  mcnt_t  [NUM_PARTS-1:0]             mshr_unused;
+  wcnt_t  [NUM_PARTS-1:0]             wb_unused;
+  mcnt_t  [NUM_PARTS-1:0]             wb_unused_wide;
+  slack_t                             mshr_slack;
+  slack_t                             wb_slack;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mshr_rsv_r <= '0;
+      wb_rsv_r   <= '0;
+    end else begin
+      mshr_rsv_r <= i_mshr_rsv;
+      wb_rsv_r   <= i_wb_rsv;
+    end
+  end
 
   always_comb begin
     logic [SUM_W-1:0] mshr_sum;
     logic [SUM_W-1:0] wb_sum;
     mshr_free_count = {1'b0, count32(i_mshr_free)};
     wb_free_count   = {1'b0, count32({16'b0, ~wb_busy_r})};
-    mshr_sum        = '0;
-    wb_sum          = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       mcnt_t mshr_rsv;
       wcnt_t wb_rsv;
-      mshr_rsv = mcnt_t'(i_mshr_rsv[p]);
-      wb_rsv = wcnt_t'(i_wb_rsv[p]);
+      mshr_rsv = mcnt_t'(mshr_rsv_r[p]);
+      wb_rsv = wcnt_t'(wb_rsv_r[p]);
       mshr_unused[p] = (mshr_rsv > held_mshr_r[p]) ? mshr_rsv - held_mshr_r[p] : '0;
       wb_unused[p] = (wb_rsv > held_wb_r[p]) ? wb_rsv - held_wb_r[p] : '0;
-      mshr_sum = mshr_sum + SUM_W'(mshr_unused[p]);
-      wb_sum = wb_sum + SUM_W'(wb_unused[p]);
     end
+    for (int p = 0; p < NUM_PARTS; p++) wb_unused_wide[p] = mcnt_t'(wb_unused[p]);
+    mshr_sum = sum8(mshr_unused);
+    wb_sum = sum8(wb_unused_wide);
     mshr_slack = slack_t'(mshr_free_count) - slack_t'(mshr_sum);
-    wb_slack   = slack_t'(wb_free_count) - slack_t'(wb_sum);
+    wb_slack = slack_t'(wb_free_count) - slack_t'(wb_sum);
+  end
+
+  // POSITIONS
+  // Banks are served in a rotating order, position k being bank start_r + k, and each grant is
+  // charged before the next position is looked at, so four grants in one cycle obey the same
+  // rule as four grants in four cycles.
+  bank_t [NUM_BANKS-1:0]                pos_bank;
+  logic  [NUM_BANKS-1:0]                pos_want;
+  logic  [NUM_BANKS-1:0]                pos_need_mshr;
+  logic  [NUM_BANKS-1:0]                pos_need_wb;
+  mcnt_t [NUM_BANKS-1:0]                pos_mshr_unused;
+  wcnt_t [NUM_BANKS-1:0]                pos_wb_unused;
+  logic  [NUM_BANKS-1:0][NUM_BANKS-1:0] pos_same;
+
+  always_comb begin
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      pos_bank[k]        = start_r + bank_t'(k);
+      pos_want[k]        = i_req_valid[pos_bank[k]];
+      pos_need_mshr[k]   = i_need_mshr[pos_bank[k]];
+      pos_need_wb[k]     = i_need_wb[pos_bank[k]];
+      pos_mshr_unused[k] = mshr_unused[i_part[pos_bank[k]]];
+      pos_wb_unused[k]   = wb_unused[i_part[pos_bank[k]]];
+    end
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        pos_same[k][e] = i_part[pos_bank[k]] == i_part[pos_bank[e]];
+      end
+    end
+  end
+
+  // OUTCOME PER SUBSET
+  // Every position is judged for each set of earlier positions that may have been granted.
+  // This does not wait for the line CAM, which only decides the requests themselves, so the
+  // grant chain left after the CAM is a mux per position.
+  logic  [NUM_BANKS-1:0][SUBSETS-1:0] sub_ok;
+  pick_t [NUM_BANKS-1:0][SUBSETS-1:0] sub_pick_mshr;
+  pick_t [NUM_BANKS-1:0][SUBSETS-1:0] sub_pick_wb;
+
+  always_comb begin
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int s = 0; s < int'(SUBSETS); s++) begin
+        small_t mshr_taken;
+        small_t wb_taken;
+        small_t mshr_shared;
+        small_t wb_shared;
+        small_t same_mshr;
+        small_t same_wb;
+        logic   mshr_rsv_ok;
+        logic   wb_rsv_ok;
+        logic   mshr_ok;
+        logic   wb_ok;
+        mshr_taken  = '0;
+        wb_taken    = '0;
+        mshr_shared = '0;
+        wb_shared   = '0;
+        for (int e = 0; e < k; e++) begin
+          if (s[e]) begin
+            small_t e_same_mshr;
+            small_t e_same_wb;
+            e_same_mshr = '0;
+            e_same_wb   = '0;
+            for (int j = 0; j < e; j++) begin
+              if (s[j] && pos_same[e][j]) begin
+                e_same_mshr = e_same_mshr + small_t'(pos_need_mshr[j]);
+                e_same_wb   = e_same_wb + small_t'(pos_need_wb[j]);
+              end
+            end
+            if (pos_need_mshr[e]) begin
+              mshr_taken = mshr_taken + small_t'(1);
+              if (!(pos_mshr_unused[e] > mcnt_t'(e_same_mshr))) begin
+                mshr_shared = mshr_shared + small_t'(1);
+              end
+            end
+            if (pos_need_wb[e]) begin
+              wb_taken = wb_taken + small_t'(1);
+              if (!(pos_wb_unused[e] > wcnt_t'(e_same_wb))) wb_shared = wb_shared + small_t'(1);
+            end
+          end
+        end
+        same_mshr = '0;
+        same_wb   = '0;
+        for (int j = 0; j < k; j++) begin
+          if (s[j] && pos_same[k][j]) begin
+            same_mshr = same_mshr + small_t'(pos_need_mshr[j]);
+            same_wb   = same_wb + small_t'(pos_need_wb[j]);
+          end
+        end
+        mshr_rsv_ok = pos_mshr_unused[k] > mcnt_t'(same_mshr);
+        wb_rsv_ok = pos_wb_unused[k] > wcnt_t'(same_wb);
+        mshr_ok = !pos_need_mshr[k] || ((mshr_rsv_ok || (mshr_slack > slack_t'(mshr_shared)))
+                                        && mshr_cand_found[mshr_taken[1:0]]
+                                        && (mshr_free_count > (MCNT_W + 1)'(mshr_taken)));
+        wb_ok = !pos_need_wb[k] || ((wb_rsv_ok || (wb_slack > slack_t'(wb_shared)))
+                                    && wb_cand_found[wb_taken[1:0]]
+                                    && (wb_free_count > (MCNT_W + 1)'(wb_taken)));
+        sub_ok[k][s] = mshr_ok && wb_ok;
+        sub_pick_mshr[k][s] = mshr_taken[1:0];
+        sub_pick_wb[k][s] = wb_taken[1:0];
+      end
+    end
   end
 
   // GRANT CHAIN
-  // Banks are served in a rotating order; each grant is charged before the next bank is looked
-  // at, so four grants in one cycle obey the same rule as four grants in four cycles.
+  logic  [NUM_BANKS-1:0] pos_grant;
+  pick_t [NUM_BANKS-1:0] pos_pick_mshr;
+  pick_t [NUM_BANKS-1:0] pos_pick_wb;
+
   always_comb begin
-    logic [2:0] mshr_taken;
-    logic [2:0] wb_taken;
-    logic [2:0] mshr_shared;
-    logic [2:0] wb_shared;
-    o_grant    = '0;
-    o_mshr_idx = '0;
-    o_wb_idx   = '0;
-    mshr_taken = '0;
-    wb_taken   = '0;
-    mshr_shared = '0;
-    wb_shared  = '0;
+    logic [NUM_BANKS-2:0] seen;
+    seen = '0;
     for (int k = 0; k < NUM_BANKS; k++) begin
-      bank_t b;
-      mcnt_t same_mshr;
-      wcnt_t same_wb;
-      logic  mshr_rsv_ok;
-      logic  wb_rsv_ok;
-      logic  mshr_ok;
-      logic  wb_ok;
-      b = start_r + bank_t'(k);
-      same_mshr = '0;
-      same_wb = '0;
-      for (int j = 0; j < k; j++) begin
-        bank_t e;
-        e = start_r + bank_t'(j);
-        if (o_grant[e] && i_part[e] == i_part[b]) begin
-          if (i_need_mshr[e]) same_mshr = same_mshr + mcnt_t'(1);
-          if (i_need_wb[e]) same_wb = same_wb + wcnt_t'(1);
-        end
-      end
-      mshr_rsv_ok = mshr_unused[i_part[b]] > same_mshr;
-      wb_rsv_ok = wb_unused[i_part[b]] > same_wb;
-      mshr_ok = !i_need_mshr[b] || ((mshr_rsv_ok || (mshr_slack > slack_t'(mshr_shared)))
-                                    && mshr_cand_found[mshr_taken[1:0]]
-                                    && (mshr_free_count > (MCNT_W + 1)'(mshr_taken)));
-      wb_ok = !i_need_wb[b] || ((wb_rsv_ok || (wb_slack > slack_t'(wb_shared)))
-                                && wb_cand_found[wb_taken[1:0]]
-                                && (wb_free_count > (MCNT_W + 1)'(wb_taken)));
-      if (i_req_valid[b] && mshr_ok && wb_ok) begin
-        o_grant[b] = 1'b1;
-        if (i_need_mshr[b]) begin
-          o_mshr_idx[b] = mshr_cand[mshr_taken[1:0]];
-          mshr_taken = mshr_taken + 3'd1;
-          if (!mshr_rsv_ok) mshr_shared = mshr_shared + 3'd1;
-        end
-        if (i_need_wb[b]) begin
-          o_wb_idx[b] = wb_cand[wb_taken[1:0]];
-          wb_taken = wb_taken + 3'd1;
-          if (!wb_rsv_ok) wb_shared = wb_shared + 3'd1;
-        end
-      end
+      pos_grant[k]     = pos_want[k] && sub_ok[k][seen];
+      pos_pick_mshr[k] = sub_pick_mshr[k][seen];
+      pos_pick_wb[k]   = sub_pick_wb[k][seen];
+      if (k < NUM_BANKS - 1) seen[k] = pos_grant[k];
     end
   end
 
-  // COUNTERS
   always_comb begin
-    wb_busy_nxt   = wb_busy_r & ~i_wb_free;
-    held_mshr_nxt = held_mshr_r;
-    held_wb_nxt   = held_wb_r;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_req_valid[b] && o_grant[b] && i_need_mshr[b]) begin
-        held_mshr_nxt[i_part[b]] = held_mshr_nxt[i_part[b]] + mcnt_t'(1);
-      end
-      if (i_mshr_release[b]) begin
-        held_mshr_nxt[i_mshr_release_part[b]] = held_mshr_nxt[i_mshr_release_part[b]] - mcnt_t'(1);
-      end
-      if (i_req_valid[b] && o_grant[b] && i_need_wb[b]) begin
-        held_wb_nxt[i_part[b]]   = held_wb_nxt[i_part[b]] + wcnt_t'(1);
-        wb_busy_nxt[o_wb_idx[b]] = 1'b1;
-      end
+    o_grant     = '0;
+    o_mshr_pick = '0;
+    o_mshr_idx  = '0;
+    o_wb_idx    = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      o_grant[pos_bank[k]]     = pos_grant[k];
+      o_mshr_pick[pos_bank[k]] = pos_pick_mshr[k];
+      o_mshr_idx[pos_bank[k]]  = mshr_cand[pos_pick_mshr[k]];
+      o_wb_idx[pos_bank[k]]    = wb_cand[pos_pick_wb[k]];
     end
-    for (int e = 0; e < NUM_WB; e++) begin
-      if (i_wb_free[e] && wb_busy_r[e]) begin
-        held_wb_nxt[wb_part_r[e]] = held_wb_nxt[wb_part_r[e]] - wcnt_t'(1);
+  end
+
+  assign o_mshr_cand = mshr_cand;
+
+  // COUNTERS
+  // Releases are counted per partition while the grants resolve, and the grants then choose one
+  // of the precomputed sums, so no grant waits for an adder chain.
+  always_comb begin
+    wb_busy_nxt = wb_busy_r & ~i_wb_free;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_req_valid[b] && o_grant[b] && i_need_wb[b]) wb_busy_nxt[o_wb_idx[b]] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      logic  [NUM_MSHR-1:0] mshr_release;
+      logic  [NUM_MSHR-1:0] wb_release;
+      logic  [NUM_MSHR-1:0] mshr_gain;
+      logic  [NUM_MSHR-1:0] wb_gain;
+      mcnt_t                mshr_base;
+      wcnt_t                wb_base;
+      mcnt_t [ NUM_BANKS:0] mshr_sums;
+      wcnt_t [ NUM_BANKS:0] wb_sums;
+      logic  [         2:0] mshr_gain_count;
+      logic  [         2:0] wb_gain_count;
+      mshr_release = '0;
+      wb_release   = '0;
+      mshr_gain    = '0;
+      wb_gain      = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        mshr_release[b] = i_mshr_release[b] && i_mshr_release_part[b] == part_t'(p);
+        mshr_gain[b] = i_req_valid[b] && o_grant[b] && i_need_mshr[b] && i_part[b] == part_t'(p);
+        wb_gain[b] = i_req_valid[b] && o_grant[b] && i_need_wb[b] && i_part[b] == part_t'(p);
       end
+      for (int e = 0; e < NUM_WB; e++) begin
+        wb_release[e] = i_wb_free[e] && wb_busy_r[e] && wb_part_r[e] == part_t'(p);
+      end
+      mshr_base = held_mshr_r[p] - mcnt_t'(count32(mshr_release));
+      wb_base   = held_wb_r[p] - wcnt_t'(count32(wb_release));
+      for (int n = 0; n <= NUM_BANKS; n++) begin
+        mshr_sums[n] = mshr_base + mcnt_t'(n);
+        wb_sums[n]   = wb_base + wcnt_t'(n);
+      end
+      mshr_gain_count  = 3'(count32(mshr_gain));
+      wb_gain_count    = 3'(count32(wb_gain));
+      held_mshr_nxt[p] = mshr_sums[mshr_gain_count];
+      held_wb_nxt[p]   = wb_sums[wb_gain_count];
     end
   end
 

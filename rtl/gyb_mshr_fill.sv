@@ -8,9 +8,13 @@ module gyb_mshr_fill
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_beat_we,
+    input  logic                                  i_beat_done,
     input  mshr_idx_t                             i_beat_idx,
     input  logic                                  i_beat_half,
     input  logic      [ M_DATA_W-1:0]             i_beat_data,
+    input  bank_t                                 i_beat_bank,
+    input  fill_op_t                              i_beat_meta,
+    output logic                                  o_beat_fill,
     input  logic                                  i_fwd_we,
     input  logic      [   SLOT_W-1:0]             i_fwd_slot,
     input  line_t                                 i_fwd_data,
@@ -30,31 +34,46 @@ module gyb_mshr_fill
 );
 
   // FILL BUFFER
-  // One line per MSHR. A beat writes its half under the bit mask; reads happen a cycle ahead of
-  // the output register.
-  logic      [LINE_W-1:0] beat_mask;
-  line_t                  buffer_rdata;
-  line_t                  slot_rdata;
-  logic                   s0_valid;
-  mshr_idx_t              s0_idx;
-  bank_t                  s0_bank;
-
-  assign beat_mask = i_beat_half ? {{M_DATA_W{1'b1}}, {M_DATA_W{1'b0}}}
-                                 : {{M_DATA_W{1'b0}}, {M_DATA_W{1'b1}}};
+  // One line per MSHR, kept as two half-line RAMs. A beat writes its half through that RAM's
+  // write enable, so the beat half drives two enables instead of every write mask bit. Reads
+  // happen a cycle ahead of the output register.
+  logic      [M_DATA_W-1:0] buffer_rdata_lo;
+  logic      [M_DATA_W-1:0] buffer_rdata_hi;
+  line_t                    buffer_rdata;
+  line_t                    slot_rdata;
+  logic                     s0_valid;
+  mshr_idx_t                s0_idx;
+  bank_t                    s0_bank;
 
   gyb_ram_1r1w #(
       .DEPTH(NUM_MSHR),
-      .WIDTH(LINE_W)
-  ) u_buffer (
+      .WIDTH(M_DATA_W)
+  ) u_buffer_lo (
       .i_clk  (i_clk),
-      .i_we   (i_beat_we),
+      .i_we   (i_beat_we && !i_beat_half),
       .i_waddr(i_beat_idx),
-      .i_wdata({2{i_beat_data}}),
-      .i_wmask(beat_mask),
+      .i_wdata(i_beat_data),
+      .i_wmask({M_DATA_W{1'b1}}),
       .i_re   (s0_valid),
       .i_raddr(s0_idx),
-      .o_rdata(buffer_rdata)
+      .o_rdata(buffer_rdata_lo)
   );
+
+  gyb_ram_1r1w #(
+      .DEPTH(NUM_MSHR),
+      .WIDTH(M_DATA_W)
+  ) u_buffer_hi (
+      .i_clk  (i_clk),
+      .i_we   (i_beat_we && i_beat_half),
+      .i_waddr(i_beat_idx),
+      .i_wdata(i_beat_data),
+      .i_wmask({M_DATA_W{1'b1}}),
+      .i_re   (s0_valid),
+      .i_raddr(s0_idx),
+      .o_rdata(buffer_rdata_hi)
+  );
+
+  assign buffer_rdata = {buffer_rdata_hi, buffer_rdata_lo};
 
   // FORWARDED LINES
   gyb_ram_1r1w #(
@@ -70,6 +89,32 @@ module gyb_mshr_fill
       .i_raddr(i_slot[s0_idx]),
       .o_rdata(slot_rdata)
   );
+
+  // HELD BEAT
+  // The latest beat that did not complete its line. When the other half arrives next, the
+  // line goes straight into the fill op and skips the buffer read.
+  logic                     hold_valid_r;
+  mshr_idx_t                hold_idx_r;
+  logic      [M_DATA_W-1:0] hold_data_r;
+  logic                     hold_hit;
+  line_t                    beat_line;
+
+  assign hold_hit  = hold_valid_r && hold_idx_r == i_beat_idx;
+  assign beat_line = i_beat_half ? {i_beat_data, hold_data_r} : {hold_data_r, i_beat_data};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+      hold_idx_r   <= '0;
+    end else if (i_beat_we) begin
+      hold_valid_r <= !i_beat_done;
+      hold_idx_r   <= i_beat_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_we && !i_beat_done) hold_data_r <= i_beat_data;
+  end
 
   // CANDIDATES
   // Each bank keeps one registered candidate. When it is taken the next one, searched
@@ -112,22 +157,43 @@ module gyb_mshr_fill
     );
   end
 
-  // PICK
-  logic      [NUM_BANKS-1:0] can_take;
-  logic      [NUM_BANKS-1:0] eligible;
-  bank_t                     bank_ptr_r;
-  logic                      s1_valid_r;
-  mshr_idx_t                 s1_idx_r;
-  bank_t                     s1_bank_r;
-  logic                      s1_fwd_r;
-  logic      [   SLOT_W-1:0] s1_slot_r;
-  logic      [NUM_BANKS-1:0] fill_valid_r;
-  fill_op_t  [NUM_BANKS-1:0] fill_r;
+  // OUTPUT QUEUES
+  // Two fill ops per bank, so a buffer read can be in flight while the queue head waits for
+  // its grant and each bank still takes one fill op per cycle.
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
+  typedef logic [OUT_CNT_W-1:0] out_cnt_t;
+
+  fill_op_t  [NUM_BANKS-1:0][OUT_DEPTH-1:0] out_q_r;
+  logic      [NUM_BANKS-1:0]                out_head_r;
+  logic      [NUM_BANKS-1:0]                out_tail_r;
+  out_cnt_t  [NUM_BANKS-1:0]                out_cnt_r;
+  logic      [NUM_BANKS-1:0]                out_pop;
+  out_cnt_t  [NUM_BANKS-1:0]                out_left;
+
+  // PICK
+  logic      [NUM_BANKS-1:0]                can_take;
+  logic      [NUM_BANKS-1:0]                eligible;
+  logic      [NUM_BANKS-1:0]                s1_push;
+  logic      [NUM_BANKS-1:0]                beat_wants;
+  logic      [NUM_BANKS-1:0]                beat_push;
+  bank_t                                    bank_ptr_r;
+  logic                                     s1_valid_r;
+  mshr_idx_t                                s1_idx_r;
+  bank_t                                    s1_bank_r;
+  logic                                     s1_fwd_r;
+  logic      [   SLOT_W-1:0]                s1_slot_r;
+
+  // A buffer read picked now lands in its queue next cycle, so it needs a place that no pop
+  // of the next cycle is counted on. A completing beat takes what the buffer reads leave.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      can_take[b] = !(s1_valid_r && s1_bank_r == bank_t'(b))
-                    && (!fill_valid_r[b] || i_fill_ready[b]);
+      out_pop[b] = out_cnt_r[b] != '0 && i_fill_ready[b];
+      s1_push[b] = s1_valid_r && s1_bank_r == bank_t'(b);
+      out_left[b] = out_cnt_r[b] - out_cnt_t'(out_pop[b]) + out_cnt_t'(s1_push[b]);
+      beat_wants[b] = i_beat_done && hold_hit && i_beat_bank == bank_t'(b) && !s1_push[b];
+      can_take[b] = out_left[b] == '0 || (out_left[b] == out_cnt_t'(1) && !beat_wants[b]);
     end
     eligible = cand_valid_r & can_take;
     s0_valid = 1'b0;
@@ -143,6 +209,17 @@ module gyb_mshr_fill
     s0_idx = cand_idx_r[s0_bank];
     taken = '0;
     taken[s0_bank] = s0_valid;
+
+    beat_push = '0;
+    o_beat_fill = 1'b0;
+    if (beat_wants[i_beat_bank]) begin
+      if (s0_valid && s0_bank == i_beat_bank) begin
+        o_beat_fill = out_left[i_beat_bank] == '0;
+      end else begin
+        o_beat_fill = out_left[i_beat_bank] < out_cnt_t'(OUT_DEPTH);
+      end
+    end
+    beat_push[i_beat_bank] = o_beat_fill;
   end
 
   always_ff @(posedge i_clk) begin
@@ -172,29 +249,42 @@ module gyb_mshr_fill
     end
   end
 
-  // OUTPUT REGISTERS
+  // QUEUE WRITE
+  // A bank's queue takes the buffer read or the completing beat, never both in one cycle.
   assign o_meta_idx = s1_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_valid_r <= '0;
+      out_head_r <= '0;
+      out_tail_r <= '0;
+      out_cnt_r  <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (s1_valid_r && s1_bank_r == bank_t'(b)) begin
-          fill_valid_r[b] <= 1'b1;
-        end else if (i_fill_ready[b]) begin
-          fill_valid_r[b] <= 1'b0;
-        end
+        logic push;
+        push = s1_push[b] || beat_push[b];
+        if (push) out_tail_r[b] <= !out_tail_r[b];
+        if (out_pop[b]) out_head_r[b] <= !out_head_r[b];
+        out_cnt_r[b] <= out_cnt_r[b] + out_cnt_t'(push) - out_cnt_t'(out_pop[b]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (s1_valid_r && s1_bank_r == bank_t'(b)) begin
-        fill_r[b]      <= i_meta;
-        fill_r[b].data <= s1_fwd_r ? slot_rdata : buffer_rdata;
+      if (s1_push[b]) begin
+        out_q_r[b][out_tail_r[b]]      <= i_meta;
+        out_q_r[b][out_tail_r[b]].data <= s1_fwd_r ? slot_rdata : buffer_rdata;
+      end else if (beat_push[b]) begin
+        out_q_r[b][out_tail_r[b]]      <= i_beat_meta;
+        out_q_r[b][out_tail_r[b]].data <= beat_line;
       end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_fill_valid[b] = out_cnt_r[b] != '0;
+      o_fill[b]       = out_q_r[b][out_head_r[b]];
     end
   end
 
@@ -202,12 +292,16 @@ module gyb_mshr_fill
   assign o_pick_idx         = s0_idx;
   assign o_slot_release     = s1_valid_r && s1_fwd_r;
   assign o_slot_release_idx = s1_slot_r;
-  assign o_fill_valid       = fill_valid_r;
-  assign o_fill             = fill_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
+    a_out_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_cnt_r[b] <= out_cnt_t'(OUT_DEPTH));
+
+    a_one_push :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_push[b] && beat_push[b]));
+
     a_fill_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fill_valid[b] && !i_fill_ready[b] |=> o_fill_valid[b] && $stable(
@@ -223,6 +317,9 @@ module gyb_mshr_fill
         o_fill[b].addr
     ) == bank_t'(b));
   end
+
+  a_beat_fill_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_fill |-> i_beat_done && hold_hit);
 
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_valid |-> i_ready[s0_idx]);

@@ -1,63 +1,163 @@
-// Queue of MSHRs waiting for their downstream read, up to four pushes per cycle.
+// Per-partition read request slots of the MSHR unit toward the downstream regulator.
 module gyb_mshr_rdq
   import gyb_pkg::*;
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  logic      [NUM_BANKS-1:0] i_push,
-    input  mshr_idx_t [NUM_BANKS-1:0] i_push_idx,
-    input  logic                      i_pop,
-    output logic                      o_valid,
-    output mshr_idx_t                 o_idx
+    input  logic      [NUM_BANKS-1:0] i_fresh_valid,
+    input  mshr_idx_t [NUM_BANKS-1:0] i_fresh_idx,
+    input  logic      [ NUM_MSHR-1:0] i_wait,
+    input  dram_rd_t  [ NUM_MSHR-1:0] i_entry_rd,
+    output logic      [NUM_PARTS-1:0] o_rd_valid,
+    output dram_rd_t  [NUM_PARTS-1:0] o_rd,
+    input  logic      [NUM_PARTS-1:0] i_rd_ready,
+    output logic                      o_issue_valid,
+    output mshr_idx_t                 o_issue_idx
 );
 
-  localparam int unsigned COUNT_W = MSHR_W + 1;
+  // SLOTS
+  logic      [NUM_PARTS-1:0] slot_valid_r;
+  mshr_idx_t [NUM_PARTS-1:0] slot_idx_r;
+  dram_rd_t  [NUM_PARTS-1:0] slot_rd_r;
 
-  mshr_idx_t                 slots_r    [NUM_MSHR];
-  mshr_idx_t                 wr_ptr_r;
-  mshr_idx_t                 rd_ptr_r;
-  logic      [  COUNT_W-1:0] count_r;
-  logic      [  COUNT_W-1:0] push_count;
-  mshr_idx_t [NUM_BANKS-1:0] push_pos;
+  // FRESH REQUESTS
+  // A read whose forwarding answer came this cycle is offered at once when its partition's
+  // slot is empty. The lowest bank of each partition goes first; the others wait.
+  logic      [NUM_PARTS-1:0] fresh_any;
+  mshr_idx_t [NUM_PARTS-1:0] fresh_idx;
 
-  // PUSH ORDER
   always_comb begin
-    push_count = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      push_pos[b] = wr_ptr_r + mshr_idx_t'(push_count);
-      if (i_push[b]) push_count = push_count + COUNT_W'(1);
+    fresh_any = '0;
+    fresh_idx = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+        if (i_fresh_valid[b] && i_entry_rd[i_fresh_idx[b]].part == part_t'(p)) begin
+          fresh_any[p] = 1'b1;
+          fresh_idx[p] = i_fresh_idx[b];
+        end
+      end
+    end
+  end
+
+  // WAITING READS
+  // Round-robin above the slot's last entry, so no read of a partition waits forever.
+  logic      [NUM_PARTS-1:0][NUM_MSHR-1:0] wait_vec;
+  logic      [NUM_PARTS-1:0][NUM_MSHR-1:0] wait_vec_above;
+  logic      [NUM_PARTS-1:0]               wait_any;
+  mshr_idx_t [NUM_PARTS-1:0]               wait_any_idx;
+  logic      [NUM_PARTS-1:0]               wait_above;
+  mshr_idx_t [NUM_PARTS-1:0]               wait_above_idx;
+  mshr_idx_t [NUM_PARTS-1:0]               wait_idx;
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_wait
+    always_comb begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        wait_vec[p][i] = i_wait[i] && i_entry_rd[i].part == part_t'(p)
+                         && !(slot_valid_r[p] && slot_idx_r[p] == mshr_idx_t'(i));
+        wait_vec_above[p][i] = wait_vec[p][i] && mshr_idx_t'(i) > slot_idx_r[p];
+      end
+    end
+
+    gyb_mshr_prio #(
+        .WIDTH     (NUM_MSHR),
+        .HIGH_FIRST(1'b0)
+    ) u_any (
+        .i_vec  (wait_vec[p]),
+        .o_valid(wait_any[p]),
+        .o_idx  (wait_any_idx[p])
+    );
+
+    gyb_mshr_prio #(
+        .WIDTH     (NUM_MSHR),
+        .HIGH_FIRST(1'b0)
+    ) u_above (
+        .i_vec  (wait_vec_above[p]),
+        .o_valid(wait_above[p]),
+        .o_idx  (wait_above_idx[p])
+    );
+
+    assign wait_idx[p] = wait_above[p] ? wait_above_idx[p] : wait_any_idx[p];
+  end
+
+  // OFFER AND RELOAD
+  logic      [NUM_PARTS-1:0] fresh_shown;
+  logic      [NUM_PARTS-1:0] popped;
+  logic      [NUM_PARTS-1:0] load;
+  mshr_idx_t [NUM_PARTS-1:0] load_idx;
+
+  always_comb begin
+    o_issue_valid = 1'b0;
+    o_issue_idx   = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      fresh_shown[p] = !slot_valid_r[p] && fresh_any[p];
+      o_rd_valid[p]  = slot_valid_r[p] || fresh_any[p];
+      o_rd[p]        = slot_valid_r[p] ? slot_rd_r[p] : i_entry_rd[fresh_idx[p]];
+      popped[p]      = o_rd_valid[p] && i_rd_ready[p];
+      load[p]        = 1'b0;
+      load_idx[p]    = wait_idx[p];
+
+      // A shown request that was not taken stays in the slot unchanged
+      if (fresh_shown[p] && !popped[p]) begin
+        load[p]     = 1'b1;
+        load_idx[p] = fresh_idx[p];
+      end else if (!slot_valid_r[p] || popped[p]) begin
+        if (wait_any[p]) begin
+          load[p] = 1'b1;
+        end else if (fresh_any[p] && !fresh_shown[p]) begin
+          load[p]     = 1'b1;
+          load_idx[p] = fresh_idx[p];
+        end
+      end
+
+      if (popped[p]) begin
+        o_issue_valid = 1'b1;
+        o_issue_idx   = slot_valid_r[p] ? slot_idx_r[p] : fresh_idx[p];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      count_r  <= '0;
+      slot_valid_r <= '0;
+      slot_idx_r   <= '0;
     end else begin
-      wr_ptr_r <= wr_ptr_r + mshr_idx_t'(push_count);
-      if (i_pop) rd_ptr_r <= rd_ptr_r + mshr_idx_t'(1);
-      count_r <= count_r + push_count - COUNT_W'(i_pop);
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (load[p]) begin
+          slot_valid_r[p] <= 1'b1;
+          slot_idx_r[p]   <= load_idx[p];
+        end else if (popped[p]) begin
+          slot_valid_r[p] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_push[b]) slots_r[push_pos[b]] <= i_push_idx[b];
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (load[p]) slot_rd_r[p] <= i_entry_rd[load_idx[p]];
     end
   end
 
-  assign o_valid = count_r != '0;
-  assign o_idx   = slots_r[rd_ptr_r];
-
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(popped));
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r + push_count - COUNT_W'(i_pop) <= COUNT_W'(NUM_MSHR));
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_check
+    a_rd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid[p] && !i_rd_ready[p] |=> o_rd_valid[p] && $stable(
+        o_rd[p]
+    ));
+
+    a_slot_part :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[p] |-> slot_rd_r[p].part == part_t'(p));
+
+    a_slot_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[p] |-> i_wait[slot_idx_r[p]]);
+  end
 `endif
 
 endmodule

@@ -16,9 +16,12 @@ module gyb_part_table
     input part_t      i_pool,
 
     // COMMIT
-    input  logic      i_commit,
-    output logic      o_check_fail,    // shadow table as it stands now
-    output reg_data_t o_commit_status,
+    input  logic        i_commit,
+    output logic        o_check_fail,     // shadow table as it stands now
+    output reg_data_t   o_commit_status,
+    output logic        o_commit_pass,    // the checks passed: the sweep starts
+    input  logic        i_swap,           // the sweep has ended: the tables are swapped
+    output part_table_t o_shadow,
 
     // READ PORT
     input  logic       i_rd_active,
@@ -148,8 +151,10 @@ module gyb_part_table
   assign commit_pass = i_commit &
       ~(check_r.size | check_r.overlap | check_r.mshr_sum | check_r.wb_sum);
 
-  // Swap point. A repartition sweep goes between a passing check and this swap.
-  assign swap = commit_pass;
+  // A repartition sweep goes between a passing check and the swap.
+  assign swap = i_swap;
+  assign o_commit_pass = commit_pass;
+  assign o_shadow = shadow_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -152,7 +152,7 @@ package gyb_pkg;
   // Firmware pulses from the register unit.
   typedef struct packed {
     logic release_rd_orphans;  // drop every orphaned read ID
-    logic release_wr_holds;  // drop every timed-out write hold
+    logic release_wr_holds;    // drop every timed-out write hold
   } cfg_cmd_t;
 
   // PORT TO BANK REQUEST
@@ -182,10 +182,10 @@ package gyb_pkg;
   } op_e;
 
   typedef enum logic [1:0] {
-    CMO_CLEAN     = 2'd0,
-    CMO_INVAL     = 2'd1,
-    CMO_CLEANINV  = 2'd2,
-    CMO_NONE      = 2'd3
+    CMO_CLEAN    = 2'd0,
+    CMO_INVAL    = 2'd1,
+    CMO_CLEANINV = 2'd2,
+    CMO_NONE     = 2'd3
   } cmo_e;
 
   // Request from the maintenance engine or the error unit to a bank arbiter.
@@ -252,6 +252,78 @@ package gyb_pkg;
     logic hold_set;  // op uses the data array twice
     logic second_slot;  // op owns the data array at B5
   } bank_op_t;
+
+  // MAINTENANCE
+  typedef enum logic [2:0] {
+    MCMD_CMO_ADDR = 3'd0,  // line of one address under a partition's mapping
+    MCMD_CMO_PART = 3'd1,  // lines owned by one partition
+    MCMD_CMO_WAY  = 3'd2,  // lines in one way
+    MCMD_RETIRE   = 3'd3,
+    MCMD_RESTORE  = 3'd4,
+    MCMD_COMMIT   = 3'd5
+  } maint_kind_e;
+
+  // Command from the register unit, held for the whole command.
+  typedef struct packed {
+    maint_kind_e kind;
+    cmo_e cmo;
+    line_addr_t addr;
+    part_t part;
+    way_t way;
+    logic [NUM_BANKS-1:0] banks;
+  } maint_cmd_t;
+
+  typedef struct packed {
+    logic busy;
+    logic done;
+    logic error;  // a line written back was poisoned
+    logic commit;  // the sweep belongs to a COMMIT
+    logic [15:0] wb_count;
+  } maint_status_t;
+
+  // Which lines a probe or writeback op of the running command affects.
+  typedef enum logic [1:0] {
+    MSCOPE_ADDR  = 2'd0,
+    MSCOPE_PART  = 2'd1,
+    MSCOPE_WAY   = 2'd2,
+    MSCOPE_SWEEP = 2'd3   // lines not legal for their owner under the new configuration
+  } maint_scope_e;
+
+  // Where the new configuration lets a partition's lines live in one bank.
+  typedef struct packed {
+    set_t base;  // base with the index bits cleared
+    set_t mask;  // index mask m
+    way_mask_t ways;  // way mask less the new retired ways
+  } maint_place_t;
+
+  // Per-bank context of the running command, stable while its ops are in flight.
+  typedef struct packed {
+    maint_scope_e scope;
+    part_t part;
+    way_t way;
+    tag_t tag;
+    way_mask_t retired;  // ways out of use in this bank
+    maint_place_t [NUM_PARTS-1:0] place;
+  } maint_ctx_t;
+
+  // Allocation limits of one bank while a repartition or retirement sweep runs.
+  typedef struct packed {
+    logic active;
+    logic [NUM_PARTS-1:0] bypass;  // the partition's region changes
+    way_mask_t [NUM_PARTS-1:0] ways;  // ways legal under the new configuration
+  } maint_restrict_t;
+
+  // Outcome of a maintenance op, from the bank after its B4.
+  typedef struct packed {
+    op_e op;
+    set_t set;
+    way_t way;
+    way_mask_t dirty;  // probe: dirty affected lines to write back
+    logic pend;  // probe: an affected way is pending
+    logic wb_done;  // writeback: line handed to the writeback buffer
+    logic retry;  // writeback: refused, issue again
+    logic poison;  // writeback: the line went out poisoned
+  } maint_rsp_t;
 
   // BANK RESULT
   typedef enum logic [2:0] {
@@ -343,7 +415,7 @@ package gyb_pkg;
   } fwd_ans_e;
 
   typedef struct packed {
-    mshr_idx_t idx;
+    mshr_idx_t  idx;
     line_addr_t addr;
   } fwd_query_t;
 
@@ -370,11 +442,11 @@ package gyb_pkg;
 
   // STATISTICS EVENTS (one per bank per cycle, at an op's conclusive pass)
   typedef struct packed {
-    logic valid;
+    logic  valid;
     part_t part;
-    logic hit;
-    logic miss;
-    logic evict;
+    logic  hit;
+    logic  miss;
+    logic  evict;
   } stat_evt_t;
 
   // HELPERS

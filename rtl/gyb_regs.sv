@@ -34,7 +34,16 @@ module gyb_regs
 
     // INTERRUPTS
     output logic o_irq_ce,
-    output logic o_irq_ue
+    output logic o_irq_ue,
+
+    // MAINTENANCE
+    output logic                                        o_maint_start,
+    output maint_cmd_t                                  o_maint_cmd,
+    output part_table_t                                 o_shadow,
+    output part_t                                       o_shadow_pool,
+    input  maint_status_t                               i_maint_status,
+    input  logic                                        i_maint_swap,
+    input  logic          [NUM_BANKS-1:0][NUM_WAYS-1:0] i_retired
 );
 
   typedef enum logic [4:0] {
@@ -58,6 +67,15 @@ module gyb_regs
     SEL_CNT_HI,
     SEL_IRQ_STATUS,
     SEL_IRQ_ENABLE,
+    SEL_MAINT_CMD,
+    SEL_MAINT_ADDR_LO,
+    SEL_MAINT_ADDR_HI,
+    SEL_MAINT_PART,
+    SEL_MAINT_WAY,
+    SEL_MAINT_BANKS,
+    SEL_MAINT_STATUS,
+    SEL_MAINT_WB_COUNT,
+    SEL_RETIRED,
     SEL_RESERVED
   } reg_sel_e;
 
@@ -91,6 +109,7 @@ module gyb_regs
   logic                                        irq_ue_r;
 
   logic                                        commit_go;
+  logic                                        commit_pass;
   logic                                        check_fail;
   reg_data_t                                   commit_status;
   reg_data_t                                   table_rdata;
@@ -163,7 +182,21 @@ module gyb_regs
         else if (addr[COUNT_HIGH_BIT]) sel = SEL_CNT_HI;
         else sel = SEL_CNT_LO;
       end
-      PAGE_MAINT: sel = SEL_RESERVED;
+      PAGE_MAINT: begin
+        case (word_addr)
+          REG_MAINT_CMD: sel = SEL_MAINT_CMD;
+          REG_MAINT_ADDR_LO: sel = SEL_MAINT_ADDR_LO;
+          REG_MAINT_ADDR_HI: sel = SEL_MAINT_ADDR_HI;
+          REG_MAINT_PART: sel = SEL_MAINT_PART;
+          REG_MAINT_WAY: sel = SEL_MAINT_WAY;
+          REG_MAINT_BANKS: sel = SEL_MAINT_BANKS;
+          REG_MAINT_STATUS: sel = SEL_MAINT_STATUS;
+          REG_MAINT_WB_COUNT: sel = SEL_MAINT_WB_COUNT;
+          REG_RETIRED + 12'h0, REG_RETIRED + 12'h4, REG_RETIRED + 12'h8, REG_RETIRED + 12'hC:
+          sel = SEL_RETIRED;
+          default: sel = SEL_RESERVED;
+        endcase
+      end
       PAGE_ERROR: begin
         if (word_addr == REG_IRQ_STATUS) sel = SEL_IRQ_STATUS;
         else if (word_addr == REG_IRQ_ENABLE) sel = SEL_IRQ_ENABLE;
@@ -174,15 +207,67 @@ module gyb_regs
     endcase
   end
 
+  // MAINTENANCE COMMAND DECODE
+  logic                       maint_cmd_ok;
+  maint_cmd_t                 maint_cmd;
+  line_addr_t                 maint_addr_r;
+  part_t                      maint_part_r;
+  way_t                       maint_way_r;
+  logic       [NUM_BANKS-1:0] maint_banks_r;
+  logic                       locked;
+  logic                       lock_r;
+
+  always_comb begin
+    logic [1:0] op;
+    maint_scope_reg_e scope;
+    op = wdata[MAINT_CMD_OP+:2];
+    scope = maint_scope_reg_e'(wdata[MAINT_CMD_SCOPE+:2]);
+    maint_cmd = '0;
+    maint_cmd.cmo = cmo_e'(op);
+    maint_cmd.addr = maint_addr_r;
+    maint_cmd.part = maint_part_r;
+    maint_cmd.way = maint_way_r;
+    maint_cmd.banks = maint_banks_r;
+    maint_cmd_ok = (wdata[APB_DATA_W-1:MAINT_CMD_W] == '0);
+    unique case (scope)
+      MSCOPE_REG_ADDR: maint_cmd.kind = MCMD_CMO_ADDR;
+      MSCOPE_REG_PART: maint_cmd.kind = MCMD_CMO_PART;
+      MSCOPE_REG_WAY:  maint_cmd.kind = MCMD_CMO_WAY;
+      default: begin
+        maint_cmd.kind = (op == MAINT_OP_RESTORE) ? MCMD_RESTORE : MCMD_RETIRE;
+        maint_cmd.cmo  = CMO_CLEANINV;
+      end
+    endcase
+    if (scope == MSCOPE_REG_RETIRE) begin
+      maint_cmd_ok = maint_cmd_ok && (op == MAINT_OP_RETIRE || op == MAINT_OP_RESTORE);
+    end else begin
+      maint_cmd_ok = maint_cmd_ok && (cmo_e'(op) != CMO_NONE);
+    end
+  end
+
   // RESPONSE
   // A write fails on an unmapped or read-only address, and a commit fails on its checks.
+  // While the maintenance engine runs, the tables, its operands and new commands are locked.
   always_comb begin
     logic writable;
     writable = sel inside {SEL_CMD, SEL_RD_TIMEOUT, SEL_WR_TIMEOUT, SEL_POOL_ID, SEL_COMMIT,
-                           SEL_SHADOW, SEL_IRQ_STATUS, SEL_IRQ_ENABLE};
+                           SEL_SHADOW, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_MAINT_CMD,
+                           SEL_MAINT_ADDR_LO, SEL_MAINT_ADDR_HI, SEL_MAINT_PART, SEL_MAINT_WAY,
+                           SEL_MAINT_BANKS};
     commit_go = wdata[COMMIT_GO] & wstrb[0];
-    err = (sel == SEL_NONE) | (i_pwrite & ~writable) |
-        (i_pwrite & (sel == SEL_COMMIT) & commit_go & check_fail);
+    locked = i_pwrite & i_maint_status.busy &
+        ((sel inside {SEL_SHADOW, SEL_POOL_ID, SEL_MAINT_CMD, SEL_MAINT_ADDR_LO,
+                      SEL_MAINT_ADDR_HI, SEL_MAINT_PART, SEL_MAINT_WAY, SEL_MAINT_BANKS}) |
+         ((sel == SEL_COMMIT) & commit_go));
+    err = (sel == SEL_NONE) | (i_pwrite & ~writable) | locked |
+        (i_pwrite & (sel == SEL_COMMIT) & commit_go & check_fail) |
+        (i_pwrite & (sel == SEL_MAINT_CMD) & wstrb[0] & ~maint_cmd_ok);
+  end
+
+  // A transfer refused in its setup phase for the lock must not commit in its access phase.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lock_r <= 1'b0;
+    else lock_r <= setup & locked;
   end
 
   always_comb begin
@@ -205,6 +290,19 @@ module gyb_regs
       SEL_CNT_HI:         rdata = APB_DATA_W'(snap_r);
       SEL_IRQ_STATUS:     rdata = irq_status_r;
       SEL_IRQ_ENABLE:     rdata = irq_enable_r;
+      SEL_MAINT_ADDR_LO:  rdata = {maint_addr_r[MAINT_ADDR_LO_W-1:0], OFFSET_W'(0)};
+      SEL_MAINT_ADDR_HI:  rdata = APB_DATA_W'(maint_addr_r[LINE_ADDR_W-1:MAINT_ADDR_LO_W]);
+      SEL_MAINT_PART:     rdata = APB_DATA_W'(maint_part_r);
+      SEL_MAINT_WAY:      rdata = APB_DATA_W'(maint_way_r);
+      SEL_MAINT_BANKS:    rdata = APB_DATA_W'(maint_banks_r);
+      SEL_MAINT_STATUS: begin
+        rdata[MAINT_STATUS_BUSY]   = i_maint_status.busy;
+        rdata[MAINT_STATUS_DONE]   = i_maint_status.done;
+        rdata[MAINT_STATUS_ERROR]  = i_maint_status.error;
+        rdata[MAINT_STATUS_COMMIT] = i_maint_status.commit;
+      end
+      SEL_MAINT_WB_COUNT: rdata = APB_DATA_W'(i_maint_status.wb_count);
+      SEL_RETIRED:        rdata = APB_DATA_W'(i_retired[addr[2+:BANK_W]]);
       default:            rdata = '0;
     endcase
   end
@@ -238,6 +336,28 @@ module gyb_regs
         irq_enable_r <= ((irq_enable_r & ~byte_mask) | (wdata & byte_mask)) &
             (IRQ_CE_MASK | IRQ_UE_MASK);
       end
+    end
+  end
+
+  // MAINTENANCE OPERANDS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_addr_r  <= '0;
+      maint_part_r  <= '0;
+      maint_way_r   <= '0;
+      maint_banks_r <= MAINT_BANKS_RESET;
+    end else if (write) begin
+      if (sel == SEL_MAINT_ADDR_LO) begin
+        maint_addr_r[MAINT_ADDR_LO_W-1:0] <= MAINT_ADDR_LO_W'(
+            (({maint_addr_r[MAINT_ADDR_LO_W-1:0], OFFSET_W'(0)} & ~byte_mask) | (wdata & byte_mask))
+            >> MAINT_ADDR_LO_LSB);
+      end
+      if (sel == SEL_MAINT_ADDR_HI && wstrb[0]) begin
+        maint_addr_r[LINE_ADDR_W-1:MAINT_ADDR_LO_W] <= wdata[MAINT_ADDR_HI_W-1:0];
+      end
+      if (sel == SEL_MAINT_PART && wstrb[0]) maint_part_r <= wdata[PART_W-1:0];
+      if (sel == SEL_MAINT_WAY && wstrb[0]) maint_way_r <= wdata[WAY_W-1:0];
+      if (sel == SEL_MAINT_BANKS && wstrb[0]) maint_banks_r <= wdata[NUM_BANKS-1:0];
     end
   end
 
@@ -279,25 +399,28 @@ module gyb_regs
 
   // PARTITION TABLES
   gyb_part_table u_table (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_shadow_we    (write && sel == SEL_SHADOW),
-      .i_shadow_part  (addr_part),
-      .i_shadow_word  (addr_word),
-      .i_wdata        (wdata),
-      .i_wstrb        (wstrb),
-      .i_pool_we      (write && sel == SEL_POOL_ID && wstrb[0]),
-      .i_pool         (wdata[PART_W-1:0]),
-      .i_commit       (i_psel && i_penable && i_pwrite && sel == SEL_COMMIT && commit_go),
-      .o_check_fail   (check_fail),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_shadow_we(write && sel == SEL_SHADOW),
+      .i_shadow_part(addr_part),
+      .i_shadow_word(addr_word),
+      .i_wdata(wdata),
+      .i_wstrb(wstrb),
+      .i_pool_we(write && sel == SEL_POOL_ID && wstrb[0]),
+      .i_pool(wdata[PART_W-1:0]),
+      .i_commit(i_psel && i_penable && i_pwrite && sel == SEL_COMMIT && commit_go && !lock_r),
+      .o_check_fail(check_fail),
+      .o_commit_pass(commit_pass),
+      .i_swap(i_maint_swap),
+      .o_shadow(o_shadow),
       .o_commit_status(commit_status),
-      .i_rd_active    (sel == SEL_ACTIVE),
-      .i_rd_part      (addr_part),
-      .i_rd_word      (addr_word),
-      .o_rd_data      (table_rdata),
-      .o_shadow_pool  (shadow_pool),
-      .o_active       (active),
-      .o_active_pool  (active_pool)
+      .i_rd_active(sel == SEL_ACTIVE),
+      .i_rd_part(addr_part),
+      .i_rd_word(addr_word),
+      .o_rd_data(table_rdata),
+      .o_shadow_pool(shadow_pool),
+      .o_active(active),
+      .o_active_pool(active_pool)
   );
 
   // COUNTERS
@@ -319,12 +442,27 @@ module gyb_regs
     o_cfg = '0;
     o_cfg.table_active = active;
     o_cfg.pool_id = active_pool;
-    o_cfg.retired = '0;
+    o_cfg.retired = i_retired;
     o_cfg.rd_timeout = rd_timeout_r;
     o_cfg.wr_timeout = wr_timeout_r;
   end
 
   assign o_cmd = cmd_r;
+
+  // MAINTENANCE START
+  // A command or a passing commit starts the engine at the end of its access cycle.
+  assign o_maint_start = commit_pass || (write && sel == SEL_MAINT_CMD && wstrb[0]);
+  assign o_shadow_pool = shadow_pool;
+
+  always_comb begin
+    o_maint_cmd = maint_cmd;
+    if (commit_pass) begin
+      o_maint_cmd       = '0;
+      o_maint_cmd.kind  = MCMD_COMMIT;
+      o_maint_cmd.cmo   = CMO_CLEANINV;
+      o_maint_cmd.banks = '1;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_cmd_pulse :
@@ -337,6 +475,12 @@ module gyb_regs
 
   a_no_ce_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !irq_status_r[IRQ_CE]);
+
+  a_maint_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_start |-> !i_maint_status.busy);
+
+  a_maint_cmd_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_start |-> o_maint_cmd.cmo != CMO_NONE);
 `endif
 
 endmodule

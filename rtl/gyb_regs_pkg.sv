@@ -38,6 +38,15 @@ package gyb_regs_pkg;
   localparam reg_addr_t REG_MSHR_BUSY = 12'h030;
   localparam reg_addr_t REG_MSHR_UNUSABLE = 12'h034;
   localparam reg_addr_t REG_EVT_CNT = 12'h040;  // four event counters
+  localparam reg_addr_t REG_MAINT_CMD = 12'h300;
+  localparam reg_addr_t REG_MAINT_ADDR_LO = 12'h304;
+  localparam reg_addr_t REG_MAINT_ADDR_HI = 12'h308;
+  localparam reg_addr_t REG_MAINT_PART = 12'h30C;
+  localparam reg_addr_t REG_MAINT_WAY = 12'h310;
+  localparam reg_addr_t REG_MAINT_BANKS = 12'h314;
+  localparam reg_addr_t REG_MAINT_STATUS = 12'h318;
+  localparam reg_addr_t REG_MAINT_WB_COUNT = 12'h31C;
+  localparam reg_addr_t REG_RETIRED = 12'h320;  // one word per bank
   localparam reg_addr_t REG_IRQ_STATUS = 12'h400;
   localparam reg_addr_t REG_IRQ_ENABLE = 12'h404;
 
@@ -52,6 +61,29 @@ package gyb_regs_pkg;
 
   // COMMIT
   localparam int unsigned COMMIT_GO = 0;
+
+  // MAINTENANCE
+  localparam int unsigned MAINT_CMD_OP = 0;
+  localparam int unsigned MAINT_CMD_SCOPE = 2;
+  localparam int unsigned MAINT_CMD_W = 4;
+  localparam int unsigned MAINT_ADDR_LO_LSB = OFFSET_W;
+  localparam int unsigned MAINT_ADDR_LO_W = APB_DATA_W - OFFSET_W;
+  localparam int unsigned MAINT_ADDR_HI_W = ADDR_W - APB_DATA_W;
+  localparam int unsigned MAINT_STATUS_BUSY = 0;
+  localparam int unsigned MAINT_STATUS_DONE = 1;
+  localparam int unsigned MAINT_STATUS_ERROR = 2;
+  localparam int unsigned MAINT_STATUS_COMMIT = 3;
+  localparam logic [NUM_BANKS-1:0] MAINT_BANKS_RESET = '1;
+
+  typedef enum logic [1:0] {
+    MSCOPE_REG_ADDR   = 2'd0,
+    MSCOPE_REG_PART   = 2'd1,
+    MSCOPE_REG_WAY    = 2'd2,
+    MSCOPE_REG_RETIRE = 2'd3
+  } maint_scope_reg_e;
+
+  localparam logic [1:0] MAINT_OP_RETIRE = 2'd0;
+  localparam logic [1:0] MAINT_OP_RESTORE = 2'd1;
 
   typedef struct packed {
     logic [NUM_PARTS-1:0] overlap_parts;

@@ -8,8 +8,7 @@ module gyb_wb_regulator
     // Only the regulator fields of the partition table are used here
     input  cfg_t                  i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  i_rd_valid,
-    input  part_t                 i_rd_part,
+    input  logic  [NUM_PARTS-1:0] i_rd_valid,
     input  logic                  i_rd_room,
     input  logic  [NUM_PARTS-1:0] i_wr_req,
     input  logic                  i_wr_room,
@@ -53,7 +52,7 @@ module gyb_wb_regulator
   // REQUESTS PER PARTITION
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      rd_req[p] = i_rd_valid && i_rd_room && (i_rd_part == part_t'(p));
+      rd_req[p] = i_rd_valid[p] && i_rd_room;
       wr_req[p] = i_wr_req[p] && i_wr_room;
       any_req[p] = rd_req[p] || wr_req[p];
       guar_elig[p] = any_req[p] && (guar_r[p] >= TOKEN);
@@ -170,17 +169,18 @@ module gyb_wb_regulator
 
   a_rd_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_grant |-> (i_rd_valid && i_rd_room && (i_rd_part == o_part)));
+    o_rd_grant |-> (i_rd_valid[o_part] && i_rd_room));
 
   a_wr_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_grant |-> (i_wr_req[o_part] && i_wr_room));
 
-  // A requesting partition never stays unserved while nothing is granted
-  a_work_conserving_unlimited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((any_req != '0) && (i_cfg.table_active[i_rd_part].reg_rate == '0) && rd_req[i_rd_part])
-    |-> (o_rd_grant || o_wr_grant));
+  // An unlimited partition with a request is never left waiting while nothing is granted
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_conserve
+    a_work_conserving_unlimited :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      any_req[p] && (i_cfg.table_active[p].reg_rate == '0) |-> (o_rd_grant || o_wr_grant));
+  end
 
   a_bucket_caps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,11 +26,11 @@ module gyb_wbuf
     output logic                            o_wb_done,
 
     // DOWNSTREAM READS
-    input  logic        i_rd_valid,
-    input  dram_rd_t    i_rd,
-    output logic        o_rd_ready,
-    output logic        o_rbeat_valid,
-    output dram_rbeat_t o_rbeat,
+    input  logic        [NUM_PARTS-1:0] i_rd_valid,
+    input  dram_rd_t    [NUM_PARTS-1:0] i_rd,
+    output logic        [NUM_PARTS-1:0] o_rd_ready,
+    output logic                        o_rbeat_valid,
+    output dram_rbeat_t                 o_rbeat,
 
     // EVENTS
     output logic o_wr_timeout_evt,
@@ -169,19 +169,21 @@ module gyb_wbuf
   );
 
   // REGULATOR
-  logic rd_valid;
-  logic ar_room;
-  logic aw_room;
+  // Each partition offers its own read, so a partition held by its limit never blocks another
+  logic     [NUM_PARTS-1:0] rd_valid;
+  logic                     ar_room;
+  logic                     aw_room;
+  dram_rd_t                 ar_req;
 
-  assign rd_valid   = run && i_rd_valid;
-  assign o_rd_ready = rd_grant;
+  assign rd_valid   = run ? i_rd_valid : '0;
+  assign o_rd_ready = rd_grant ? (NUM_PARTS'(1) << grant_part) : '0;
+  assign ar_req     = i_rd[grant_part];
 
   gyb_wb_regulator u_regulator (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_cfg     (i_cfg),
       .i_rd_valid(rd_valid),
-      .i_rd_part (i_rd.part),
       .i_rd_room (ar_room),
       .i_wr_req  (wr_req),
       .i_wr_room (aw_room),
@@ -249,7 +251,7 @@ module gyb_wbuf
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ar_push      (rd_grant),
-      .i_ar           (i_rd),
+      .i_ar           (ar_req),
       .o_ar_room      (ar_room),
       .i_aw_push      (wr_grant),
       .i_aw           (aw_req),
@@ -314,13 +316,21 @@ module gyb_wbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fwd_ram_gnt && w_ram_gnt));
 
   a_rd_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_ready |-> i_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
 
-  a_rd_request_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rd_valid && !o_rd_ready) |=> (i_rd_valid && $stable(
-      i_rd
-  )));
+  a_rd_one_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_rd_assert
+    a_rd_request_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rd_valid[p] && !o_rd_ready[p]) |=> (i_rd_valid[p] && $stable(
+        i_rd[p]
+    )));
+
+    a_rd_part :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid[p] |-> i_rd[p].part == part_t'(p));
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stage_assert
     a_stage_request_stable :
@@ -331,7 +341,7 @@ module gyb_wbuf
   end
 
   a_no_accept_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> (o_stage_ready == '0) && !o_rd_ready);
+  assert property (@(posedge i_clk) !i_rst_n |-> (o_stage_ready == '0) && (o_rd_ready == '0));
 `endif
 
 endmodule

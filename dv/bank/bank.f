@@ -10,6 +10,7 @@ rtl/gyb_ram_1rw_words.sv
 rtl/gyb_bank_tag.sv
 rtl/gyb_bank_plru.sv
 rtl/gyb_bank_lookup.sv
+rtl/gyb_bank_maint.sv
 rtl/gyb_bank_data.sv
 rtl/gyb_bank_stage.sv
 rtl/gyb_bank.sv

@@ -58,7 +58,10 @@ module tb_bank;
       .i_stage_ready    (stage_ready),
       .o_rsp_valid      (rsp_valid),
       .o_rsp            (rsp),
-      .o_stat           (stat)
+      .o_stat           (stat),
+      .i_mctx           ('0),
+      .o_maint_valid    (),
+      .o_maint          ()
   );
 
   // RANDOM NUMBERS

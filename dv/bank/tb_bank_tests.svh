@@ -186,7 +186,7 @@ task automatic test_fullwrite_park();
   expect_true(!rv3.concl_hit && stage_pops > pops, "victim written back and refetched");
 endtask
 
-// D5: a miss whose grant is unknown refuses lookups of its victim's line and of its own line;
+// A miss whose grant is unknown refuses lookups of its victim's line and of its own line;
 // a refused miss leaves nothing behind.
 task automatic test_victim_refused();
   localparam int S = 12;
@@ -245,7 +245,7 @@ task automatic test_victim_refused();
   expect_true(stage_pops > pops, "dirty victim written back");
 endtask
 
-// D1 and D2: a pending hit parks as a conclusive hit; a miss whose victim is pending parks
+// A pending hit parks as a conclusive hit; a miss whose victim is pending parks
 // without concluding and re-issues as a first pass.
 task automatic test_pending_victim();
   localparam int S = 20;

@@ -5,6 +5,7 @@ module tb_mshr;
   localparam longint NEVER = 64'h7fff_ffff_ffff;
   localparam longint WATCHDOG_CYCLES = 600_000;
   localparam longint HANG_CYCLES = 40_000;
+  localparam longint RD_WAIT_LIMIT = 400;  // an offered read of a served partition
   localparam int NUM_KINDS = 6;
 
   // PHASES OF A MODEL ENTRY
@@ -43,9 +44,9 @@ module tb_mshr;
   logic                        fwd_valid;
   fwd_line_t                   fwd;
   logic                        wb_done;
-  logic                        rd_valid;
-  dram_rd_t                    rd;
-  logic                        rd_ready;
+  logic        [NUM_PARTS-1:0] rd_valid;
+  dram_rd_t    [NUM_PARTS-1:0] rd;
+  logic        [NUM_PARTS-1:0] rd_ready;
   logic                        rbeat_valid;
   dram_rbeat_t                 rbeat;
   logic                        free_evt;
@@ -152,6 +153,9 @@ module tb_mshr;
   int free_min;
   int free_max;
   int ar_ready_pct;
+  logic [NUM_PARTS-1:0] rd_blocked;  // partitions the regulator model never serves
+  longint rd_wait_since[NUM_PARTS];
+  int n_ar_part[NUM_PARTS];
   int r_pct;
   int lat_min;
   int lat_max;
@@ -401,9 +405,12 @@ module tb_mshr;
     free_w = 0;
     lo = 1'b1;
     hi = 1'b1;
+    // An MSHR freed in the decision cycle has left the CAM but is granted only from the next
+    // cycle, so it still counts as held
+    for (int i = 0; i < NUM_MSHR; i++) taken_m[i] = 1'b0;
+    foreach (sav_mfree[k]) taken_m[sav_mfree[k]] = 1'b1;
     for (int i = 0; i < NUM_MSHR; i++) begin
-      taken_m[i] = 1'b0;
-      if (m_busy[i]) held_m[m_part[i]]++;
+      if (m_busy[i] || taken_m[i]) held_m[m_part[i]]++;
       else if (!fully_orphaned(i)) free_m++;
       if (!fully_orphaned(i)) lo = 1'b0;
       if (!unusable_hi(i)) hi = 1'b0;
@@ -629,13 +636,17 @@ module tb_mshr;
   endtask
 
   // EVENTS OF THE PREVIOUS CYCLE
-  task automatic apply_events();
+  // An MSHR freed in the decision cycle is out of the CAM for that cycle's requests
+  task automatic apply_mshr_frees();
     foreach (sav_mfree[k]) begin
       int i;
       i = sav_mfree[k];
       m_busy[i] = 1'b0;
       m_phase[i] = P_IDLE;
     end
+  endtask
+
+  task automatic apply_events();
     foreach (sav_wfree[k]) w_busy[sav_wfree[k]] = 1'b0;
     if (sav_release) begin
       for (int i = 0; i < NUM_MSHR; i++) for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
@@ -748,15 +759,35 @@ module tb_mshr;
 
   // DOWNSTREAM READS
   task automatic observe_ar();
+    int ready_count;
+    ready_count = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (rd_valid[p] && rd[p].part != part_t'(p))
+        fail($sformatf("read of partition %0d offered in slot %0d", rd[p].part, p));
+      if (rd_valid[p] && rd_ready[p]) begin
+        ready_count++;
+        observe_ar_part(p);
+      end
+      if (!rd_valid[p] || rd_ready[p] || rd_blocked[p]) begin
+        rd_wait_since[p] = cyc;
+      end else if (cyc - rd_wait_since[p] > RD_WAIT_LIMIT) begin
+        fail($sformatf("read of partition %0d offered for %0d cycles", p, cyc - rd_wait_since[p]));
+        rd_wait_since[p] = cyc;
+      end
+    end
+    if (ready_count > 1) fail("more than one read taken in a cycle");
+  endtask
+
+  task automatic observe_ar_part(int p);
     int i;
     int g;
     dram_rsp_t r;
-    if (!(rd_valid && rd_ready)) return;
-    i = int'(rd.id[MSHR_W-1:0]);
-    g = int'(rd.id[M_ID_W-1:MSHR_W]);
-    if (!m_busy[i] || m_phase[i] != P_AR || g != m_gen[i] || rd.addr != m_line[i]
-        || rd.part != m_part[i]) begin
-      fail($sformatf("unexpected read id %0h addr %0h", rd.id, rd.addr));
+    n_ar_part[p]++;
+    i = int'(rd[p].id[MSHR_W-1:0]);
+    g = int'(rd[p].id[M_ID_W-1:MSHR_W]);
+    if (!m_busy[i] || m_phase[i] != P_AR || g != m_gen[i] || rd[p].addr != m_line[i]
+        || rd[p].part != m_part[i]) begin
+      fail($sformatf("unexpected read id %0h addr %0h", rd[p].id, rd[p].addr));
       return;
     end
     ar_lat_sum += cyc - m_grant_at[i];
@@ -769,7 +800,7 @@ module tb_mshr;
     r.serial = next_serial++;
     r.idx = i;
     r.gen = g;
-    r.addr = rd.addr;
+    r.addr = rd[p].addr;
     r.sent = 0;
     r.drop = chance(drop_pct);
     r.err[0] = chance(err_pct);
@@ -1082,8 +1113,16 @@ module tb_mshr;
       end
     end
 
-    wb_done  <= chance(wb_done_pct);
-    rd_ready <= chance(ar_ready_pct);
+    wb_done <= chance(wb_done_pct);
+    // The regulator model serves one offered partition per cycle, picked at random
+    begin
+      int cand[$];
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (rd_valid[p] && !rd_blocked[p]) cand.push_back(p);
+      end
+      rd_ready <= '0;
+      if (cand.size() > 0 && chance(ar_ready_pct)) rd_ready[cand[below(cand.size())]] <= 1'b1;
+    end
 
     begin
       int cand[$];
@@ -1148,6 +1187,7 @@ module tb_mshr;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      apply_mshr_frees();
       check_answers();
       apply_events();
       check_status();
@@ -1183,6 +1223,7 @@ module tb_mshr;
     free_min = 1;
     free_max = 6;
     ar_ready_pct = 80;
+    rd_blocked = '0;
     r_pct = 85;
     lat_min = 20;
     lat_max = 120;
@@ -1215,7 +1256,7 @@ module tb_mshr;
     fwd_send_valid_r <= 1'b0;
     fwd_send_r <= '0;
     wb_done <= 1'b0;
-    rd_ready <= 1'b0;
+    rd_ready <= '0;
     rbeat_valid <= 1'b0;
     rbeat <= '0;
     cmd <= '0;
@@ -1567,6 +1608,35 @@ module tb_mshr;
              real'(ar_lat_sum) / real'(ar_lat_n), ar_lat_max);
   endtask
 
+  // A partition whose reads the regulator holds back must not delay another partition's reads
+  task automatic test_part_block();
+    cfg.table_active[0].mshr_rsv = 5'd8;
+    cfg.table_active[2].mshr_rsv = 5'd8;
+    kind_w = '{100, 0, 0, 0, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 60;
+    part_count = 3;
+    wb_pct = 0;
+    fwd_w = '{100, 0, 0, 0};
+    fill_ready_pct = 100;
+    lat_min = 20;
+    lat_max = 60;
+    err_pct = 0;
+    poison_pct = 0;
+    ar_ready_pct = 100;
+    rd_blocked = 8'b0000_0010;
+    traffic_on = 1'b1;
+    repeat (8000) @(negedge clk);
+    $display("reads while partition 1 is held: %0d, %0d, %0d", n_ar_part[0], n_ar_part[1],
+             n_ar_part[2]);
+    if (n_ar_part[1] != 0) fail("a read of the held partition was taken");
+    if (n_ar_part[0] < 1000 || n_ar_part[2] < 1000)
+      fail("reads of the other partitions stalled behind the held one");
+    rd_blocked = '0;
+    drain();
+    if (n_ar_part[1] == 0) fail("the held partition never issued after its release");
+  endtask
+
   task automatic test_random();
     cfg.table_active[0].mshr_rsv = 5'(range(0, 6));
     cfg.table_active[1].mshr_rsv = 5'(range(0, 6));
@@ -1599,6 +1669,7 @@ module tb_mshr;
       "mshr_timeout_reuse": test_timeout_reuse();
       "mshr_orphans": test_orphans();
       "mshr_bandwidth": test_bandwidth();
+      "mshr_part_block": test_part_block();
       "mshr_random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -183,6 +183,7 @@ module gyb_dram_model
     end
     aw_q.push_back(e);
     dram_wr_count++;
+    audit_dram_write(e.line());
   endfunction
 
   function automatic void apply_write(gyb_dram_req e);

@@ -84,6 +84,7 @@ class gyb_ref_model;
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
     if (t.expect_err) return;
+    audit_slave_write(t);
     for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
       for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin

@@ -50,10 +50,13 @@ package gyb_tb_pkg;
 
   `include "gyb_rng.svh"
   `include "gyb_axi_txn.svh"
+  `include "gyb_tb_audit.svh"
   `include "gyb_ref_model.svh"
   `include "gyb_dram_req.svh"
   `include "gyb_apb_host.svh"
   `include "gyb_reg_layer.svh"
+  `include "gyb_maint_regs.svh"
+  `include "gyb_policy.svh"
   `include "gyb_tb_stim.svh"
 
 gyb_ref_model ref_model = new();

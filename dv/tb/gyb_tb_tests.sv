@@ -97,6 +97,10 @@ module gyb_tb_tests
     if (!step_ok) return;
     regs.commit(step_ok, status);
     if (!step_ok) return;
+    // The new table is active only once the commit sweep has ended
+    do begin
+      regs.read_ok(gyb_maint_regs::MAINT_STATUS, status);
+    end while (status[gyb_maint_regs::ST_BUSY]);
     ref_model.clear_private();
     ref_model.set_private(p, base, size, ways);
     ok = 1'b1;
@@ -766,7 +770,10 @@ module gyb_tb_tests
     if (m.plru_victim(0, 0, 16'h000F) != 2) tb_error("model PLRU: second victim is not way 2");
   endfunction
 
+  `include "gyb_tb_maint_tests.svh"
+
   task automatic run_test();
+    bit found;
     self_test_model();
     case (test_name)
       "test_smoke": test_smoke();
@@ -789,7 +796,10 @@ module gyb_tb_tests
       "test_victim_refused": test_victim_refused();
       "test_isolation_pending": test_isolation_pending();
       "test_random": test_random();
-      default: tb_error({"unknown test ", test_name});
+      default: begin
+        run_maint_test(test_name, found);
+        if (!found) tb_error({"unknown test ", test_name});
+      end
     endcase
   endtask
 

@@ -1,5 +1,4 @@
 `verilator_config
 // The maintenance engine and the error unit are not in this build, so their op sources are
 // tied idle at the top and the arbiters' ready outputs toward them have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*/gyb_l2_top.sv" -match "*maint_iop_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*/gyb_l2_top.sv" -match "*err_iop_ready*"

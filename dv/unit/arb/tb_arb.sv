@@ -53,6 +53,8 @@ module tb_arb;
       .i_err        (err),
       .o_err_ready  (err_ready),
       .i_rspq_pop   (rspq_pop),
+      .i_hold       (1'b0),
+      .i_restrict   ('0),
       .o_op_valid   (op_valid),
       .o_op         (op)
   );
@@ -67,7 +69,7 @@ module tb_arb;
   endtask
 
   // REFERENCE MAPPING
-  // Written from the unit contract: domain, region, allocation mask and double array use.
+  // Written from the arbiter rules of the architecture notes: domain, region, allocation mask and double array use.
   function automatic part_t ref_domain(cfg_t c, part_t p);
     if (c.table_active[p].pooled) return c.pool_id;
     if ((c.table_active[p].way_mask & ~c.retired[BANK]) == '0) return c.pool_id;

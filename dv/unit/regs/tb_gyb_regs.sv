@@ -62,6 +62,9 @@ module tb_gyb_regs;
   logic                       wr_error_evt;
   logic                       irq_ce;
   logic                       irq_ue;
+  // The maintenance engine is modelled as a sweep that ends at once.
+  logic                       maint_start;
+  maint_cmd_t                 maint_cmd;
 
   gyb_regs dut (
       .i_clk           (clk),
@@ -87,7 +90,14 @@ module tb_gyb_regs;
       .i_wr_timeout_evt(wr_timeout_evt),
       .i_wr_error_evt  (wr_error_evt),
       .o_irq_ce        (irq_ce),
-      .o_irq_ue        (irq_ue)
+      .o_irq_ue        (irq_ue),
+      .o_maint_start   (maint_start),
+      .o_maint_cmd     (maint_cmd),
+      .o_shadow        (),
+      .o_shadow_pool   (),
+      .i_maint_status  ('0),
+      .i_maint_swap    (maint_start && maint_cmd.kind == MCMD_COMMIT),
+      .i_retired       ('0)
   );
 
   // CLOCK AND WATCHDOG

@@ -27,9 +27,9 @@ module tb_gyb_wbuf;
   logic                             fwd_valid;
   fwd_line_t                        fwd;
   logic                             wb_done;
-  logic                             rd_valid;
-  dram_rd_t                         rd;
-  logic                             rd_ready;
+  logic        [     NUM_PARTS-1:0] rd_valid;
+  dram_rd_t    [     NUM_PARTS-1:0] rd;
+  logic        [     NUM_PARTS-1:0] rd_ready;
   logic                             rbeat_valid;
   dram_rbeat_t                      rbeat;
   logic                             wr_timeout_evt;
@@ -292,12 +292,11 @@ module tb_gyb_wbuf;
     bit     withheld;
   } b_pending_t;
 
-  rd_req_t      rd_expect_q    [  $];  // granted reads in grant order
-  rd_req_t      rd_cur;
-  rd_inflight_t rd_fly         [  $];
-  bit           rd_id_busy     [256];
+  rd_req_t      rd_expect_q    [        $];  // granted reads in grant order
+  rd_req_t      rd_cur         [NUM_PARTS];
+  rd_inflight_t rd_fly         [        $];
+  bit           rd_id_busy     [      256];
   int           rd_outstanding;
-  dram_rbeat_t  rbeat_exp_q    [  $];
   typedef struct {
     logic [M_DATA_W-1:0] data;
     logic [M_STRB_W-1:0] strb;
@@ -375,7 +374,6 @@ module tb_gyb_wbuf;
     rd_fly.delete();
     for (int i = 0; i < 256; i++) rd_id_busy[i] = 0;
     rd_outstanding = 0;
-    rbeat_exp_q.delete();
     aw_q.delete();
     wbeat_q.delete();
     w_beat = 0;
@@ -539,25 +537,23 @@ module tb_gyb_wbuf;
       if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT)) fwd_exp[m] = 0;
     end
 
-    // Read requests
-    if (rd_ready && !rd_valid) fail("read ready without valid");
-    if (rd_valid && rd_ready) begin
-      rd_expect_q.push_back(rd_cur);
+    // Read requests, at most one taken per cycle
+    if ((rd_ready & ~rd_valid) != '0) fail("read ready without valid");
+    if (!$onehot0(rd_ready)) fail("more than one read taken in a cycle");
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (rd_valid[p] && rd_ready[p]) rd_expect_q.push_back(rd_cur[p]);
     end
 
-    // Read beats passed through one cycle after R
+    // Read beats pass through in the cycle of their R handshake
+    if (rbeat_valid !== (m_rvalid && m_rready)) fail("read beat not passed in its R cycle");
     if (rbeat_valid) begin
-      if (rbeat_exp_q.size() == 0) fail("unexpected read beat");
-      else begin
-        dram_rbeat_t x;
-        x = rbeat_exp_q.pop_front();
-        if (rbeat != x) fail("read beat mismatch");
-      end
-    end
-    // Every R beat is passed in the next cycle
-    if (rbeat_exp_q.size() > 0) begin
-      fail("read beat not passed in the next cycle");
-      rbeat_exp_q.delete();
+      dram_rbeat_t x;
+      x.id = m_rid;
+      x.data = m_rdata;
+      x.resp = axi_resp_e'(m_rresp);
+      x.last = m_rlast;
+      x.poison = m_ruser;
+      if (rbeat != x) fail("read beat mismatch");
     end
   endtask
 
@@ -667,16 +663,6 @@ module tb_gyb_wbuf;
       b_cur_valid = 0;
     end
 
-    // R
-    if (m_rvalid && m_rready) begin
-      dram_rbeat_t x;
-      x.id = m_rid;
-      x.data = m_rdata;
-      x.resp = axi_resp_e'(m_rresp);
-      x.last = m_rlast;
-      x.poison = m_ruser;
-      rbeat_exp_q.push_back(x);
-    end
   endtask
 
   // STIMULUS FOR THE NEXT CYCLE
@@ -692,7 +678,7 @@ module tb_gyb_wbuf;
     if (in_reset) begin
       stage_valid <= '0;
       fwdq_valid <= '0;
-      rd_valid <= 1'b0;
+      rd_valid <= '0;
       m_bvalid <= 1'b0;
       m_rvalid <= 1'b0;
       return;
@@ -791,24 +777,24 @@ module tb_gyb_wbuf;
       end
     end
 
-    // Downstream reads, held until granted
-    if (!(rd_valid && !rd_ready && rst_n)) begin
-      rd_valid <= 1'b0;
-      if (traffic_on && chance(p_read) && rd_outstanding < RD_MAX) begin
-        int id;
-        int p;
-        id = rnd() % 256;
-        if (!rd_id_busy[id] && read_parts != '0) begin
-          do p = rnd() % NUM_PARTS; while (!read_parts[p]);
-          rd_cur.id = M_ID_W'(id);
-          rd_cur.addr = footprint_line(rnd() % NUM_BANKS);
-          rd_cur.part = part_t'(p);
-          rd_id_busy[id] = 1;
-          rd_outstanding++;
-          rd_valid <= 1'b1;
-          rd.id    <= rd_cur.id;
-          rd.addr  <= rd_cur.addr;
-          rd.part  <= rd_cur.part;
+    // Downstream reads, one slot per partition, each held until granted
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (!(rd_valid[p] && !rd_ready[p] && rst_n)) begin
+        rd_valid[p] <= 1'b0;
+        if (traffic_on && read_parts[p] && chance(p_read) && rd_outstanding < RD_MAX) begin
+          int id;
+          id = rnd() % 256;
+          if (!rd_id_busy[id]) begin
+            rd_cur[p].id   = M_ID_W'(id);
+            rd_cur[p].addr = footprint_line(rnd() % NUM_BANKS);
+            rd_cur[p].part = part_t'(p);
+            rd_id_busy[id] = 1;
+            rd_outstanding++;
+            rd_valid[p] <= 1'b1;
+            rd[p].id    <= rd_cur[p].id;
+            rd[p].addr  <= rd_cur[p].addr;
+            rd[p].part  <= rd_cur[p].part;
+          end
         end
       end
     end
@@ -915,7 +901,7 @@ module tb_gyb_wbuf;
   function automatic bit all_idle();
     for (int e = 0; e < NUM_WB; e++) if (ent[e].busy) return 0;
     for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) return 0;
-    return (rd_outstanding == 0) && (rd_expect_q.size() == 0) && !rd_valid;
+    return (rd_outstanding == 0) && (rd_expect_q.size() == 0) && (rd_valid == '0);
   endfunction
 
   task automatic drain(int limit);
@@ -1118,7 +1104,7 @@ module tb_gyb_wbuf;
     r_lat_max = 8;
     p_read = 90;
     open_parts = 8'b0000_0011;
-    read_parts = 8'b0000_0100;
+    read_parts = 8'b0000_0101;
     for (int e = 0; e < NUM_WB; e++) entry_part[e] = (e < 8) ? 0 : 1;
     part_lines = 1;
     // Partition 1 writes at 32 lines per 256 cycles, burst 4; partition 2 reads at 16
@@ -1142,8 +1128,10 @@ module tb_gyb_wbuf;
     exp_lines = w * 16 / 256;
     $display("regulator: partition 2 read %0d lines in %0d cycles (rate %0d)", r2, w, exp_lines);
     if (r2 > exp_lines + 2 + 3 || r2 < exp_lines - 8) fail("partition 2 read rate off its limit");
-    $display("regulator: unlimited partition 0 wrote %0d lines", c0);
+    $display("regulator: unlimited partition 0 wrote %0d lines and read %0d", c0, ar_count[0]);
     if (c0 < 2 * c1) fail("unlimited partition 0 held back");
+    // Partition 0's reads have their own slot and never wait behind partition 2's limit
+    if (ar_count[0] < 4 * r2) fail("reads of partition 0 held back by partition 2's limit");
     drain(4000);
 
     // Guarantee: partition 3 gets its minimum while AW is the bottleneck
@@ -1197,7 +1185,7 @@ module tb_gyb_wbuf;
     stage = '0;
     fwdq_valid = '0;
     fwdq = '0;
-    rd_valid = 1'b0;
+    rd_valid = '0;
     rd = '0;
     m_awready = 1'b0;
     m_wready = 1'b0;
