@@ -22,6 +22,8 @@ build_bench() {
     return 1
   fi
   read -r _ flist top extra <<<"$line"
+  # A reused object folder keeps stale archive members, so every build starts clean
+  rm -rf "${build:?}/$bench"
   if (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
       -j "$jobs" -O2 --x-assign unique --x-initial unique \
       -f "$flist" --top-module "$top" $extra \

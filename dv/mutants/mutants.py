@@ -112,9 +112,9 @@ def run_one(row, build, jobs):
     if idx >= len(lines) or lines[idx].split("//")[0].strip() != row["old"]:
         # The line may have moved: take it where its text is unique
         found = [i for i, t in enumerate(lines) if t.split("//")[0].strip() == row["old"]]
-        if len(found) != 1:
-            return "FAIL", "line no longer found once in the file"
-        idx = found[0]
+        if not found:
+            return "FAIL", "line no longer found in the file"
+        idx = min(found, key=lambda i: abs(i - idx))
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
     env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"),

@@ -43,6 +43,10 @@ and an APB4 register port. It targets 384 MHz on ASAP7.
 - 32 MSHRs with a line CAM, secondary parking with wake by index and generation, read timeouts
   with orphaned IDs and a firmware release; 16 writeback entries with forwarding, one write per
   line in flight and timed-out write holds.
+- Maintenance engine: clean, invalidate and clean+invalidate by address, partition or way; COMMIT
+  runs a repartition sweep under traffic that writes back and invalidates every line the new
+  table no longer places where it is, then swaps the tables at one cycle boundary; way retirement
+  with fallback to the pool and to bypass, and restore of a retired way.
 - APB4 registers: shadow and active partition tables with checked atomic commit, 48-bit hit,
   miss and eviction counters per partition, event counters and interrupts. The C header is
   include/gyb_l2_regs.h.
@@ -56,28 +60,39 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | hit latency, unloaded | at most 12 cycles | 11 cycles | `make test T=test_hit_latency` |
 | hit latency, four ports on one bank | at most 20 cycles | 14 cycles | `make test T=test_hit_latency` |
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
-| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.434 lines/cycle | `make test T=test_miss_bandwidth` |
+| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.462 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
 
 ## Known issues
 
-- Miss bandwidth is 0.434 lines per cycle against one line per two cycles: an MSHR lives about
-  74 cycles with the 58-cycle DRAM model, so 32 MSHRs keep fewer than 29 reads in flight.
-- The maintenance engine is not built: COMMIT swaps the partition tables without a sweep, so a
-  region change can leave lines, dirty ones included, in sets that the new table no longer looks
-  up. Firmware must only change the region of a partition that holds no dirty line.
+- Miss bandwidth is 0.462 lines per cycle against one line per two cycles
+  (`make test T=test_miss_bandwidth`). An MSHR lives about 68 cycles with the 58-cycle DRAM
+  model (two cycles to AR, one for the second beat, one to offer the fill, four from fill grant
+  to free, and one before a freed MSHR is granted again), so 32 MSHRs keep about 30 reads in
+  flight, not 32. Two attempts were made (0.434, then 0.468 before the allocation path was
+  retimed).
 - The error unit is not built: no scrubber, no correction op that rewrites a corrected data word,
   no clean-line refetch or poison on a data double-bit error (the read answers SLVERR instead), no
   lost-line table (a tag double-bit error on a dirty line answers SLVERR once and later reads
-  return the DRAM copy), no error log, no injection, no automatic way retirement and no CE
-  interrupt source.
-- The read request channel from the MSHR unit to the regulator holds one request at a time, so a
-  rate-limited partition's read at its head delays other partitions' reads.
-- Full-design synthesis did not finish within the machine's budget. Unit runs give about
-  1.5 million cells, and the MSHR allocation path fails 384 MHz by about 1.7 ns.
-- No coverage is collected and no formal proof is run yet.
+  return the DRAM copy, which can be stale), no error log, no injection, no automatic way
+  retirement and no CE interrupt source.
+- The writeback entry kept for maintenance is not enforced: a sweep writeback competes for
+  writeback entries like a miss of the line's owner and is retried when refused, so heavy reserved
+  traffic can delay a sweep. The maintenance engine has one writeback in flight per bank.
+- No SymbiYosys proof is run yet (MSHR uniqueness, no dirty line lost through a sweep); those
+  properties are checked as concurrent assertions in simulation only. No coverage is collected.
+- Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with
+  40% input and output budgets): the full design did not finish synthesis within the machine's
+  budget (stopped after 40 minutes in gate mapping), so only unit figures exist, after two
+  attempts. MSHR unit: +234 ps register to register, -583 ps from its input ports (read beat ID
+  into the entry lookup, allocation request into the CAM and grant). Port slice: +593 ps
+  register to register, -264 ps from its result input. Bank: +9 ps. Arbiter: -732 ps, on
+  port-to-port paths against the unit budgets only. Unit cell counts add up to about 1.1
+  million cells, of which the result crossbar is about 200,000 (35,000 flops for 16 queues of
+  full lines).
 - The Murphi models were written alongside the RTL, not before it. They check safety and
   deadlock but not livelock.
+- CI takes longer than ten minutes on two cores (see below).
 
 ## Layout
 
