@@ -1,4 +1,5 @@
 rtl/gyb_pkg.sv
+rtl/gyb_secded_pkg.sv
 rtl/gyb_bank_pkg.sv
 rtl/gyb_port_pkg.sv
 rtl/gyb_regs_pkg.sv

@@ -1,7 +1,9 @@
 // Hsiao SECDED decoder with seven check bits: single-bit correction, double-bit detection.
-module gyb_secded_dec #(
+module gyb_secded_dec
+  import gyb_secded_pkg::*;
+#(
     parameter  int unsigned DATA_W = 32,
-    localparam int unsigned CHK_W  = 7
+    localparam int unsigned CHK_W  = SECDED_CHK_W
 ) (
     input  logic [DATA_W-1:0] i_data,
     input  logic [ CHK_W-1:0] i_check,
@@ -12,28 +14,9 @@ module gyb_secded_dec #(
 );
 
   // CHECK MATRIX
-  // Same column order as the encoder: odd weights 3, 5, 7, ascending.
-  localparam int unsigned MAX_DATA_W = 57;
+  localparam logic [DATA_W-1:0][CHK_W-1:0] COLUMNS = SECDED_COLUMNS[DATA_W-1:0];
 
-  function automatic logic [DATA_W-1:0][CHK_W-1:0] hsiao_columns();
-    logic [DATA_W-1:0][CHK_W-1:0] columns;
-    int unsigned count;
-    columns = '0;
-    count   = 0;
-    for (int weight = 3; weight <= CHK_W; weight += 2) begin
-      for (int value = 0; value < 2 ** CHK_W; value++) begin
-        if ($countones(CHK_W'(value)) == weight && count < DATA_W) begin
-          columns[count] = CHK_W'(value);
-          count++;
-        end
-      end
-    end
-    return columns;
-  endfunction
-
-  localparam logic [DATA_W-1:0][CHK_W-1:0] COLUMNS = hsiao_columns();
-
-  if (DATA_W > MAX_DATA_W) begin : g_bad_width
+  if (DATA_W > SECDED_MAX_DATA_W) begin : g_bad_width
     $error("gyb_secded_dec: DATA_W too large for seven check bits");
   end
 

@@ -3,6 +3,7 @@ rtl/gyb_pkg.sv
 rtl/gyb_bank_pkg.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeregfile_128x64.sv
+rtl/gyb_secded_pkg.sv
 rtl/gyb_secded_enc.sv
 rtl/gyb_secded_dec.sv
 rtl/gyb_ram_1r1w.sv
