@@ -59,6 +59,9 @@ def candidates(path):
         code = text.split("//")[0]
         if not code.strip() or SKIP.match(code) or in_assert_block(lines, i):
             continue
+        # Elaboration guards only stop a bad parameter value
+        if i + 1 < len(lines) and "$error" in lines[i + 1]:
+            continue
         if any(op in code for op, _ in OPERATORS):
             kind = "control" if CONTROL.search(code) else "data"
             out.append((path, i + 1, kind, code))
