@@ -260,7 +260,10 @@ module gyb_bank
   logic first4;
   logic touch4;
   logic claim4;
+  act_e act4;
 
+  // The B3 and B4 controls keep no reset, so an op caught in B2 by a short reset reaches B4
+  assign act4 = b4_valid_r ? b4_ctl_r.act : ACT_NONE;
   assign alloc4 = b4_valid_r && ((b4_ctl_r.act == ACT_ALLOC) || (b4_ctl_r.act == ACT_WBACK));
   assign grant4 = alloc4 && (i_ans.ans == ANS_GRANT);
   assign park4 = alloc4 && (i_ans.ans == ANS_PARK);
@@ -329,7 +332,7 @@ module gyb_bank
     stage4.idx     = i_ans.wb_idx;
     stage4.strb    = '1;
 
-    unique case (b4_ctl_r.act)
+    unique case (act4)
       ACT_HIT: begin
         rsp_valid4 = 1'b1;
         rsp4.res   = RES_DONE;
@@ -564,6 +567,8 @@ module gyb_bank
       inside {RES_NONE, RES_DONE});
   a_stat_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.valid |-> o_stat.hit != o_stat.miss);
+  a_idle_b4_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !b4_valid_r |-> !rsp_valid4 && !wr4 && !push4);
   a_tag_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_we |-> !$isunknown(fwd4.mask));
 `endif

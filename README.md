@@ -90,9 +90,6 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   port-to-port paths against the unit budgets only. Unit cell counts add up to about 1.1
   million cells, of which the result crossbar is about 200,000 (35,000 flops for 16 queues of
   full lines).
-- A reset in mid-traffic can leave a result record that reaches a port after the reset for a
-  request it no longer has (`test_reset_midtraffic` with seeds 2 and 3 trip the port's
-  a_result_expected assertion; seeds 1, 4 and 5 pass).
 - The Murphi pipeline model's counterexamples (tag forwarding must reach the op four cycles
   ahead of B2's read; a retried pending hit must not touch the PLRU) have no directed test of
   their own; the bank's random test and the top-level tests are the only cover.
