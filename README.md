@@ -86,8 +86,9 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   budget (stopped after 40 minutes in gate mapping), so only unit figures exist, after two
   attempts. MSHR unit: +234 ps register to register, -583 ps from its input ports (read beat ID
   into the entry lookup, allocation request into the CAM and grant). Port slice: +593 ps
-  register to register, -264 ps from its result input. Bank: +9 ps. Arbiter: -732 ps, on
-  port-to-port paths against the unit budgets only. Unit cell counts add up to about 1.1
+  register to register, -264 ps from its result input. Bank: +9 ps and arbiter: -732 ps on
+  port-to-port paths against the unit budgets only, both measured before the maintenance ops
+  were added to them. Unit cell counts add up to about 1.1
   million cells, of which the result crossbar is about 200,000 (35,000 flops for 16 queues of
   full lines).
 - The Murphi pipeline model's counterexamples (tag forwarding must reach the op four cycles
@@ -95,7 +96,9 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   their own; the bank's random test and the top-level tests are the only cover.
 - The Murphi models were written alongside the RTL, not before it. They check safety and
   deadlock but not livelock.
-- CI takes longer than ten minutes on two cores (see below).
+- CI takes far longer than its ten-minute aim on two cores: lint and tests took 27 minutes on
+  two cores (most of it the top-level testbench's C++ build), and the mutant rows take about
+  30 seconds each, so a full `.ci/run` takes about 45 minutes there.
 
 ## Layout
 
