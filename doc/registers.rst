@@ -19,9 +19,15 @@ A transfer answered with PSLVERR changes nothing. PSLVERR is raised for:
 - a COMMIT that fails its checks (COMMIT_STATUS records why);
 - while the maintenance engine is busy, a write to the shadow table, POOL_ID, COMMIT with GO,
   MAINT_CMD or a maintenance operand register;
-- a MAINT_CMD write with an encoding that is not defined.
+- a MAINT_CMD write with an encoding that is not defined;
+- a write to an unlisted or read-only offset of the error unit range, or an INJ_CMD write that
+  starts an injection while one is busy.
 
-Reserved ranges read as 0 with OKAY.
+Reserved ranges, and unlisted offsets of the error unit range, read as 0 with OKAY.
+
+The error unit range (0x408 - 0x5FF) is answered by the error unit in the access phase, not
+the setup phase. Its read data is taken and its writes take effect in the access cycle, so the
+visible behavior is the same as for the other registers.
 
 Address map
 ~~~~~~~~~~~
@@ -36,7 +42,7 @@ Range           Contents                                         Access
 0x300 - 0x32F   maintenance engine                               see below
 0x330 - 0x3FF   maintenance engine, reserved                     reserved
 0x400 - 0x407   interrupt status and enable                      RW
-0x408 - 0x5FF   error unit, reserved                             reserved
+0x408 - 0x5FF   error unit                                       see below
 0x600 - 0xFFF   unmapped                                         PSLVERR
 =============== ================================================ ==========
 
@@ -170,14 +176,17 @@ Interrupts
 ==== ============== ========== =================================================
 Bit  Field          Interrupt  Set by
 ==== ============== ========== =================================================
-0    CE             o_irq_ce   corrected errors (set by no source in this release)
+0    CE             o_irq_ce   a corrected error event (tag or data single-bit)
+1    UE             o_irq_ue   any other error unit event (see Error unit)
 8    RD_ERROR       o_irq_ue   DRAM SLVERR or DECERR on a line read
 9    RD_TIMEOUT     o_irq_ue   DRAM read timeout
 10   WR_ERROR       o_irq_ue   DRAM error response on a write (data lost)
 11   WR_TIMEOUT     o_irq_ue   DRAM write timeout (data lost)
 ==== ============== ========== =================================================
 
-IRQ_STATUS (0x400) uses these bits, and writing 1 clears a bit. An event in the same cycle as
+IRQ_STATUS (0x400) uses these bits, and writing 1 clears a bit. An event reported to the error
+unit in cycle c sets CE or UE at the end of cycle c + 2, so a read whose setup phase is in
+cycle c + 3 or later sees it. An event in the same cycle as
 the clearing write leaves its bit set. IRQ_ENABLE (0x404) has the same layout and resets to 0.
 We treat DRAM read errors, read timeouts and lost writes as uncorrectable, because each of
 them ends a request with SLVERR or loses data. o_irq_ce and o_irq_ue are levels, asserted in
@@ -257,9 +266,172 @@ POOL_ID_ACTIVE and the active table show the new entries in the cycle in which D
 The retired-way masks are 0 after reset. A way is set in RETIREDb in the cycle in which its
 RETIRE command ends and cleared in the cycle in which its RESTORE command ends.
 
+Error unit
+~~~~~~~~~~
+
+The error unit collects the error events of the four banks, the MSHR unit and the writeback
+buffer. It keeps an error log and counters, scrubs the arrays, sends correction, recheck and
+injection ops to the bank arbiters, keeps the lost-line records that the banks check on every
+miss, and asks for the retirement of a way that corrects too often.
+
+======= ================= ====== ============ ==============================================
+Offset  Name              Access Reset        Description
+======= ================= ====== ============ ==============================================
+0x408   SCRUB_INTERVAL    RW     0x00000040   [15:0] cycles between scrub ops of a bank,
+                                              0 disables
+0x40C   CE_COUNT          RW     0x00000000   corrected error events, saturating; any write
+                                              clears
+0x410   UE_COUNT          RW     0x00000000   other error events, saturating; any write
+                                              clears
+0x414   LOG_STATUS        RO     0x00000000   [3:0] entries in the log, [31:16] entries lost
+                                              to a full log, saturating
+0x418   LOG_POP           WO     --           any write pops the head entry; [31] with
+                                              PSTRB[3] also clears the lost-entry count
+0x41C   LOG_HEAD0         RO     0x00000000   head entry: [3:0] KIND, [5:4] BANK, [11:8] WAY,
+                                              [15:12] WORD, [18:16] PART, [31:24] SET
+0x420   LOG_ADDR_LO       RO     0x00000000   head entry byte address [31:6], [5:0] read 0
+0x424   LOG_ADDR_HI       RO     0x00000000   [7:0] head entry byte address [39:32]
+0x428   LOG_SYNDROME      RO     0x00000000   [6:0] head entry syndrome
+0x430   INJ_LOC           RW     0x00000000   [1:0] bank, [11:8] way, [15:12] word, [23:16]
+                                              set, [24] TARGET_TAG
+0x434   INJ_FLIP_LO       RW     0x00000000   flip mask [31:0]
+0x438   INJ_FLIP_HI       RW     0x00000000   [13:0] flip mask [45:32]
+0x43C   INJ_CMD           RW     0x00000000   write [0] START with PSTRB[0] set starts an
+                                              injection; read [0] BUSY
+0x440   RETIRE_THRESH     RW     0x00000000   [15:0] corrections of one (bank, way) that ask
+                                              for its retirement, 0 never
+0x444   LOST_CLEAR        WO     --           [3:0] with PSTRB[0] set: clear the records and
+                                              the overflow of each bank set
+0x448   LOST_STATUS       RO     0x00000000   [4b+3:4b] valid records of bank b,
+                                              [16+b] overflow of bank b
+0x480   LOST_REC          RO     0x00000000   16 words, record r of bank b at
+                                              0x480 + 4 x (4b + r): [7:0] IDX, [15:8] MASK,
+                                              [31] VALID
+0x500   CORR_COUNT        RW     0x00000000   64 words, way w of bank b at 0x500 + 4 x
+                                              (16b + w): [15:0] corrections, saturating; any
+                                              write clears
+======= ================= ====== ============ ==============================================
+
+The read-write settings honor PSTRB. The other offsets from 0x408 to 0x5FF are unlisted: they
+read 0 and a write to them, or to a read-only register, answers PSLVERR.
+
+Events and counters
+^^^^^^^^^^^^^^^^^^^
+
+Each bank reports at most one event per cycle, and so do the MSHR unit and the writeback
+buffer. The log kinds are these.
+
+==== ================= ====== ===================================================================
+KIND Name              Class  Event
+==== ================= ====== ===================================================================
+1    TAG_CE            CE     tag single-bit error, entries corrected and the op replayed
+2    TAG_UE            UE     tag double-bit error in a clean or pending way
+3    TAG_LOST          UE     tag double-bit error in a dirty way, lost-line record made
+4    DATA_CE           CE     data single-bit error, corrected and the word rewritten
+5    DATA_UE           UE     data double-bit error found on a valid line, recheck queued
+6    DATA_INVAL        UE     recheck invalidated a clean line
+7    DATA_POISON       UE     recheck poisoned a dirty line
+8    WB_POISON         UE     a line written back with poison
+9    FILL_RESP         UE     DRAM SLVERR or DECERR on a line read
+10   FILL_POISON       UE     DRAM returned a poisoned line
+11   RD_TIMEOUT        UE     DRAM read timeout
+12   WR_RESP           UE     DRAM error response on a write
+13   WR_TIMEOUT        UE     DRAM write timeout
+==== ================= ====== ===================================================================
+
+CE_COUNT counts the CE events and UE_COUNT all others, including a double-bit data error that
+is counted once as DATA_UE and again when its recheck acts. Both stop at 0xFFFFFFFF. An event
+reported in cycle c is counted at the end of cycle c + 1, so a read whose access phase is in
+cycle c + 2 or later includes it. A clearing write zeroes the counter at the end of its access
+cycle and the events counted in that same cycle are added after the clear. The same rule holds
+for the lost-entry count and for CORR_COUNT. o_irq_ce and o_irq_ue follow the CE and UE
+interrupt bits (see Interrupts).
+
+Error log
+^^^^^^^^^
+
+The log is a FIFO of eight entries. The events counted in one cycle enter it in the order bank
+0 to 3, MSHR unit, writeback buffer. Events that find the log full are dropped and counted in
+LOG_STATUS[31:16]. A pop frees its place at the end of its access cycle, and an event counted
+in that cycle can take it. LOG_HEAD0 to LOG_SYNDROME show the oldest entry and read 0 while
+the log is empty. A LOG_POP of an empty log does nothing.
+
+A bank entry holds the bank, the physical set and the way of the error, the word of a data
+error, the line address when the bank knows it (else 0), the syndrome and the partition (the
+requester, or the line's owner for an internal op). An entry of the MSHR unit or writeback
+buffer holds the line address, the partition and the bank of that address, and reads 0 in
+SET, WAY, WORD and LOG_SYNDROME.
+
+Error ops
+^^^^^^^^^
+
+Each bank has one op slot toward its arbiter, holding at most one offered op until the arbiter
+takes it. When the slot is free or its op is taken, the next op is chosen in this order:
+
+1. the pending injection of this bank;
+2. the oldest queued correction or recheck request;
+3. a scrub op, when one is due.
+
+A DATA_CE event with a correction request queues OP_CORRECT (set, way, word) and a DATA_UE
+event with a recheck request queues OP_RECHECK (set, way, line address), both for the bank that
+reported it. The queue of each bank holds four requests besides the one on offer. A request
+equal to one that is queued or on offer (same op, set and way, and same word for a correction)
+is dropped, and so is a request that finds four queued. Nothing is lost by a drop, because the
+scrubber finds the error again. A request reported in cycle c can be offered from cycle c + 3.
+
+Scrubbing
+^^^^^^^^^
+
+The scrubber of each bank sends OP_SCRUB for one (set, way) at a time. It walks way 0 to 15 of
+set 0, then of set 1 and so on, wrapping after set 255, and skips the ways that are retired in
+that bank when it picks the next one. A bank with every way retired is not scrubbed. The first
+scrub op is offered SCRUB_INTERVAL cycles after the banks finish their tag init. After that, a
+bank's scrub ops are granted at least max(SCRUB_INTERVAL, 2) cycles apart, and exactly that far
+apart when no other error op of the bank waits and the arbiter takes each one as it is offered. Writing 0 stops new scrub ops, and a new
+value applies to the next one at once. At the reset value of 64 the scrubber uses 1.6% of a
+bank's cycles.
+
+Injection
+^^^^^^^^^
+
+Firmware writes INJ_LOC, INJ_FLIP_LO and INJ_FLIP_HI, then INJ_CMD with START. The write takes a
+copy of the three registers and BUSY reads 1 until the bank arbiter has accepted the OP_INJECT,
+so the registers can be rewritten at once. The op flips the bits set in the mask in the tag
+codeword of (set, way) when TARGET_TAG is 1 (bits 45:0), or in the codeword of data word WORD
+when it is 0 (bits 38:0). A START while BUSY answers PSLVERR and changes nothing. A write of
+INJ_CMD without START, or without PSTRB[0], is accepted and does nothing.
+
+Correction counters and retirement
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every TAG_CE or DATA_CE event adds one to CORR_COUNT of its (bank, way). When a count reaches
+RETIRE_THRESH (not 0) and the way is not retired, the error unit asks the register unit to retire
+it, once per (bank, way) until that CORR_COUNT is cleared. The register unit starts a RETIRE
+command for that one bank and way in a cycle in which the maintenance engine is idle, no
+firmware command or commit starts, and no transfer to MAINT_CMD, COMMIT, the shadow table,
+POOL_ID or a maintenance operand is in its setup phase (a setup phase checked against an idle
+engine must still find it idle in its access phase). The command
+runs as one started by firmware, with MAINT_STATUS and RETIREDb showing it. Requests wait in
+order of bank, then way, and a request whose way is retired meanwhile is withdrawn. Clearing a
+CORR_COUNT does not withdraw a request already made.
+
+Lost-line records
+^^^^^^^^^^^^^^^^^
+
+A TAG_LOST event in bank b makes a record of an index mask m and IDX = set & m. m is the index
+mask of the smallest region among the allocation domains of bank b under the active table (the
+private entries that keep an unretired way in b, and the pool entry when some partition uses
+the pool there) whose region holds the set and whose way mask, less the retired ways of b,
+holds the way. When none does, m is 0xFF. For example, with the pool covering all sets in ways
+4 to 15 and partition 1 private with base 0x20, size 4 and ways 0 to 3, a lost line in way 2 of
+set 0x25 gives m = 0x0F and IDX = 0x05.
+
+Each bank keeps four records, and a record that is not valid reads 0. A record equal to a valid one is not added again, and a record
+that finds all four valid sets the bank's overflow instead. A TAG_LOST event in cycle c is in
+the records from cycle c + 2. The records stay until LOST_CLEAR clears their bank, whatever the
+table does meanwhile. A clear and a new record in the same cycle leave only the new record.
+
 Reserved ranges
 ~~~~~~~~~~~~~~~
 
-The error unit will take 0x408 to 0x5FF (scrubber interval, error log FIFO, injection,
-correction and uncorrectable counters, retirement thresholds and lost-line records). Until then
-this range and 0x330 to 0x3FF read as 0 and refuse writes with PSLVERR.
+The range 0x330 to 0x3FF reads as 0 and refuses writes with PSLVERR.

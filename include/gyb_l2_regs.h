@@ -174,8 +174,10 @@
 #define GYB_L2_RETIRED(b)              (GYB_L2_RETIRED_BASE + 4u * (b))
 #define GYB_L2_RETIRED_MASK            0x0000FFFFu
 
-/* Reserved ranges: reads return 0, writes answer PSLVERR */
+/* Reserved range: reads return 0, writes answer PSLVERR */
 #define GYB_L2_MAINT_RSVD_BASE         0x330u
+
+/* Interrupts and error unit */
 #define GYB_L2_ERROR_BASE              0x400u
 #define GYB_L2_ERROR_END               0x5FFu
 
@@ -184,6 +186,8 @@
 #define GYB_L2_IRQ_ENABLE              0x404u
 #define GYB_L2_IRQ_CE_SHIFT            0u
 #define GYB_L2_IRQ_CE_MASK             0x00000001u
+#define GYB_L2_IRQ_UE_EVT_SHIFT        1u
+#define GYB_L2_IRQ_UE_EVT_MASK         0x00000002u
 #define GYB_L2_IRQ_RD_ERROR_SHIFT      8u
 #define GYB_L2_IRQ_RD_ERROR_MASK       0x00000100u
 #define GYB_L2_IRQ_RD_TIMEOUT_SHIFT    9u
@@ -192,6 +196,92 @@
 #define GYB_L2_IRQ_WR_ERROR_MASK       0x00000400u
 #define GYB_L2_IRQ_WR_TIMEOUT_SHIFT    11u
 #define GYB_L2_IRQ_WR_TIMEOUT_MASK     0x00000800u
-#define GYB_L2_IRQ_UE_MASK             0x00000F00u
+#define GYB_L2_IRQ_UE_MASK             0x00000F02u
+
+/* Error counters and log */
+#define GYB_L2_SCRUB_INTERVAL          0x408u
+#define GYB_L2_SCRUB_INTERVAL_MASK     0x0000FFFFu
+#define GYB_L2_SCRUB_INTERVAL_RESET    64u
+#define GYB_L2_CE_COUNT                0x40Cu
+#define GYB_L2_UE_COUNT                0x410u
+#define GYB_L2_LOG_STATUS              0x414u
+#define GYB_L2_LOG_STATUS_COUNT_SHIFT     0u
+#define GYB_L2_LOG_STATUS_COUNT_MASK      0x0000000Fu
+#define GYB_L2_LOG_STATUS_OVERFLOW_SHIFT  16u
+#define GYB_L2_LOG_STATUS_OVERFLOW_MASK   0xFFFF0000u
+#define GYB_L2_LOG_DEPTH               8u
+#define GYB_L2_LOG_POP                 0x418u
+#define GYB_L2_LOG_POP_CLEAR_OVERFLOW_MASK 0x80000000u
+#define GYB_L2_LOG_HEAD0               0x41Cu
+#define GYB_L2_LOG_HEAD0_KIND_SHIFT    0u
+#define GYB_L2_LOG_HEAD0_KIND_MASK     0x0000000Fu
+#define GYB_L2_LOG_HEAD0_BANK_SHIFT    4u
+#define GYB_L2_LOG_HEAD0_BANK_MASK     0x00000030u
+#define GYB_L2_LOG_HEAD0_WAY_SHIFT     8u
+#define GYB_L2_LOG_HEAD0_WAY_MASK      0x00000F00u
+#define GYB_L2_LOG_HEAD0_WORD_SHIFT    12u
+#define GYB_L2_LOG_HEAD0_WORD_MASK     0x0000F000u
+#define GYB_L2_LOG_HEAD0_PART_SHIFT    16u
+#define GYB_L2_LOG_HEAD0_PART_MASK     0x00070000u
+#define GYB_L2_LOG_HEAD0_SET_SHIFT     24u
+#define GYB_L2_LOG_HEAD0_SET_MASK      0xFF000000u
+#define GYB_L2_LOG_ADDR_LO             0x420u
+#define GYB_L2_LOG_ADDR_LO_MASK        0xFFFFFFC0u
+#define GYB_L2_LOG_ADDR_HI             0x424u
+#define GYB_L2_LOG_ADDR_HI_MASK        0x000000FFu
+#define GYB_L2_LOG_SYNDROME            0x428u
+#define GYB_L2_LOG_SYNDROME_MASK       0x0000007Fu
+
+/* Error kinds in LOG_HEAD0.KIND */
+#define GYB_L2_ERR_TAG_CE              1u
+#define GYB_L2_ERR_TAG_UE              2u
+#define GYB_L2_ERR_TAG_LOST            3u
+#define GYB_L2_ERR_DATA_CE             4u
+#define GYB_L2_ERR_DATA_UE             5u
+#define GYB_L2_ERR_DATA_INVAL          6u
+#define GYB_L2_ERR_DATA_POISON         7u
+#define GYB_L2_ERR_WB_POISON           8u
+#define GYB_L2_ERR_FILL_RESP           9u
+#define GYB_L2_ERR_FILL_POISON         10u
+#define GYB_L2_ERR_RD_TIMEOUT          11u
+#define GYB_L2_ERR_WR_RESP             12u
+#define GYB_L2_ERR_WR_TIMEOUT          13u
+
+/* Injection; INJ_CMD START while BUSY answers PSLVERR */
+#define GYB_L2_INJ_LOC                 0x430u
+#define GYB_L2_INJ_LOC_BANK_SHIFT      0u
+#define GYB_L2_INJ_LOC_BANK_MASK       0x00000003u
+#define GYB_L2_INJ_LOC_WAY_SHIFT       8u
+#define GYB_L2_INJ_LOC_WAY_MASK        0x00000F00u
+#define GYB_L2_INJ_LOC_WORD_SHIFT      12u
+#define GYB_L2_INJ_LOC_WORD_MASK       0x0000F000u
+#define GYB_L2_INJ_LOC_SET_SHIFT       16u
+#define GYB_L2_INJ_LOC_SET_MASK        0x00FF0000u
+#define GYB_L2_INJ_LOC_TARGET_TAG_MASK 0x01000000u
+#define GYB_L2_INJ_FLIP_LO             0x434u
+#define GYB_L2_INJ_FLIP_HI             0x438u
+#define GYB_L2_INJ_FLIP_HI_MASK        0x00003FFFu
+#define GYB_L2_INJ_CMD                 0x43Cu
+#define GYB_L2_INJ_CMD_START_MASK      0x00000001u
+#define GYB_L2_INJ_CMD_BUSY_MASK       0x00000001u
+
+/* Retirement threshold and correction counters */
+#define GYB_L2_RETIRE_THRESH           0x440u
+#define GYB_L2_RETIRE_THRESH_MASK      0x0000FFFFu
+#define GYB_L2_CORR_COUNT(b, w)        (0x500u + 4u * (16u * (b) + (w)))
+#define GYB_L2_CORR_COUNT_MASK         0x0000FFFFu
+
+/* Lost-line records */
+#define GYB_L2_LOST_CLEAR              0x444u
+#define GYB_L2_LOST_CLEAR_BANKS_MASK   0x0000000Fu
+#define GYB_L2_LOST_STATUS             0x448u
+#define GYB_L2_LOST_STATUS_VALID_MASK(b)    (0xFu << (4u * (b)))
+#define GYB_L2_LOST_STATUS_OVERFLOW_MASK(b) (0x10000u << (b))
+#define GYB_L2_LOST_REC(b, r)          (0x480u + 4u * (4u * (b) + (r)))
+#define GYB_L2_LOST_REC_IDX_SHIFT      0u
+#define GYB_L2_LOST_REC_IDX_MASK       0x000000FFu
+#define GYB_L2_LOST_REC_MASK_SHIFT     8u
+#define GYB_L2_LOST_REC_MASK_MASK      0x0000FF00u
+#define GYB_L2_LOST_REC_VALID_MASK     0x80000000u
 
 #endif

@@ -287,6 +287,13 @@ module gyb_axi_master
       o_m_wuser
   )));
 
+  // Both beats of a line carry the line's poison
+  a_w_user_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_fire && !o_m_wlast |=> o_m_wvalid && $stable(
+      o_m_wuser
+  ));
+
   a_ar_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_push |-> o_ar_room);
 

@@ -24,40 +24,49 @@ module gyb_bank
     output stat_evt_t   o_stat,
     input  maint_ctx_t  i_mctx,
     output logic        o_maint_valid,
-    output maint_rsp_t  o_maint
+    output maint_rsp_t  o_maint,
+    output err_evt_t    o_err,
+    input  lost_tab_t   i_lost
 );
+
 
   // PIPELINE REGISTERS
   // Each stage carries the whole op and decision; the last stages read only part of them.
   /* verilator lint_off UNUSEDSIGNAL */
-  bank_op_t                   b4_op_r;
-  ctl_t                       b4_ctl_r;
+  bank_op_t                       b4_op_r;
+  ctl_t                           b4_ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       b1_valid_r;
-  logic                       b2_valid_r;
-  logic                       b3_valid_r;
-  logic                       b4_valid_r;
-  bank_op_t                   b1_op_r;
-  bank_op_t                   b2_op_r;
-  bank_op_t                   b3_op_r;
-  ctl_t                       b3_ctl_r;
-  way_mask_t                  b3_wmask_r;
-  way_mask_t                  b4_wmask_r;
-  tag_set_t                   b3_post_r;
-  tag_set_t                   b4_post_r;
+  logic                           b1_valid_r;
+  logic                           b2_valid_r;
+  logic                           b3_valid_r;
+  logic                           b4_valid_r;
+  bank_op_t                       b1_op_r;
+  bank_op_t                       b2_op_r;
+  bank_op_t                       b3_op_r;
+  ctl_t                           b3_ctl_r;
+  way_mask_t                      b3_wmask_r;
+  way_mask_t                      b4_wmask_r;
+  tag_set_t                       b3_post_r;
+  tag_set_t                       b4_post_r;
 
   // B0 TAG READ
-  tag_set_t                   ram_entry;
-  way_mask_t                  ram_single;
-  way_mask_t                  ram_double;
-  way_mask_t                  ram_pending_shadow;
-  way_mask_t                  ram_dirty_shadow;
-  tag_fwd_t  [FWD_STAGES-1:0] tag_fwd;
-  tag_fwd_t                   fwd3;
-  tag_fwd_t                   fwd4;
-  tag_fwd_t                   fwd5_r;
-  tag_fwd_t                   fwd6_r;
-  logic                       tag_we;
+  tag_set_t                       ram_entry;
+  way_mask_t                      ram_single;
+  way_mask_t                      ram_double;
+  way_mask_t                      ram_pending_shadow;
+  way_mask_t                      ram_dirty_shadow;
+  syndrome_set_t                  ram_syndrome;
+  tag_entry_t                     ram_raw;
+  tag_fwd_t      [FWD_STAGES-1:0] tag_fwd;
+  tag_fwd_t                       fwd3;
+  tag_fwd_t                       fwd4;
+  tag_fwd_t                       fwd5_r;
+  tag_fwd_t                       fwd6_r;
+  logic                           tag_we;
+  way_mask_t                      tag_wmask;
+  logic                           recheck_we4;
+  logic                           inj_tag_we4;
+  tag_entry_t                     b4_inj_raw_r;
 
   gyb_bank_tag u_tag (
       .i_clk           (i_clk),
@@ -70,10 +79,16 @@ module gyb_bank
       .o_double        (ram_double),
       .o_pending_shadow(ram_pending_shadow),
       .o_dirty_shadow  (ram_dirty_shadow),
+      .o_syndrome      (ram_syndrome),
+      .i_raw_rway      (b1_op_r.way),
+      .o_raw           (ram_raw),
       .i_we            (tag_we),
       .i_wset          (fwd4.set),
-      .i_wmask         (fwd4.mask),
-      .i_wentry        (fwd4.entry)
+      .i_wmask         (tag_wmask),
+      .i_wentry        (fwd4.entry),
+      .i_raw_we        (inj_tag_we4),
+      .i_raw_wway      (b4_ctl_r.way),
+      .i_raw_wentry    (b4_inj_raw_r)
   );
 
   // B1 PLRU READ
@@ -81,10 +96,12 @@ module gyb_bank
   plru_fwd_t [PLRU_FWD_STAGES-1:0] plru_fwd;
   plru_fwd_t                       plru3;
   plru_fwd_t                       plru4;
+  plru_fwd_t                       plru4_spec;
+  logic                            ue_hit4;
   plru_fwd_t                       plru5_r;
 
   assign tag_fwd  = {fwd6_r, fwd5_r, fwd4, fwd3};
-  assign plru_fwd = {plru5_r, plru4, plru3};
+  assign plru_fwd = {plru5_r, plru4_spec, plru3};
 
   gyb_bank_plru u_plru (
       .i_clk  (i_clk),
@@ -96,6 +113,20 @@ module gyb_bank
       .i_wway (plru4.way)
   );
 
+  // LOST LINES
+  logic lost_hit;
+  logic local_insert;
+
+  gyb_bank_lost u_lost (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_lost  (i_lost),
+      .i_addr1 (b1_op_r.addr),
+      .i_set2  (b2_op_r.set),
+      .i_insert(local_insert),
+      .o_hit   (lost_hit)
+  );
+
   // B2 LOOKUP
   logic       stage_free;
   ctl_t       lu_ctl;
@@ -103,6 +134,9 @@ module gyb_bank
   tag_set_t   lu_post;
   logic       lu_alloc_valid;
   alloc_req_t lu_alloc;
+  logic       lu_inj_young;
+  logic       lu_inj_fwd;
+  tag_data_t  lu_inj_entry;
   ctl_t       lk_ctl;
   way_mask_t  lk_wmask;
   tag_set_t   lk_post;
@@ -121,9 +155,11 @@ module gyb_bank
       .i_ram_double        (ram_double),
       .i_ram_pending_shadow(ram_pending_shadow),
       .i_ram_dirty_shadow  (ram_dirty_shadow),
+      .i_ram_syndrome      (ram_syndrome),
       .i_fwd               (tag_fwd),
       .i_plru              (plru_bits),
       .i_plru_fwd          (plru_fwd),
+      .i_plru_cancel       (ue_hit4),
       .i_claim_valid       (b3_valid_r && b3_ctl_r.claim),
       .i_claim_set         (b3_op_r.set),
       .i_claim_tag         (line_tag(b3_op_r.addr)),
@@ -131,9 +167,13 @@ module gyb_bank
       .i_claim_vic_tag     (b3_ctl_r.vic_tag),
       .i_stage_free        (stage_free),
       .i_retired           (i_mctx.retired),
+      .i_lost              (lost_hit),
       .o_ctl               (lu_ctl),
       .o_wmask             (lu_wmask),
       .o_post              (lu_post),
+      .o_inj_young         (lu_inj_young),
+      .o_inj_fwd           (lu_inj_fwd),
+      .o_inj_entry         (lu_inj_entry),
       .o_alloc_valid       (lu_alloc_valid),
       .o_alloc             (lu_alloc)
   );
@@ -188,6 +228,8 @@ module gyb_bank
     end
   end
 
+  assign local_insert = b2_valid_r && (lk_ctl.tag_err.kind == ERR_TAG_LOST);
+
   always_ff @(posedge i_clk) begin
     b1_op_r         <= i_op;
     b2_op_r         <= b1_op_r;
@@ -226,33 +268,93 @@ module gyb_bank
     plru3.way   = b3_ctl_r.way;
   end
 
+  // B3 INJECTION SOURCE
+  // A way an older op wrote after this op's tag read is taken from its write record. The op
+  // one ahead is in B4 now, with its claim decided.
+  logic                       b3_inj_young_r;
+  logic                       b3_inj_fwd_r;
+  logic                       inj_fwd3;
+  tag_data_t                  inj_entry3;
+  tag_data_t                  b3_inj_entry_r;
+  tag_entry_t                 b3_inj_raw_r;
+  logic       [TAG_CHK_W-1:0] inj_check3;
+  tag_entry_t                 inj_raw3;
+
+  always_ff @(posedge i_clk) begin
+    b3_inj_young_r <= lu_inj_young;
+    b3_inj_fwd_r   <= lu_inj_fwd;
+    b3_inj_entry_r <= lu_inj_entry;
+    b3_inj_raw_r   <= ram_raw;
+  end
+
+  gyb_secded_enc #(
+      .DATA_W(TAG_DATA_W)
+  ) u_inj_enc (
+      .i_data (inj_entry3),
+      .o_check(inj_check3)
+  );
+
+  always_comb begin
+    inj_fwd3   = b3_inj_fwd_r;
+    inj_entry3 = b3_inj_entry_r;
+    if (b3_inj_young_r && fwd4.valid && fwd4.mask[b3_op_r.way]) begin
+      inj_fwd3   = 1'b1;
+      inj_entry3 = fwd4.entry[b3_op_r.way];
+    end
+    inj_raw3 = b3_inj_raw_r;
+    if (inj_fwd3) begin
+      inj_raw3.pending_shadow = inj_entry3.pending;
+      inj_raw3.dirty_shadow   = inj_entry3.dirty;
+      inj_raw3.check          = inj_check3;
+      inj_raw3.data           = inj_entry3;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b4_inj_raw_r <= inj_raw3 ^ tag_entry_t'({2'b00, b3_op_r.flip});
+  end
+
   // B3 DATA ACCESS AND B4 DECODE
-  line_t      dline;
-  // Corrected words are reported by the error unit, which is not part of this build.
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_mask_t dsingle;
-  /* verilator lint_on UNUSEDSIGNAL */
-  word_mask_t ddouble;
-  logic       b5_wr_r;
-  row_t       b5_row_r;
-  word_mask_t b5_word_we_r;
-  line_t      b5_wline_r;
+  line_t                          dline;
+  word_mask_t                     dsingle;
+  word_mask_t                     ddouble;
+  word_syndrome_t                 dsyndrome;
+  raw_row_t                       draw;
+  logic                           b5_wr_r;
+  row_t                           b5_row_r;
+  word_mask_t                     b5_word_we_r;
+  line_t                          b5_wline_r;
+  logic                           b5_raw_r;
+  logic           [WORD_CW_W-1:0] b5_raw_word_r;
 
   gyb_bank_data u_data (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_rd3     (b3_valid_r && b3_ctl_r.rd_b3),
-      .i_wr3     (b3_valid_r && b3_ctl_r.wr_b3),
-      .i_row3    ({b3_op_r.set, b3_ctl_r.way}),
-      .i_line3   (b3_op_r.data),
-      .o_line    (dline),
-      .o_single  (dsingle),
-      .o_double  (ddouble),
-      .i_wr5     (b5_wr_r),
-      .i_row5    (b5_row_r),
-      .i_word_we5(b5_word_we_r),
-      .i_line5   (b5_wline_r)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd3      (b3_valid_r && b3_ctl_r.rd_b3),
+      .i_wr3      (b3_valid_r && b3_ctl_r.wr_b3),
+      .i_row3     ({b3_op_r.set, b3_ctl_r.way}),
+      .i_line3    (b3_op_r.data),
+      .o_line     (dline),
+      .o_single   (dsingle),
+      .o_double   (ddouble),
+      .o_syndrome (dsyndrome),
+      .o_raw      (draw),
+      .i_wr5      (b5_wr_r),
+      .i_row5     (b5_row_r),
+      .i_word_we5 (b5_word_we_r),
+      .i_line5    (b5_wline_r),
+      .i_raw5     (b5_raw_r),
+      .i_raw_word5(b5_raw_word_r)
   );
+
+  // Decode flags count only for an op that read its row in B3.
+  logic       rd4;
+  word_mask_t dd4;
+  word_mask_t ds4;
+
+  assign rd4 = b4_valid_r && b4_ctl_r.rd_b3;
+  assign dd4 = rd4 ? ddouble : '0;
+  assign ds4 = rd4 ? dsingle : '0;
 
   // B4 ANSWER
   logic alloc4;
@@ -260,6 +362,8 @@ module gyb_bank
   logic first4;
   logic touch4;
   logic claim4;
+  logic read_hit4;
+  logic vic_push4;
   act_e act4;
 
   // The B3 and B4 controls keep no reset, so an op caught in B2 by a short reset reaches B4
@@ -269,10 +373,16 @@ module gyb_bank
   assign park4 = alloc4 && (i_ans.ans == ANS_PARK);
   assign first4 = !b4_op_r.replay;
   assign claim4 = b4_ctl_r.claim && grant4;
+  assign read_hit4 = (act4 == ACT_HIT) && !b4_ctl_r.is_write;
+  // A read hit whose data has a double-bit error is not conclusive: it is refused, and its
+  // PLRU touch is withdrawn.
+  assign ue_hit4 = read_hit4 && !b4_ctl_r.hit_poison && (dd4 != '0);
+  assign vic_push4 = grant4 && b4_ctl_r.vic_dirty;
   assign touch4 = b4_valid_r && b4_ctl_r.touch &&
       (!b4_ctl_r.touch_cond || ((b4_ctl_r.kind == ALLOC_SECONDARY) ? park4 : grant4));
 
   // B4 TAG AND PLRU WRITE
+  // A recheck holds its set, so its late write needs no forwarding.
   always_comb begin
     fwd4.set   = b4_op_r.set;
     fwd4.mask  = b4_wmask_r;
@@ -281,33 +391,42 @@ module gyb_bank
       fwd4.mask                = b4_wmask_r | way_bit(b4_ctl_r.way);
       fwd4.entry[b4_ctl_r.way] = b4_ctl_r.claim_entry;
     end
-    fwd4.valid  = b4_valid_r && (fwd4.mask != '0);
-    plru4.valid = touch4;
-    plru4.set   = b4_op_r.set;
-    plru4.way   = b4_ctl_r.way;
+    fwd4.valid       = b4_valid_r && (fwd4.mask != '0);
+    plru4_spec.valid = touch4;
+    plru4_spec.set   = b4_op_r.set;
+    plru4_spec.way   = b4_ctl_r.way;
+    plru4            = plru4_spec;
+    plru4.valid      = touch4 && !ue_hit4;
   end
 
-  assign tag_we = fwd4.valid;
-  assign maint_poison4 = b4_ctl_r.vic_poison || (ddouble != '0);
+  assign recheck_we4 = b4_valid_r && (b4_op_r.op == OP_RECHECK) && b4_ctl_r.chk_line && (dd4 != '0);
+  assign inj_tag_we4 = b4_valid_r && (b4_op_r.op == OP_INJECT) && b4_op_r.target_tag;
+  assign tag_we = fwd4.valid || recheck_we4;
+  assign tag_wmask = fwd4.mask | (recheck_we4 ? way_bit(b4_ctl_r.way) : '0);
+  assign maint_poison4 = b4_ctl_r.vic_poison || (dd4 != '0);
 
   // B4 RESULT
-  word_mask_t  word_any4;
-  word_mask_t  word_all4;
-  word_mask_t  bad_words4;
-  logic        rsp_valid4;
-  bank_rsp_t   rsp4;
-  line_t       line4;
-  logic        concl4;
-  logic        hit4;
-  logic        evict4;
-  logic        wr4;
-  word_mask_t  word_we4;
-  line_t       wline4;
-  logic        push4;
-  stage_line_t stage4;
+  word_mask_t                  word_any4;
+  word_mask_t                  word_all4;
+  word_mask_t                  bad_words4;
+  logic                        rsp_valid4;
+  bank_rsp_t                   rsp4;
+  line_t                       line4;
+  logic                        concl4;
+  logic                        hit4;
+  logic                        evict4;
+  logic                        wr4;
+  word_mask_t                  word_we4;
+  line_t                       wline4;
+  logic                        raw4;
+  logic        [WORD_CW_W-1:0] raw_word4;
+  logic                        push4;
+  stage_line_t                 stage4;
+  word_mask_t                  word_sel4;
 
   assign word_any4 = words_any(b4_op_r.strb);
   assign word_all4 = words_all(b4_op_r.strb);
+  assign word_sel4 = word_mask_t'(1) << b4_op_r.word;
 
   always_comb begin
     rsp_valid4     = 1'b0;
@@ -326,6 +445,8 @@ module gyb_bank
     wr4            = 1'b0;
     word_we4       = '0;
     wline4         = b4_op_r.data;
+    raw4           = 1'b0;
+    raw_word4      = draw[b4_op_r.word] ^ b4_op_r.flip[WORD_CW_W-1:0];
     bad_words4     = '0;
     push4          = 1'b0;
     stage4         = '0;
@@ -339,18 +460,23 @@ module gyb_bank
         concl4     = first4;
         hit4       = 1'b1;
         if (!b4_ctl_r.is_write) begin
-          if (b4_ctl_r.hit_poison || (ddouble != '0)) begin
+          if (b4_ctl_r.hit_poison) begin
             rsp4.resp = RESP_SLVERR;
+          end else if (ue_hit4) begin
+            rsp4.res = RES_RETRY;
+            concl4   = 1'b0;
+            hit4     = 1'b0;
           end
         end else if (b4_op_r.full) begin
           wr4      = 1'b1;
           word_we4 = '1;
         end else begin
-          // A word that must keep old bytes but cannot be read stays as it is.
+          // Every readable word is rewritten, which also corrects single-bit errors. A word
+          // that must keep old bytes but cannot be read stays as it is.
           wr4        = 1'b1;
           wline4     = byte_merge(b4_op_r.data, dline, b4_op_r.strb);
-          bad_words4 = word_any4 & ~word_all4 & ddouble;
-          word_we4   = word_any4 & ~bad_words4;
+          bad_words4 = word_any4 & ~word_all4 & dd4;
+          word_we4   = ~(dd4 & ~word_all4);
           if (bad_words4 != '0) begin
             rsp4.resp = RESP_SLVERR;
           end
@@ -361,6 +487,7 @@ module gyb_bank
         rsp_valid4 = 1'b1;
         rsp4.res   = RES_DONE;
         rsp4.resp  = RESP_SLVERR;
+        concl4     = first4;
       end
 
       ACT_RETRY: begin
@@ -403,7 +530,7 @@ module gyb_bank
             endcase
             if (b4_ctl_r.vic_dirty) begin
               push4         = 1'b1;
-              stage4.poison = b4_ctl_r.vic_poison || (ddouble != '0);
+              stage4.poison = maint_poison4;
             end
           end
           ANS_PARK: begin
@@ -426,7 +553,7 @@ module gyb_bank
       ACT_WBACK: begin
         if (grant4) begin
           push4         = 1'b1;
-          stage4.poison = b4_ctl_r.vic_poison || (ddouble != '0);
+          stage4.poison = maint_poison4;
         end
       end
 
@@ -445,7 +572,7 @@ module gyb_bank
           // stays as it is.
           wr4        = 1'b1;
           wline4     = byte_merge(dline, b4_op_r.data, b4_op_r.strb);
-          bad_words4 = word_any4 & ddouble;
+          bad_words4 = word_any4 & dd4;
           word_we4   = ~bad_words4;
           if (bad_words4 != '0) begin
             rsp4.resp = RESP_SLVERR;
@@ -456,12 +583,42 @@ module gyb_bank
       end
 
       default: begin
+        // Correction: the re-read word is written back unless it became unreadable.
+        if (b4_valid_r && (b4_op_r.op == OP_CORRECT) && ((word_sel4 & dd4) == '0)) begin
+          wr4      = 1'b1;
+          word_we4 = word_sel4;
+          wline4   = dline;
+        end
+        if (b4_valid_r && (b4_op_r.op == OP_INJECT) && !b4_op_r.target_tag) begin
+          wr4      = 1'b1;
+          raw4     = 1'b1;
+          word_we4 = word_sel4;
+        end
       end
     endcase
 
     rsp4.concl = concl4;
     rsp4.hit   = concl4 && hit4;
   end
+
+  // B4 ERROR EVENT
+  gyb_bank_event #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_event (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (b4_valid_r),
+      .i_op       (b4_op_r),
+      .i_ctl      (b4_ctl_r),
+      .i_act      (act4),
+      .i_double   (dd4),
+      .i_single   (ds4),
+      .i_syndrome (dsyndrome),
+      .i_bad_words(bad_words4),
+      .i_vic_push (vic_push4),
+      .i_poison   (maint_poison4),
+      .o_err      (o_err)
+  );
 
   // B5 REGISTERS
   logic        b5_rsp_valid_r;
@@ -477,6 +634,7 @@ module gyb_bank
       b5_stat_r      <= '0;
       b5_push_r      <= 1'b0;
       b5_wr_r        <= 1'b0;
+      b5_raw_r       <= 1'b0;
       fwd5_r.valid   <= 1'b0;
       fwd6_r.valid   <= 1'b0;
       plru5_r.valid  <= 1'b0;
@@ -489,6 +647,7 @@ module gyb_bank
       b5_stat_r.evict <= concl4 && evict4;
       b5_push_r       <= push4;
       b5_wr_r         <= wr4;
+      b5_raw_r        <= raw4;
       fwd5_r.valid    <= fwd4.valid;
       fwd6_r.valid    <= fwd5_r.valid;
       plru5_r.valid   <= plru4.valid;
@@ -496,20 +655,21 @@ module gyb_bank
   end
 
   always_ff @(posedge i_clk) begin
-    b5_rsp_r     <= rsp4;
-    b5_line_r    <= line4;
-    b5_stage_r   <= stage4;
-    b5_row_r     <= {b4_op_r.set, b4_ctl_r.way};
-    b5_word_we_r <= word_we4;
-    b5_wline_r   <= wline4;
-    fwd5_r.set   <= fwd4.set;
-    fwd5_r.mask  <= fwd4.mask;
-    fwd5_r.entry <= fwd4.entry;
-    fwd6_r.set   <= fwd5_r.set;
-    fwd6_r.mask  <= fwd5_r.mask;
-    fwd6_r.entry <= fwd5_r.entry;
-    plru5_r.set  <= plru4.set;
-    plru5_r.way  <= plru4.way;
+    b5_rsp_r      <= rsp4;
+    b5_line_r     <= line4;
+    b5_stage_r    <= stage4;
+    b5_row_r      <= {b4_op_r.set, b4_ctl_r.way};
+    b5_word_we_r  <= word_we4;
+    b5_wline_r    <= wline4;
+    b5_raw_word_r <= raw_word4;
+    fwd5_r.set    <= fwd4.set;
+    fwd5_r.mask   <= fwd4.mask;
+    fwd5_r.entry  <= fwd4.entry;
+    fwd6_r.set    <= fwd5_r.set;
+    fwd6_r.mask   <= fwd5_r.mask;
+    fwd6_r.entry  <= fwd5_r.entry;
+    plru5_r.set   <= plru4.set;
+    plru5_r.way   <= plru4.way;
   end
 
   // B5 OUTPUTS
@@ -569,6 +729,31 @@ module gyb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.valid |-> o_stat.hit != o_stat.miss);
   a_idle_b4_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !b4_valid_r |-> !rsp_valid4 && !wr4 && !push4);
+  a_event_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> o_err.kind inside {
+      ERR_TAG_CE, ERR_TAG_UE, ERR_TAG_LOST, ERR_DATA_CE, ERR_DATA_UE, ERR_DATA_INVAL,
+      ERR_DATA_POISON, ERR_WB_POISON});
+  a_event_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!o_err.fix_req || (o_err.kind == ERR_DATA_CE)) &&
+      (!o_err.recheck_req || (o_err.kind == ERR_DATA_UE)));
+  a_no_bad_read_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_valid4 && read_hit4 && (rsp4.res == RES_DONE) && (rsp4.resp == RESP_OKAY) |-> dd4 == '0);
+  a_refused_read_not_concl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ue_hit4 |-> rsp4.res == RES_RETRY && !concl4 && !plru4.valid);
+  a_inject_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b4_valid_r && (b4_op_r.op == OP_INJECT) |-> !rsp_valid4 && !push4 && !tag_we ##1 !o_err.valid);
+  a_scrub_writes_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b4_valid_r && (b4_op_r.op == OP_SCRUB) |-> !rsp_valid4 && !wr4 && !push4 && !touch4);
+  a_late_tag_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (recheck_we4 || inj_tag_we4) |-> b4_op_r.hold_set && !(inj_tag_we4 && fwd4.valid));
+  a_stage_poison_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push4 && stage4.poison |=> o_err.valid);
   a_tag_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_we |-> !$isunknown(fwd4.mask));
 `endif

@@ -114,7 +114,7 @@ module gyb_bank_arb
   function automatic bank_op_t map_iop(iop_t iop, cfg_t cfg, maint_restrict_t limits);
     bank_op_t op;
     logic     twice;
-    twice          = (iop.op == OP_CORRECT) || (iop.op == OP_INJECT);
+    twice          = iop.op inside {OP_CORRECT, OP_INJECT, OP_RECHECK};
     op             = blank_op();
     op.op          = iop.op;
     op.cmo         = iop.cmo;

@@ -3,22 +3,26 @@ module gyb_bank_data
   import gyb_pkg::*;
   import gyb_bank_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // B3
-    input  logic       i_rd3,
-    input  logic       i_wr3,
-    input  row_t       i_row3,
-    input  line_t      i_line3,
+    input  logic                           i_rd3,
+    input  logic                           i_wr3,
+    input  row_t                           i_row3,
+    input  line_t                          i_line3,
     // B4
-    output line_t      o_line,
-    output word_mask_t o_single,
-    output word_mask_t o_double,
+    output line_t                          o_line,
+    output word_mask_t                     o_single,
+    output word_mask_t                     o_double,
+    output word_syndrome_t                 o_syndrome,
+    output raw_row_t                       o_raw,
     // B5
-    input  logic       i_wr5,
-    input  row_t       i_row5,
-    input  word_mask_t i_word_we5,
-    input  line_t      i_line5
+    input  logic                           i_wr5,
+    input  row_t                           i_row5,
+    input  word_mask_t                     i_word_we5,
+    input  line_t                          i_line5,
+    input  logic                           i_raw5,
+    input  logic           [WORD_CW_W-1:0] i_raw_word5
 );
 
   localparam int unsigned ROWS = NUM_SETS * NUM_WAYS;
@@ -55,10 +59,6 @@ module gyb_bank_data
     logic [WORD_CHK_W-1:0] check;
     logic [    WORD_W-1:0] rdata;
     logic [WORD_CHK_W-1:0] rcheck;
-    // The syndrome goes to the error unit, which is not part of this build.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [WORD_CHK_W-1:0] syndrome;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     gyb_secded_enc #(
         .DATA_W(WORD_W)
@@ -67,7 +67,10 @@ module gyb_bank_data
         .o_check(check)
     );
 
-    assign ram_wdata[i*WORD_CW_W+:WORD_CW_W] = {check, wline[i*WORD_W+:WORD_W]};
+    // An injection writes its raw codeword, bypassing the encoder.
+    assign ram_wdata[i*WORD_CW_W+:WORD_CW_W] = (i_wr5 && i_raw5) ? i_raw_word5 :
+        {check, wline[i*WORD_W+:WORD_W]};
+    assign o_raw[i] = ram_rdata[i*WORD_CW_W+:WORD_CW_W];
     assign rdata = ram_rdata[i*WORD_CW_W+:WORD_W];
     assign rcheck = ram_rdata[i*WORD_CW_W+WORD_W+:WORD_CHK_W];
 
@@ -78,7 +81,7 @@ module gyb_bank_data
         .i_data    (rdata),
         .i_check   (rcheck),
         .o_data    (o_line[i*WORD_W+:WORD_W]),
-        .o_syndrome(syndrome),
+        .o_syndrome(o_syndrome[i]),
         .o_single  (o_single[i]),
         .o_double  (o_double[i])
     );
@@ -102,6 +105,8 @@ module gyb_bank_data
 `ifndef SYNTHESIS
   a_slot_conflict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr5 |-> !i_rd3 && !i_wr3);
+  a_raw_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr5 && i_raw5 |-> $onehot(i_word_we5));
   a_b3_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd3 && i_wr3));
 `endif

@@ -5,60 +5,78 @@ module gyb_bank_lookup
 #(
     parameter int unsigned BANK_INDEX = 0
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_valid,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_valid,
     // Data, maintenance and error fields of the op are used in later stages.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bank_op_t                         i_op,
+    input  bank_op_t                            i_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tag_set_t                         i_ram_entry,
-    input  way_mask_t                        i_ram_single,
-    input  way_mask_t                        i_ram_double,
-    input  way_mask_t                        i_ram_pending_shadow,
-    input  way_mask_t                        i_ram_dirty_shadow,
-    input  tag_fwd_t   [     FWD_STAGES-1:0] i_fwd,
-    input  plru_t                            i_plru,
-    input  plru_fwd_t  [PLRU_FWD_STAGES-1:0] i_plru_fwd,
-    input  logic                             i_claim_valid,
-    input  set_t                             i_claim_set,
-    input  tag_t                             i_claim_tag,
-    input  logic                             i_claim_vic_valid,
-    input  tag_t                             i_claim_vic_tag,
-    input  logic                             i_stage_free,
-    input  way_mask_t                        i_retired,
-    output ctl_t                             o_ctl,
-    output way_mask_t                        o_wmask,
-    output tag_set_t                         o_post,
-    output logic                             o_alloc_valid,
-    output alloc_req_t                       o_alloc
+    input  tag_set_t                            i_ram_entry,
+    input  way_mask_t                           i_ram_single,
+    input  way_mask_t                           i_ram_double,
+    input  way_mask_t                           i_ram_pending_shadow,
+    input  way_mask_t                           i_ram_dirty_shadow,
+    input  syndrome_set_t                       i_ram_syndrome,
+    input  tag_fwd_t      [     FWD_STAGES-1:0] i_fwd,
+    input  plru_t                               i_plru,
+    input  plru_fwd_t     [PLRU_FWD_STAGES-1:0] i_plru_fwd,
+    input  logic                                i_plru_cancel,
+    input  logic                                i_claim_valid,
+    input  set_t                                i_claim_set,
+    input  tag_t                                i_claim_tag,
+    input  logic                                i_claim_vic_valid,
+    input  tag_t                                i_claim_vic_tag,
+    input  logic                                i_stage_free,
+    input  way_mask_t                           i_retired,
+    input  logic                                i_lost,
+    output ctl_t                                o_ctl,
+    output way_mask_t                           o_wmask,
+    output tag_set_t                            o_post,
+    output logic                                o_inj_young,
+    output logic                                o_inj_fwd,
+    output tag_data_t                           o_inj_entry,
+    output logic                                o_alloc_valid,
+    output alloc_req_t                          o_alloc
 );
 
   localparam bank_t BANK = bank_t'(BANK_INDEX);
+  localparam int unsigned PLRU_B4 = 1;  // forwarding stage whose touch may still be cancelled
 
   tag_t tag;
   logic is_write;
   logic is_port;
   logic is_fill;
+  logic is_scrub;
+  logic is_recheck;
+  logic is_correct;
+  logic is_inject;
   logic first;
   logic merge;
 
-  assign tag      = line_tag(i_op.addr);
-  assign is_write = (i_op.op == OP_WRITE);
-  assign is_port  = (i_op.op == OP_READ) || is_write;
-  assign is_fill  = (i_op.op == OP_FILL);
-  assign first    = !i_op.replay;
-  assign merge    = i_op.prim_valid && i_op.prim_write;
+  assign tag        = line_tag(i_op.addr);
+  assign is_write   = (i_op.op == OP_WRITE);
+  assign is_port    = (i_op.op == OP_READ) || is_write;
+  assign is_fill    = (i_op.op == OP_FILL);
+  assign is_scrub   = (i_op.op == OP_SCRUB);
+  assign is_recheck = (i_op.op == OP_RECHECK);
+  assign is_correct = (i_op.op == OP_CORRECT);
+  assign is_inject  = (i_op.op == OP_INJECT);
+  assign first      = !i_op.replay;
+  assign merge      = i_op.prim_valid && i_op.prim_write;
 
   // TAG VIEW
   // Ways written by older ops still in B3 to B6 come from their write records, youngest
-  // first. Only ways read from the array carry error flags.
+  // first. Only ways read from the array carry error flags. An injection reads raw entries
+  // and checks nothing.
   logic      [FWD_STAGES-1:0] fwd_set;
   way_mask_t                  fwd_way;
   way_mask_t                  fix;
+  way_mask_t                  dbl;
   way_mask_t                  kill;
   way_mask_t                  bad;
   way_mask_t                  lost;
+  tag_set_t                   fview;
   tag_set_t                   view;
 
   always_comb begin
@@ -67,22 +85,23 @@ module gyb_bank_lookup
     end
     for (int w = 0; w < NUM_WAYS; w++) begin
       fwd_way[w] = 1'b0;
-      view[w]    = i_ram_entry[w];
+      fview[w]   = i_ram_entry[w];
       for (int s = FWD_STAGES - 1; s >= 0; s--) begin
         if (fwd_set[s] && i_fwd[s].mask[w]) begin
           fwd_way[w] = 1'b1;
-          view[w]    = i_fwd[s].entry[w];
+          fview[w]   = i_fwd[s].entry[w];
         end
       end
-      fix[w]  = !fwd_way[w] && i_ram_single[w];
-      kill[w] = !fwd_way[w] && i_ram_double[w] && !i_ram_pending_shadow[w];
-      bad[w]  = !fwd_way[w] && i_ram_double[w] && i_ram_pending_shadow[w];
+      view[w] = fview[w];
+      fix[w]  = !fwd_way[w] && i_ram_single[w] && !is_inject;
+      dbl[w]  = !fwd_way[w] && i_ram_double[w] && !is_inject;
       // A retired way holds nothing, and its tag errors are ignored.
       if (i_retired[w]) begin
-        fix[w]  = 1'b0;
-        kill[w] = 1'b0;
-        bad[w]  = 1'b0;
+        fix[w] = 1'b0;
+        dbl[w] = 1'b0;
       end
+      kill[w] = dbl[w] && !i_ram_pending_shadow[w];
+      bad[w]  = dbl[w] && i_ram_pending_shadow[w];
       lost[w] = kill[w] && i_ram_dirty_shadow[w];
       // An unreadable pending way keeps its MSHR: it matches nothing and stays pending.
       if (kill[w] || i_retired[w]) begin
@@ -94,6 +113,38 @@ module gyb_bank_lookup
       end
     end
   end
+
+  // TAG ERROR
+  // One event per op: a lost line first, then any double-bit way, then a single-bit way, each
+  // the lowest. Only the reported unreadable way is written invalid, so that every one is
+  // reported; with several of them a port op replays.
+  tag_err_t  terr;
+  way_mask_t rep_kill;
+  logic      multi;
+
+  always_comb begin
+    terr      = '0;
+    terr.kind = ERR_NONE;
+    if (|lost) begin
+      terr.kind = ERR_TAG_LOST;
+      terr.way  = lowest_way(lost);
+    end else if (|dbl) begin
+      terr.kind = ERR_TAG_UE;
+      terr.way  = lowest_way(dbl);
+    end else if (|fix) begin
+      terr.kind = ERR_TAG_CE;
+      terr.way  = lowest_way(fix);
+    end
+    terr.valid    = (terr.kind != ERR_NONE);
+    terr.syndrome = i_ram_syndrome[terr.way];
+    terr.part     = (is_port || is_fill) ? i_op.part : i_ram_entry[terr.way].owner;
+    if (terr.kind == ERR_TAG_CE) begin
+      terr.addr = {i_ram_entry[terr.way].tag, BANK};
+    end
+    rep_kill = (terr.kind != ERR_TAG_CE) ? (kill & way_bit(terr.way)) : '0;
+  end
+
+  assign multi = several(dbl);
 
   // MATCH
   way_mask_t valid_w;
@@ -116,16 +167,37 @@ module gyb_bank_lookup
   assign hit_way = way_index(match);
 
   // PLRU VIEW
-  plru_t plru_view;
+  // The touch of a read hit in B4 is withdrawn when its data turns out unreadable, so the
+  // victim is picked both ways and chosen late.
+  plru_t plru_old;
+  plru_t plru_with;
+  plru_t plru_without;
+  way_t  pick_with;
+  way_t  pick_without;
+  way_t  plru_way;
+  logic  b4_same;
 
   always_comb begin
-    plru_view = i_plru;
-    for (int s = PLRU_FWD_STAGES - 1; s >= 0; s--) begin
+    plru_old = i_plru;
+    for (int s = PLRU_FWD_STAGES - 1; s > PLRU_B4; s--) begin
       if (i_plru_fwd[s].valid && (i_plru_fwd[s].set == i_op.set)) begin
-        plru_view = plru_touch(plru_view, i_plru_fwd[s].way);
+        plru_old = plru_touch(plru_old, i_plru_fwd[s].way);
+      end
+    end
+    b4_same = i_plru_fwd[PLRU_B4].valid && (i_plru_fwd[PLRU_B4].set == i_op.set);
+    plru_with = b4_same ? plru_touch(plru_old, i_plru_fwd[PLRU_B4].way) : plru_old;
+    plru_without = plru_old;
+    for (int s = PLRU_B4 - 1; s >= 0; s--) begin
+      if (i_plru_fwd[s].valid && (i_plru_fwd[s].set == i_op.set)) begin
+        plru_with    = plru_touch(plru_with, i_plru_fwd[s].way);
+        plru_without = plru_touch(plru_without, i_plru_fwd[s].way);
       end
     end
   end
+
+  assign pick_with    = plru_pick(plru_with, i_op.alloc_mask);
+  assign pick_without = plru_pick(plru_without, i_op.alloc_mask);
+  assign plru_way     = (b4_same && i_plru_cancel) ? pick_without : pick_with;
 
   // VICTIM
   way_mask_t free_w;
@@ -135,7 +207,7 @@ module gyb_bank_lookup
   logic      claim_hit;
 
   assign free_w = i_op.alloc_mask & ~valid_w & ~pending_w;
-  assign vic_way = (|free_w) ? lowest_way(free_w) : plru_pick(plru_view, i_op.alloc_mask);
+  assign vic_way = (|free_w) ? lowest_way(free_w) : plru_way;
   assign vic = view[vic_way];
   assign need_wb = vic.valid && vic.dirty;
 
@@ -143,15 +215,26 @@ module gyb_bank_lookup
   assign claim_hit = i_claim_valid && (i_claim_set == i_op.set) &&
       ((i_claim_tag == tag) || (i_claim_vic_valid && (i_claim_vic_tag == tag)));
 
+  // A miss in a set that lost a dirty line, or under a lost-line record, is refused.
+  logic lost_miss;
+
+  assign lost_miss = (|lost) || i_lost;
+
   // DECISION
+  tag_data_t chk;
+
+  assign chk = view[i_op.way];
+
   always_comb begin
-    o_ctl          = '0;
-    o_ctl.act      = ACT_NONE;
-    o_ctl.kind     = ALLOC_MISS;
-    o_ctl.is_write = is_write;
-    o_post         = view;
-    o_wmask        = fix | kill;
-    o_alloc_valid  = 1'b0;
+    o_ctl           = '0;
+    o_ctl.act       = ACT_NONE;
+    o_ctl.kind      = ALLOC_MISS;
+    o_ctl.is_write  = is_write;
+    o_ctl.tag_retry = (|fix) || multi;
+    o_ctl.tag_err   = terr;
+    o_post          = view;
+    o_wmask         = fix | rep_kill;
+    o_alloc_valid   = 1'b0;
 
     if (is_fill) begin
       o_ctl.act      = ACT_FILL;
@@ -166,7 +249,8 @@ module gyb_bank_lookup
       end else if (i_op.install) begin
         o_wmask                 = o_wmask | way_bit(i_op.way);
         o_post[i_op.way]        = '0;
-        o_post[i_op.way].poison = i_op.poison;
+        // Poison from DRAM stays unless the primary's bytes replace the whole line.
+        o_post[i_op.way].poison = i_op.poison && !(merge && (&i_op.strb));
         o_post[i_op.way].dirty  = merge;
         o_post[i_op.way].valid  = 1'b1;
         o_post[i_op.way].owner  = i_op.part;
@@ -176,9 +260,7 @@ module gyb_bank_lookup
         o_ctl.wr_b3             = !merge;
       end
     end else if (is_port) begin
-      if (|lost) begin
-        o_ctl.act = ACT_LOST;
-      end else if (claim_hit) begin
+      if (o_ctl.tag_retry || claim_hit) begin
         o_ctl.act = ACT_RETRY;
       end else if (|hit_v) begin
         o_ctl.act        = ACT_HIT;
@@ -199,6 +281,8 @@ module gyb_bank_lookup
         o_ctl.way        = hit_way;
         o_ctl.touch      = first;
         o_ctl.touch_cond = 1'b1;
+      end else if (lost_miss) begin
+        o_ctl.act = ACT_LOST;
       end else if (i_op.alloc_mask == '0) begin
         if (!is_write) begin
           o_ctl.act  = ACT_ALLOC;
@@ -224,6 +308,7 @@ module gyb_bank_lookup
         o_ctl.vic_dirty         = need_wb;
         o_ctl.vic_poison        = vic.poison;
         o_ctl.vic_tag           = vic.tag;
+        o_ctl.vic_owner         = vic.owner;
         o_ctl.stage_rsv         = need_wb;
         o_ctl.touch             = first;
         o_ctl.touch_cond        = 1'b1;
@@ -239,13 +324,49 @@ module gyb_bank_lookup
         end
       end
       o_alloc_valid = (o_ctl.act == ACT_ALLOC);
+    end else if (is_scrub || is_recheck || is_correct || is_inject) begin
+      o_ctl.way = i_op.way;
+      o_ctl.line_dirty = chk.dirty;
+      o_ctl.line_poison = chk.poison;
+      o_ctl.line_tag = chk.tag;
+      o_ctl.line_owner = chk.owner;
+      // Only a valid line's data is checked. A recheck acts only on the line it was asked
+      // about, and leaves a way with a tag single-bit error to the next read.
+      o_ctl.chk_line    = chk.valid &&
+          (is_scrub || (is_recheck && (chk.tag == tag) && !fix[i_op.way]));
+      o_ctl.rd_b3 = is_correct || (is_inject && !i_op.target_tag) || o_ctl.chk_line;
+      // The recheck's tag write is enabled in B4 once the data decode is known.
+      if (is_recheck && o_ctl.chk_line) begin
+        o_post[i_op.way] = '0;
+        if (chk.dirty) begin
+          o_post[i_op.way]        = chk;
+          o_post[i_op.way].poison = 1'b1;
+        end
+      end
     end
 
     if (!i_valid) begin
       o_ctl.act       = ACT_NONE;
       o_ctl.stage_rsv = 1'b0;
+      o_ctl.tag_err   = '0;
+      o_ctl.chk_line  = 1'b0;
       o_wmask         = '0;
       o_alloc_valid   = 1'b0;
+    end
+  end
+
+  // INJECTION SOURCE
+  // A way written by an older op in flight has no raw entry in the array yet. The op in B3
+  // may still be refused its claim, so its record is left to B3 and the older ones kept.
+  always_comb begin
+    o_inj_young = fwd_set[0] && i_fwd[0].mask[i_op.way];
+    o_inj_fwd   = 1'b0;
+    o_inj_entry = i_ram_entry[i_op.way];
+    for (int s = FWD_STAGES - 1; s > 0; s--) begin
+      if (fwd_set[s] && i_fwd[s].mask[i_op.way]) begin
+        o_inj_fwd   = 1'b1;
+        o_inj_entry = i_fwd[s].entry[i_op.way];
+      end
     end
   end
 
@@ -280,13 +401,26 @@ module gyb_bank_lookup
       o_alloc_valid && (o_ctl.kind == ALLOC_VICPEND) |-> i_op.alloc_mask[o_ctl.way]);
   a_known_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> is_port || is_fill || (i_op.op
-      inside {OP_PROBE, OP_WBACK, OP_TINIT}));
+      inside {OP_PROBE, OP_WBACK, OP_TINIT, OP_SCRUB, OP_RECHECK, OP_CORRECT, OP_INJECT}));
   a_fill_way_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && is_fill && i_op.install && !bad[i_op.way] |->
       view[i_op.way].pending && (view[i_op.way].tag == tag));
   a_wb_needs_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl.stage_rsv |-> i_stage_free);
+  a_replay_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && is_port && o_ctl.tag_retry |-> !o_alloc_valid && !o_ctl.touch);
+  a_one_unreadable_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_wmask & dbl & ~fwd_way
+  ) || is_fill);
+  a_inject_checks_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && is_inject |-> o_wmask == '0 && !o_ctl.tag_err.valid && !o_alloc_valid);
+  a_lost_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && (o_ctl.act == ACT_LOST) |-> !o_alloc_valid && !o_ctl.touch);
 `endif
 
 endmodule

@@ -117,10 +117,12 @@ module gyb_bank_maint
   logic      wb_go;
   logic      wb_stall;
 
-  assign wb_line  = view[i_op.way];
-  assign wb_cand  = aff_dirty[i_op.way];
-  assign wb_go    = is_wback && wb_cand && i_stage_free;
-  assign wb_stall = is_wback && ((wb_cand && !i_stage_free) || claimed[i_op.way]);
+  // A tag error that makes a port op replay makes a writeback retry and a probe revisit.
+  assign wb_line = view[i_op.way];
+  assign wb_cand = aff_dirty[i_op.way];
+  assign wb_go = is_wback && wb_cand && i_stage_free && !i_ctl.tag_retry;
+  assign wb_stall = is_wback &&
+      ((wb_cand && !i_stage_free) || claimed[i_op.way] || i_ctl.tag_retry);
 
   // DECISION
   always_comb begin
@@ -135,8 +137,9 @@ module gyb_bank_maint
       o_ctl.act     = ACT_NONE;
       o_ctl.kind    = ALLOC_FULLW;
       o_ctl.way     = i_op.way;
+      o_ctl.tag_err = i_ctl.tag_err;
       o_alloc_valid = 1'b0;
-      if (is_probe) begin
+      if (is_probe && !i_ctl.tag_retry) begin
         o_wmask = i_wmask | inval;
         for (int w = 0; w < NUM_WAYS; w++) begin
           if (inval[w]) begin
@@ -156,6 +159,7 @@ module gyb_bank_maint
         o_ctl.vic_dirty   = 1'b1;
         o_ctl.vic_poison  = wb_line.poison;
         o_ctl.vic_tag     = wb_line.tag;
+        o_ctl.vic_owner   = wb_line.owner;
         o_ctl.stage_rsv   = 1'b1;
         o_ctl.claim       = 1'b1;
         o_ctl.rd_b3       = 1'b1;
@@ -209,8 +213,8 @@ module gyb_bank_maint
     track2.op    = i_op.op;
     track2.set   = i_op.set;
     track2.way   = i_op.way;
-    track2.dirty = is_probe ? wb_list : '0;
-    track2.pend  = is_probe && ((aff_pend != '0) || (claimed != '0));
+    track2.dirty = (is_probe && !i_ctl.tag_retry) ? wb_list : '0;
+    track2.pend  = is_probe && ((aff_pend != '0) || (claimed != '0) || i_ctl.tag_retry);
   end
 
   always_ff @(posedge i_clk) begin

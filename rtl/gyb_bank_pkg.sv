@@ -6,10 +6,15 @@ package gyb_bank_pkg;
   localparam int unsigned ROW_W = SET_W + WAY_W;  // data array row {set, way}
   localparam int unsigned FWD_STAGES = 4;  // tag writers B3 to B6
   localparam int unsigned PLRU_FWD_STAGES = 3;  // PLRU writers B3 to B5
+  localparam int unsigned LOCAL_LOST = 4;  // lost sets kept until the error unit's record
+  localparam int unsigned LOCAL_LIFE = 8;  // cycles a local lost set stays
 
   typedef tag_data_t [NUM_WAYS-1:0] tag_set_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [WORDS_PER_LINE-1:0] word_mask_t;
+  typedef logic [NUM_WAYS-1:0][TAG_CHK_W-1:0] syndrome_set_t;
+  typedef logic [WORDS_PER_LINE-1:0][WORD_CHK_W-1:0] word_syndrome_t;
+  typedef logic [WORDS_PER_LINE-1:0][WORD_CW_W-1:0] raw_row_t;
 
   // What an op does after its lookup
   typedef enum logic [2:0] {
@@ -22,6 +27,16 @@ package gyb_bank_pkg;
     ACT_WBACK = 3'd6   // maintenance writeback, outcome from the allocation answer
   } act_e;
 
+  // Tag error found in B2, reported in B4
+  typedef struct packed {
+    logic valid;
+    err_kind_e kind;
+    way_t way;
+    logic [TAG_CHK_W-1:0] syndrome;
+    line_addr_t addr;
+    part_t part;
+  } tag_err_t;
+
   // Lookup decision carried from B2 to B4
   typedef struct packed {
     act_e act;
@@ -33,6 +48,7 @@ package gyb_bank_pkg;
     logic vic_dirty;  // victim goes to staging
     logic vic_poison;
     tag_t vic_tag;
+    part_t vic_owner;
     logic stage_rsv;
     logic touch;
     logic touch_cond;  // touch only on the expected answer
@@ -41,6 +57,13 @@ package gyb_bank_pkg;
     logic rd_b3;
     logic wr_b3;
     logic merge_b5;  // fill of a write primary
+    logic tag_retry;  // tag single-bit or several double-bit ways: replay
+    tag_err_t tag_err;
+    logic chk_line;  // scrub or recheck: the way holds the line to check
+    logic line_dirty;
+    logic line_poison;
+    tag_t line_tag;
+    part_t line_owner;
   } ctl_t;
 
   // Tag writes of one op, for forwarding
@@ -104,6 +127,32 @@ package gyb_bank_pkg;
       end
     end
     return way;
+  endfunction
+
+  function automatic logic [WORD_IDX_W-1:0] lowest_word(word_mask_t mask);
+    logic [WORD_IDX_W-1:0] word;
+    word = '0;
+    for (int i = WORDS_PER_LINE - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        word = WORD_IDX_W'(i);
+      end
+    end
+    return word;
+  endfunction
+
+  // More than one bit set
+  function automatic logic several(way_mask_t mask);
+    return (mask & (mask - way_mask_t'(1))) != '0;
+  endfunction
+
+  // Severity of an error kind when an op finds several
+  function automatic logic [1:0] err_rank(err_kind_e kind);
+    unique case (kind)
+      ERR_TAG_LOST: return 2'd3;
+      ERR_TAG_CE, ERR_DATA_CE: return 2'd1;
+      ERR_NONE: return 2'd0;
+      default: return 2'd2;
+    endcase
   endfunction
 
   function automatic way_t way_index(way_mask_t onehot);

@@ -3,20 +3,26 @@ module gyb_bank_tag
   import gyb_pkg::*;
   import gyb_bank_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    output logic      o_init_done,
-    input  logic      i_re,
-    input  set_t      i_rset,
-    output tag_set_t  o_entry,
-    output way_mask_t o_single,
-    output way_mask_t o_double,
-    output way_mask_t o_pending_shadow,
-    output way_mask_t o_dirty_shadow,
-    input  logic      i_we,
-    input  set_t      i_wset,
-    input  way_mask_t i_wmask,
-    input  tag_set_t  i_wentry
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    output logic          o_init_done,
+    input  logic          i_re,
+    input  set_t          i_rset,
+    output tag_set_t      o_entry,
+    output way_mask_t     o_single,
+    output way_mask_t     o_double,
+    output way_mask_t     o_pending_shadow,
+    output way_mask_t     o_dirty_shadow,
+    output syndrome_set_t o_syndrome,
+    input  way_t          i_raw_rway,
+    output tag_entry_t    o_raw,
+    input  logic          i_we,
+    input  set_t          i_wset,
+    input  way_mask_t     i_wmask,
+    input  tag_set_t      i_wentry,
+    input  logic          i_raw_we,
+    input  way_t          i_raw_wway,
+    input  tag_entry_t    i_raw_wentry
 );
 
   // TAG INIT
@@ -38,9 +44,11 @@ module gyb_bank_tag
   assign o_init_done = !init_busy_r;
 
   // WRITE PORT
+  // An injection writes one raw entry, bypassing the encoder.
   logic      ram_we;
   set_t      ram_wset;
   way_mask_t ram_wmask;
+  way_mask_t ram_raw;
   tag_set_t  ram_wdata;
 
   always_comb begin
@@ -48,28 +56,27 @@ module gyb_bank_tag
       ram_we    = 1'b1;
       ram_wset  = init_set_r;
       ram_wmask = '1;
+      ram_raw   = '0;
       ram_wdata = '0;
     end else begin
-      ram_we    = i_we;
+      ram_we    = i_we || i_raw_we;
       ram_wset  = i_wset;
-      ram_wmask = i_wmask;
+      ram_raw   = i_raw_we ? way_bit(i_raw_wway) : '0;
+      ram_wmask = (i_we ? i_wmask : '0) | ram_raw;
       ram_wdata = i_wentry;
     end
   end
 
   // ARRAYS
-  tag_entry_t [NUM_WAYS-1:0] wentry;
-  tag_entry_t [NUM_WAYS-1:0] rentry;
-  tag_set_t                  dec_data;
-  way_mask_t                 dec_single;
-  way_mask_t                 dec_double;
+  tag_entry_t    [NUM_WAYS-1:0] wentry;
+  tag_entry_t    [NUM_WAYS-1:0] rentry;
+  tag_set_t                     dec_data;
+  way_mask_t                    dec_single;
+  way_mask_t                    dec_double;
+  syndrome_set_t                dec_syndrome;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
     logic [TAG_CHK_W-1:0] check;
-    // The syndrome goes to the error unit, which is not part of this build.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [TAG_CHK_W-1:0] syndrome;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     gyb_secded_enc #(
         .DATA_W(TAG_DATA_W)
@@ -83,6 +90,9 @@ module gyb_bank_tag
       wentry[w].dirty_shadow   = ram_wdata[w].dirty;
       wentry[w].check          = check;
       wentry[w].data           = ram_wdata[w];
+      if (ram_raw[w]) begin
+        wentry[w] = i_raw_wentry;
+      end
     end
 
     gyb_ram_1r1w #(
@@ -106,7 +116,7 @@ module gyb_bank_tag
         .i_data    (rentry[w].data),
         .i_check   (rentry[w].check),
         .o_data    (dec_data[w]),
-        .o_syndrome(syndrome),
+        .o_syndrome(dec_syndrome[w]),
         .o_single  (dec_single[w]),
         .o_double  (dec_double[w])
     );
@@ -114,9 +124,11 @@ module gyb_bank_tag
 
   // B2 REGISTERS
   always_ff @(posedge i_clk) begin
-    o_entry  <= dec_data;
+    o_entry <= dec_data;
     o_single <= dec_single;
     o_double <= dec_double;
+    o_syndrome <= dec_syndrome;
+    o_raw <= rentry[i_raw_rway];
     for (int w = 0; w < NUM_WAYS; w++) begin
       o_pending_shadow[w] <= rentry[w].pending_shadow;
       o_dirty_shadow[w]   <= rentry[w].dirty_shadow;
@@ -127,6 +139,8 @@ module gyb_bank_tag
 `ifndef SYNTHESIS
   a_no_access_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_re && !i_we);
+  a_raw_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_raw_we |-> !i_we);
   a_init_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |=> o_init_done);
 `endif

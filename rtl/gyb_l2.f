@@ -7,11 +7,20 @@ rtl/gyb_axi_master.sv
 rtl/gyb_bank.sv
 rtl/gyb_bank_arb.sv
 rtl/gyb_bank_data.sv
+rtl/gyb_bank_event.sv
 rtl/gyb_bank_lookup.sv
+rtl/gyb_bank_lost.sv
 rtl/gyb_bank_maint.sv
 rtl/gyb_bank_plru.sv
 rtl/gyb_bank_stage.sv
 rtl/gyb_bank_tag.sv
+rtl/gyb_err.sv
+rtl/gyb_err_corr.sv
+rtl/gyb_err_log.sv
+rtl/gyb_err_lost.sv
+rtl/gyb_err_opq.sv
+rtl/gyb_err_regs.sv
+rtl/gyb_err_scrub.sv
 rtl/gyb_fifo.sv
 rtl/gyb_l2_top.sv
 rtl/gyb_maint.sv
@@ -22,6 +31,7 @@ rtl/gyb_mshr_alloc.sv
 rtl/gyb_mshr_fill.sv
 rtl/gyb_mshr_prio.sv
 rtl/gyb_mshr_rdq.sv
+rtl/gyb_mshr_rr.sv
 rtl/gyb_part_table.sv
 rtl/gyb_port.sv
 rtl/gyb_port_issue.sv

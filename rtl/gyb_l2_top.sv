@@ -209,9 +209,39 @@ module gyb_l2_top
       .i_rsp        (maint_rsp)
   );
 
-  // The error unit is not part of this build: its op source stays idle.
-  assign err_iop_valid = '0;
-  assign err_iop       = '0;
+  // ERROR UNIT
+  err_evt_t        [     NUM_BANKS-1:0]                bank_err;
+  dram_err_evt_t                                       mshr_err;
+  dram_err_evt_t                                       wbuf_err;
+  lost_tab_t       [     NUM_BANKS-1:0]                lost;
+  ereg_req_t                                           ereg_req;
+  ereg_rsp_t                                           ereg_rsp;
+  logic                                                ce_evt;
+  logic                                                ue_evt;
+  logic                                                retire_valid;
+  retire_req_t                                         retire;
+  logic                                                retire_ack;
+
+  gyb_err u_err (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_init_done   (ports_enable),
+      .i_bank_err    (bank_err),
+      .i_mshr_err    (mshr_err),
+      .i_wbuf_err    (wbuf_err),
+      .o_lost        (lost),
+      .o_iop_valid   (err_iop_valid),
+      .o_iop         (err_iop),
+      .i_iop_ready   (err_iop_ready),
+      .i_ereg        (ereg_req),
+      .o_ereg        (ereg_rsp),
+      .o_ce_evt      (ce_evt),
+      .o_ue_evt      (ue_evt),
+      .o_retire_valid(retire_valid),
+      .o_retire      (retire),
+      .i_retire_ack  (retire_ack)
+  );
 
   // RESET GATING
   // Synchronous resets leave the handshake flops set during the first reset cycle, so every
@@ -357,7 +387,9 @@ module gyb_l2_top
         .o_stat           (stat_evt[b]),
         .i_mctx           (maint_ctx[b]),
         .o_maint_valid    (maint_rsp_valid[b]),
-        .o_maint          (maint_rsp[b])
+        .o_maint          (maint_rsp[b]),
+        .o_err            (bank_err[b]),
+        .i_lost           (lost[b])
     );
   end
 
@@ -406,7 +438,8 @@ module gyb_l2_top
       .o_busy           (mshr_busy),
       .o_unusable       (mshr_unusable),
       .o_rd_timeout_evt (rd_timeout_evt),
-      .o_rd_error_evt   (rd_error_evt)
+      .o_rd_error_evt   (rd_error_evt),
+      .o_err            (mshr_err)
   );
 
   // WRITEBACK BUFFER AND MASTER
@@ -434,6 +467,7 @@ module gyb_l2_top
       .o_rbeat         (dram_rbeat),
       .o_wr_timeout_evt(wr_timeout_evt),
       .o_wr_error_evt  (wr_error_evt),
+      .o_err           (wbuf_err),
       .o_m_awvalid     (m_awvalid),
       .i_m_awready     (i_m_awready),
       .o_m_awid        (o_m_awid),
@@ -501,7 +535,14 @@ module gyb_l2_top
       .o_shadow_pool   (shadow_pool),
       .i_maint_status  (maint_status),
       .i_maint_swap    (maint_swap),
-      .i_retired       (retired)
+      .i_retired       (retired),
+      .o_ereg          (ereg_req),
+      .i_ereg          (ereg_rsp),
+      .i_ce_evt        (ce_evt),
+      .i_ue_evt        (ue_evt),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .o_retire_ack    (retire_ack)
   );
 
 endmodule

@@ -2,38 +2,39 @@
 module gyb_mshr
   import gyb_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  cfg_t                             i_cfg,
-    input  cfg_cmd_t                         i_cmd,
-    input  logic        [     NUM_BANKS-1:0] i_alloc_valid,
-    input  alloc_req_t  [     NUM_BANKS-1:0] i_alloc,
-    output logic        [     NUM_BANKS-1:0] o_ans_valid,
-    output alloc_ans_t  [     NUM_BANKS-1:0] o_ans,
-    output logic        [     NUM_BANKS-1:0] o_wb_open_valid,
-    output wb_open_t    [     NUM_BANKS-1:0] o_wb_open,
-    input  logic        [        NUM_WB-1:0] i_wb_free,
-    input  logic        [     NUM_BANKS-1:0] i_mshr_free_valid,
-    input  mshr_idx_t   [     NUM_BANKS-1:0] i_mshr_free_idx,
-    output logic        [     NUM_BANKS-1:0] o_fill_valid,
-    output fill_op_t    [     NUM_BANKS-1:0] o_fill,
-    input  logic        [     NUM_BANKS-1:0] i_fill_ready,
-    output logic        [WB_QUERY_PORTS-1:0] o_fwdq_valid,
-    output fwd_query_t  [WB_QUERY_PORTS-1:0] o_fwdq,
-    input  fwd_ans_e    [WB_QUERY_PORTS-1:0] i_fwd_ans,
-    input  logic                             i_fwd_valid,
-    input  fwd_line_t                        i_fwd,
-    input  logic                             i_wb_done,
-    output logic        [     NUM_PARTS-1:0] o_rd_valid,
-    output dram_rd_t    [     NUM_PARTS-1:0] o_rd,
-    input  logic        [     NUM_PARTS-1:0] i_rd_ready,
-    input  logic                             i_rbeat_valid,
-    input  dram_rbeat_t                      i_rbeat,
-    output logic                             o_free_evt,
-    output logic        [      NUM_MSHR-1:0] o_busy,
-    output logic        [      NUM_MSHR-1:0] o_unusable,
-    output logic                             o_rd_timeout_evt,
-    output logic                             o_rd_error_evt
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  cfg_t                               i_cfg,
+    input  cfg_cmd_t                           i_cmd,
+    input  logic          [     NUM_BANKS-1:0] i_alloc_valid,
+    input  alloc_req_t    [     NUM_BANKS-1:0] i_alloc,
+    output logic          [     NUM_BANKS-1:0] o_ans_valid,
+    output alloc_ans_t    [     NUM_BANKS-1:0] o_ans,
+    output logic          [     NUM_BANKS-1:0] o_wb_open_valid,
+    output wb_open_t      [     NUM_BANKS-1:0] o_wb_open,
+    input  logic          [        NUM_WB-1:0] i_wb_free,
+    input  logic          [     NUM_BANKS-1:0] i_mshr_free_valid,
+    input  mshr_idx_t     [     NUM_BANKS-1:0] i_mshr_free_idx,
+    output logic          [     NUM_BANKS-1:0] o_fill_valid,
+    output fill_op_t      [     NUM_BANKS-1:0] o_fill,
+    input  logic          [     NUM_BANKS-1:0] i_fill_ready,
+    output logic          [WB_QUERY_PORTS-1:0] o_fwdq_valid,
+    output fwd_query_t    [WB_QUERY_PORTS-1:0] o_fwdq,
+    input  fwd_ans_e      [WB_QUERY_PORTS-1:0] i_fwd_ans,
+    input  logic                               i_fwd_valid,
+    input  fwd_line_t                          i_fwd,
+    input  logic                               i_wb_done,
+    output logic          [     NUM_PARTS-1:0] o_rd_valid,
+    output dram_rd_t      [     NUM_PARTS-1:0] o_rd,
+    input  logic          [     NUM_PARTS-1:0] i_rd_ready,
+    input  logic                               i_rbeat_valid,
+    input  dram_rbeat_t                        i_rbeat,
+    output logic                               o_free_evt,
+    output logic          [      NUM_MSHR-1:0] o_busy,
+    output logic          [      NUM_MSHR-1:0] o_unusable,
+    output logic                               o_rd_timeout_evt,
+    output logic                               o_rd_error_evt,
+    output dram_err_evt_t                      o_err
 );
 
   localparam int unsigned FWD_SLOTS = 4;  // forwarded lines waiting for their fill op
@@ -180,17 +181,21 @@ module gyb_mshr
   logic      [NUM_BANKS-1:0] want;
   logic      [NUM_BANKS-1:0] need_mshr;
   logic      [NUM_BANKS-1:0] need_wb;
+  logic      [NUM_BANKS-1:0] maint;
   logic      [NUM_BANKS-1:0] park;
   logic      [NUM_BANKS-1:0] refuse_error;
   mshr_ref_t [NUM_BANKS-1:0] park_ref;
 
   // Whether a request needs an MSHR or a writeback entry does not depend on the CAM, so the
   // allocation judges it while the CAM compares; only want waits for the CAM.
+  // A maintenance writeback arrives as a full-line request that is not a write. Only it may
+  // take the writeback entry kept for maintenance.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       want[b]         = 1'b0;
       need_mshr[b]    = 1'b0;
       need_wb[b]      = 1'b0;
+      maint[b]        = i_alloc[b].kind == ALLOC_FULLW && !i_alloc[b].is_write;
       park[b]         = 1'b0;
       refuse_error[b] = 1'b0;
       park_ref[b]     = cam_ref[b];
@@ -257,6 +262,7 @@ module gyb_mshr
       .i_req_valid        (want),
       .i_need_mshr        (need_mshr),
       .i_need_wb          (need_wb),
+      .i_maint            (maint),
       .i_part             (req_part),
       .i_mshr_free        (usable_free),
       .i_mshr_release     (i_mshr_free_valid),
@@ -531,8 +537,10 @@ module gyb_mshr
   // Expiry is latched and served one entry per cycle, so every timeout is counted once. A line
   // that completes in the serving cycle is not timed out.
   logic      [NUM_MSHR-1:0] timeout_vec;
+  logic                     timeout_found;
   logic                     timeout_valid;
   mshr_idx_t                timeout_idx;
+  logic                     beat_record;
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
@@ -546,9 +554,15 @@ module gyb_mshr
       .HIGH_FIRST(1'b0)
   ) u_timeout (
       .i_vec  (timeout_vec),
-      .o_valid(timeout_valid),
+      .o_valid(timeout_found),
       .o_idx  (timeout_idx)
   );
+
+  // A line completing with an error or poison makes the error record of this cycle, so an
+  // expired read waits for a cycle without one. Two records never share a cycle.
+  assign beat_record = beat_done
+                       && (err_r[beat_idx] || beat_err || poison_r[beat_idx] || i_rbeat.poison);
+  assign timeout_valid = timeout_found && !beat_record;
 
   // FILL ISSUE
   logic                     fill_pick_valid;
@@ -817,6 +831,37 @@ module gyb_mshr
   assign o_rd_timeout_evt = timeout_evt_r;
   assign o_rd_error_evt   = error_evt_r;
 
+  // ERROR RECORDS
+  // Only lines read from DRAM make a poison record. A forwarded line was recorded when its
+  // poisoned writeback was staged, and it reaches the fill op poisoned all the same.
+  dram_err_evt_t err_evt_r;
+  dram_err_evt_t err_evt_nxt;
+
+  always_comb begin
+    err_evt_nxt = '0;
+    if (beat_record) begin
+      err_evt_nxt.valid = 1'b1;
+      err_evt_nxt.kind  = (err_r[beat_idx] || beat_err) ? ERR_FILL_RESP : ERR_FILL_POISON;
+      err_evt_nxt.addr  = addr_r[beat_idx];
+      err_evt_nxt.part  = part_r[beat_idx];
+    end else if (timeout_valid) begin
+      err_evt_nxt.valid = 1'b1;
+      err_evt_nxt.kind  = ERR_RD_TIMEOUT;
+      err_evt_nxt.addr  = addr_r[timeout_idx];
+      err_evt_nxt.part  = part_r[timeout_idx];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_evt_r <= '0;
+    end else begin
+      err_evt_r <= err_evt_nxt;
+    end
+  end
+
+  assign o_err = err_evt_r;
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   logic cam_duplicate;
@@ -855,6 +900,19 @@ module gyb_mshr
 
   a_query_ports :
   assert property (@(posedge i_clk) WB_QUERY_PORTS == NUM_BANKS);
+
+  a_err_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err.valid |-> o_err.kind inside {ERR_FILL_RESP, ERR_FILL_POISON, ERR_RD_TIMEOUT});
+
+  // Every timeout and every failed line read is recorded
+  a_err_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    timeout_valid |=> o_err.valid && o_err.kind == ERR_RD_TIMEOUT);
+
+  a_err_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_done && (err_r[beat_idx] || beat_err) |=> o_err.valid && o_err.kind == ERR_FILL_RESP);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     a_free_busy :

@@ -9,6 +9,7 @@ module gyb_mshr_alloc
     input  logic      [NUM_BANKS-1:0]             i_req_valid,
     input  logic      [NUM_BANKS-1:0]             i_need_mshr,
     input  logic      [NUM_BANKS-1:0]             i_need_wb,
+    input  logic      [NUM_BANKS-1:0]             i_maint,
     input  part_t     [NUM_BANKS-1:0]             i_part,
     input  logic      [ NUM_MSHR-1:0]             i_mshr_free,
     input  logic      [NUM_BANKS-1:0]             i_mshr_release,
@@ -230,6 +231,7 @@ module gyb_mshr_alloc
   logic  [NUM_BANKS-1:0]                pos_want;
   logic  [NUM_BANKS-1:0]                pos_need_mshr;
   logic  [NUM_BANKS-1:0]                pos_need_wb;
+  logic  [NUM_BANKS-1:0]                pos_maint;
   mcnt_t [NUM_BANKS-1:0]                pos_mshr_unused;
   wcnt_t [NUM_BANKS-1:0]                pos_wb_unused;
   logic  [NUM_BANKS-1:0][NUM_BANKS-1:0] pos_same;
@@ -240,6 +242,7 @@ module gyb_mshr_alloc
       pos_want[k]        = i_req_valid[pos_bank[k]];
       pos_need_mshr[k]   = i_need_mshr[pos_bank[k]];
       pos_need_wb[k]     = i_need_wb[pos_bank[k]];
+      pos_maint[k]       = i_maint[pos_bank[k]];
       pos_mshr_unused[k] = mshr_unused[i_part[pos_bank[k]]];
       pos_wb_unused[k]   = wb_unused[i_part[pos_bank[k]]];
     end
@@ -254,6 +257,9 @@ module gyb_mshr_alloc
   // Every position is judged for each set of earlier positions that may have been granted.
   // This does not wait for the line CAM, which only decides the requests themselves, so the
   // grant chain left after the CAM is a mux per position.
+  // The last free writeback entry is kept for maintenance. A port request is judged as if that
+  // entry were taken, so it never leaves the writeback buffer without a free entry; a
+  // maintenance writeback sees every free entry.
   logic  [NUM_BANKS-1:0][SUBSETS-1:0] sub_ok;
   pick_t [NUM_BANKS-1:0][SUBSETS-1:0] sub_pick_mshr;
   pick_t [NUM_BANKS-1:0][SUBSETS-1:0] sub_pick_wb;
@@ -271,6 +277,7 @@ module gyb_mshr_alloc
         logic   wb_rsv_ok;
         logic   mshr_ok;
         logic   wb_ok;
+        logic   wb_keep;
         mshr_taken  = '0;
         wb_taken    = '0;
         mshr_shared = '0;
@@ -312,9 +319,11 @@ module gyb_mshr_alloc
         mshr_ok = !pos_need_mshr[k] || ((mshr_rsv_ok || (mshr_slack > slack_t'(mshr_shared)))
                                         && mshr_cand_found[mshr_taken[1:0]]
                                         && (mshr_free_count > (MCNT_W + 1)'(mshr_taken)));
-        wb_ok = !pos_need_wb[k] || ((wb_rsv_ok || (wb_slack > slack_t'(wb_shared)))
-                                    && wb_cand_found[wb_taken[1:0]]
-                                    && (wb_free_count > (MCNT_W + 1)'(wb_taken)));
+        wb_keep = !pos_maint[k];
+        wb_ok = !pos_need_wb[k]
+                || ((wb_rsv_ok || (wb_slack > slack_t'(wb_shared) + slack_t'(wb_keep)))
+                    && wb_cand_found[wb_taken[1:0]]
+                    && (wb_free_count > (MCNT_W + 1)'(wb_taken) + (MCNT_W + 1)'(wb_keep)));
         sub_ok[k][s] = mshr_ok && wb_ok;
         sub_pick_mshr[k][s] = mshr_taken[1:0];
         sub_pick_wb[k][s] = wb_taken[1:0];
@@ -447,6 +456,34 @@ module gyb_mshr_alloc
 
   a_wb_free_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wb_free & ~wb_busy_r) == '0);
+
+  // Free writeback entries left in front of each position
+  logic [NUM_BANKS-1:0][MCNT_W:0] pos_wb_left;
+
+  always_comb begin
+    logic [MCNT_W:0] left;
+    left = wb_free_count;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      pos_wb_left[k] = left;
+      if (pos_want[k] && pos_grant[k] && pos_need_wb[k]) left = left - (MCNT_W + 1)'(1);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_keep
+    // A port request never takes the entry kept for maintenance
+    a_wb_keep_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pos_grant[k] && pos_need_wb[k] && !pos_maint[k] |-> pos_wb_left[k] >= (MCNT_W + 1)'(2));
+
+    a_wb_grant_left :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pos_grant[k] && pos_need_wb[k] |-> pos_wb_left[k] >= (MCNT_W + 1)'(1));
+
+    // A maintenance writeback needs no MSHR
+    a_maint_no_mshr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pos_want[k] && pos_maint[k] |-> !pos_need_mshr[k]);
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     a_mshr_grant_free :

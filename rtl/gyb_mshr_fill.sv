@@ -122,11 +122,8 @@ module gyb_mshr_fill
   logic      [NUM_BANKS-1:0]               cand_valid_r;
   mshr_idx_t [NUM_BANKS-1:0]               cand_idx_r;
   logic      [NUM_BANKS-1:0][NUM_MSHR-1:0] cand_vec;
-  logic      [NUM_BANKS-1:0][NUM_MSHR-1:0] cand_vec_above;
   logic      [NUM_BANKS-1:0]               next_any;
-  mshr_idx_t [NUM_BANKS-1:0]               next_any_idx;
-  logic      [NUM_BANKS-1:0]               next_above;
-  mshr_idx_t [NUM_BANKS-1:0]               next_above_idx;
+  mshr_idx_t [NUM_BANKS-1:0]               next_idx;
   logic      [NUM_BANKS-1:0]               taken;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cand
@@ -134,26 +131,16 @@ module gyb_mshr_fill
       for (int i = 0; i < NUM_MSHR; i++) begin
         cand_vec[b][i] = i_ready[i] && i_bank[i] == bank_t'(b)
                          && !(cand_valid_r[b] && cand_idx_r[b] == mshr_idx_t'(i));
-        cand_vec_above[b][i] = cand_vec[b][i] && mshr_idx_t'(i) > cand_idx_r[b];
       end
     end
 
-    gyb_mshr_prio #(
-        .WIDTH     (NUM_MSHR),
-        .HIGH_FIRST(1'b0)
-    ) u_any (
+    gyb_mshr_rr #(
+        .WIDTH(NUM_MSHR)
+    ) u_pick (
         .i_vec  (cand_vec[b]),
+        .i_last (cand_idx_r[b]),
         .o_valid(next_any[b]),
-        .o_idx  (next_any_idx[b])
-    );
-
-    gyb_mshr_prio #(
-        .WIDTH     (NUM_MSHR),
-        .HIGH_FIRST(1'b0)
-    ) u_above (
-        .i_vec  (cand_vec_above[b]),
-        .o_valid(next_above[b]),
-        .o_idx  (next_above_idx[b])
+        .o_idx  (next_idx[b])
     );
   end
 
@@ -232,7 +219,7 @@ module gyb_mshr_fill
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (taken[b] || !cand_valid_r[b]) begin
           cand_valid_r[b] <= next_any[b];
-          cand_idx_r[b]   <= next_above[b] ? next_above_idx[b] : next_any_idx[b];
+          cand_idx_r[b]   <= next_idx[b];
         end
       end
       if (s0_valid) bank_ptr_r <= s0_bank + bank_t'(1);

@@ -42,11 +42,7 @@ module gyb_mshr_rdq
   // WAITING READS
   // Round-robin above the slot's last entry, so no read of a partition waits forever.
   logic      [NUM_PARTS-1:0][NUM_MSHR-1:0] wait_vec;
-  logic      [NUM_PARTS-1:0][NUM_MSHR-1:0] wait_vec_above;
   logic      [NUM_PARTS-1:0]               wait_any;
-  mshr_idx_t [NUM_PARTS-1:0]               wait_any_idx;
-  logic      [NUM_PARTS-1:0]               wait_above;
-  mshr_idx_t [NUM_PARTS-1:0]               wait_above_idx;
   mshr_idx_t [NUM_PARTS-1:0]               wait_idx;
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_wait
@@ -54,29 +50,17 @@ module gyb_mshr_rdq
       for (int i = 0; i < NUM_MSHR; i++) begin
         wait_vec[p][i] = i_wait[i] && i_entry_rd[i].part == part_t'(p)
                          && !(slot_valid_r[p] && slot_idx_r[p] == mshr_idx_t'(i));
-        wait_vec_above[p][i] = wait_vec[p][i] && mshr_idx_t'(i) > slot_idx_r[p];
       end
     end
 
-    gyb_mshr_prio #(
-        .WIDTH     (NUM_MSHR),
-        .HIGH_FIRST(1'b0)
-    ) u_any (
+    gyb_mshr_rr #(
+        .WIDTH(NUM_MSHR)
+    ) u_pick (
         .i_vec  (wait_vec[p]),
+        .i_last (slot_idx_r[p]),
         .o_valid(wait_any[p]),
-        .o_idx  (wait_any_idx[p])
+        .o_idx  (wait_idx[p])
     );
-
-    gyb_mshr_prio #(
-        .WIDTH     (NUM_MSHR),
-        .HIGH_FIRST(1'b0)
-    ) u_above (
-        .i_vec  (wait_vec_above[p]),
-        .o_valid(wait_above[p]),
-        .o_idx  (wait_above_idx[p])
-    );
-
-    assign wait_idx[p] = wait_above[p] ? wait_above_idx[p] : wait_any_idx[p];
   end
 
   // OFFER AND RELOAD

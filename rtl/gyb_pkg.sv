@@ -178,6 +178,8 @@ package gyb_pkg;
     OP_CORRECT = 4'd5,   // re-read and rewrite one data word
     OP_INJECT  = 4'd6,   // flip chosen bits of one codeword
     OP_TINIT   = 4'd7,   // tag init or restore of a way
+    OP_SCRUB   = 4'd8,   // read tag and data row of one (set, way), report errors, write nothing
+    OP_RECHECK = 4'd9,   // after a data double-bit error: re-read, invalidate clean, poison dirty
     OP_NONE    = 4'd15
   } op_e;
 
@@ -448,6 +450,84 @@ package gyb_pkg;
     logic  miss;
     logic  evict;
   } stat_evt_t;
+
+  // ERRORS
+  localparam int unsigned LOST_RECS = 4;  // lost-line records per bank
+  localparam int unsigned ERR_LOG_DEPTH = 8;
+  localparam int unsigned SCRUB_INTERVAL_W = 16;
+  localparam int unsigned SCRUB_INTERVAL_RESET = 64;  // cycles between scrub probes, 0 disables
+
+  typedef enum logic [3:0] {
+    ERR_NONE        = 4'd0,
+    ERR_TAG_CE      = 4'd1,   // tag single-bit: corrected entries written back, op replayed
+    ERR_TAG_UE      = 4'd2,   // tag double-bit, clean or pending way: no data lost
+    ERR_TAG_LOST    = 4'd3,   // tag double-bit with the dirty shadow set: lost-line record
+    ERR_DATA_CE     = 4'd4,   // data single-bit: corrected on the way out, word rewritten
+    ERR_DATA_UE     = 4'd5,   // data double-bit found: recheck asked for a valid line
+    ERR_DATA_INVAL  = 4'd6,   // recheck: clean line with a double-bit error invalidated
+    ERR_DATA_POISON = 4'd7,   // recheck: dirty line with a double-bit error poisoned
+    ERR_WB_POISON   = 4'd8,   // dirty victim or sweep line written back with WUSER poison
+    ERR_FILL_RESP   = 4'd9,   // DRAM SLVERR or DECERR on a line read
+    ERR_FILL_POISON = 4'd10,  // DRAM returned RUSER poison: line installed poisoned
+    ERR_RD_TIMEOUT  = 4'd11,
+    ERR_WR_RESP     = 4'd12,  // DRAM error response on a write: data lost
+    ERR_WR_TIMEOUT  = 4'd13   // write timed out: data lost
+  } err_kind_e;
+
+  // Error event of one bank, at most one per cycle (the first error of an op: lost before
+  // double before single, lowest way, then lowest word).
+  typedef struct packed {
+    logic valid;
+    err_kind_e kind;
+    set_t set;  // physical set
+    way_t way;
+    logic [WORD_IDX_W-1:0] word;  // data errors
+    line_addr_t addr;  // line address when known (op address or readable tag), else 0
+    logic [TAG_CHK_W-1:0] syndrome;  // tag or data syndrome
+    part_t part;  // requester of the op, or the line's owner for internal ops
+    logic fix_req;  // data single-bit: queue OP_CORRECT (set, way, word)
+    logic recheck_req;  // data double-bit on a valid line: queue OP_RECHECK (set, way)
+  } err_evt_t;
+
+  // Error event of the MSHR unit or the writeback buffer.
+  typedef struct packed {
+    logic valid;
+    err_kind_e kind;
+    line_addr_t addr;
+    part_t part;
+  } dram_err_evt_t;
+
+  // Lost-line record: every miss with (addr[15:8] & mask) == idx in this bank answers SLVERR.
+  typedef struct packed {
+    logic valid;
+    set_t mask;
+    set_t idx;
+  } lost_rec_t;
+
+  typedef struct packed {
+    logic overflow;  // every miss in the bank answers SLVERR
+    lost_rec_t [LOST_RECS-1:0] rec;
+  } lost_tab_t;
+
+  // Access to the error unit's registers (0x408 to 0x5FF), one cycle in the APB access phase.
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+  } ereg_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] rdata;
+    logic slverr;
+  } ereg_rsp_t;
+
+  // Automatic way retirement asked by the error unit, started by the register unit.
+  typedef struct packed {
+    bank_t bank;
+    way_t  way;
+  } retire_req_t;
 
   // HELPERS
   // The helpers take whole records and use a few fields of each.

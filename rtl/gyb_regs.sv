@@ -43,7 +43,14 @@ module gyb_regs
     output part_t                                       o_shadow_pool,
     input  maint_status_t                               i_maint_status,
     input  logic                                        i_maint_swap,
-    input  logic          [NUM_BANKS-1:0][NUM_WAYS-1:0] i_retired
+    input  logic          [NUM_BANKS-1:0][NUM_WAYS-1:0] i_retired,
+    output ereg_req_t                                   o_ereg,
+    input  ereg_rsp_t                                   i_ereg,
+    input  logic                                        i_ce_evt,
+    input  logic                                        i_ue_evt,
+    input  logic                                        i_retire_valid,
+    input  retire_req_t                                 i_retire,
+    output logic                                        o_retire_ack
 );
 
   typedef enum logic [4:0] {
@@ -76,7 +83,8 @@ module gyb_regs
     SEL_MAINT_STATUS,
     SEL_MAINT_WB_COUNT,
     SEL_RETIRED,
-    SEL_RESERVED
+    SEL_RESERVED,
+    SEL_EREG
   } reg_sel_e;
 
   // Protection attributes are accepted whatever their value
@@ -91,6 +99,7 @@ module gyb_regs
   reg_sel_e                                    sel;
   reg_data_t                                   rdata;
   logic                                        err;
+  logic                                        ereg_access;
   reg_data_t                                   byte_mask;
 
   part_t                                       addr_part;
@@ -121,24 +130,27 @@ module gyb_regs
 
   // APB FRONT
   gyb_regs_apb u_apb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_psel   (i_psel),
-      .i_penable(i_penable),
-      .i_pwrite (i_pwrite),
-      .i_paddr  (i_paddr),
-      .i_pwdata (i_pwdata),
-      .i_pstrb  (i_pstrb),
-      .o_pready (o_pready),
-      .o_prdata (o_prdata),
-      .o_pslverr(o_pslverr),
-      .o_setup  (setup),
-      .o_write  (write),
-      .o_addr   (addr),
-      .o_wdata  (wdata),
-      .o_wstrb  (wstrb),
-      .i_rdata  (rdata),
-      .i_err    (err)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .o_pready   (o_pready),
+      .o_prdata   (o_prdata),
+      .o_pslverr  (o_pslverr),
+      .o_setup    (setup),
+      .o_write    (write),
+      .o_addr     (addr),
+      .o_wdata    (wdata),
+      .o_wstrb    (wstrb),
+      .i_rdata    (rdata),
+      .i_err      (err),
+      .i_ext      (ereg_access),
+      .i_ext_rdata(i_ereg.rdata),
+      .i_ext_err  (i_ereg.slverr)
   );
 
   // DECODE
@@ -200,9 +212,9 @@ module gyb_regs
       PAGE_ERROR: begin
         if (word_addr == REG_IRQ_STATUS) sel = SEL_IRQ_STATUS;
         else if (word_addr == REG_IRQ_ENABLE) sel = SEL_IRQ_ENABLE;
-        else sel = SEL_RESERVED;
+        else sel = SEL_EREG;
       end
-      PAGE_ERROR_HI: sel = SEL_RESERVED;
+      PAGE_ERROR_HI: sel = SEL_EREG;
       default: sel = SEL_NONE;
     endcase
   end
@@ -248,12 +260,19 @@ module gyb_regs
   // RESPONSE
   // A write fails on an unmapped or read-only address, and a commit fails on its checks.
   // While the maintenance engine runs, the tables, its operands and new commands are locked.
+  // The error unit answers its own range in the access phase.
+  logic lockable;
+
+  assign lockable = sel inside {SEL_SHADOW, SEL_POOL_ID, SEL_COMMIT, SEL_MAINT_CMD,
+                                SEL_MAINT_ADDR_LO, SEL_MAINT_ADDR_HI, SEL_MAINT_PART,
+                                SEL_MAINT_WAY, SEL_MAINT_BANKS};
+
   always_comb begin
     logic writable;
     writable = sel inside {SEL_CMD, SEL_RD_TIMEOUT, SEL_WR_TIMEOUT, SEL_POOL_ID, SEL_COMMIT,
                            SEL_SHADOW, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_MAINT_CMD,
                            SEL_MAINT_ADDR_LO, SEL_MAINT_ADDR_HI, SEL_MAINT_PART, SEL_MAINT_WAY,
-                           SEL_MAINT_BANKS};
+                           SEL_MAINT_BANKS, SEL_EREG};
     commit_go = wdata[COMMIT_GO] & wstrb[0];
     locked = i_pwrite & i_maint_status.busy &
         ((sel inside {SEL_SHADOW, SEL_POOL_ID, SEL_MAINT_CMD, SEL_MAINT_ADDR_LO,
@@ -369,11 +388,11 @@ module gyb_regs
   end
 
   // INTERRUPTS
-  // DRAM read errors, read timeouts and lost writes are uncorrectable. No correctable source
-  // exists in this unit, so the CE bit is never set here.
+  // DRAM read errors, read timeouts and lost writes are uncorrectable.
   always_comb begin
     irq_set                 = '0;
-    irq_set[IRQ_CE]         = 1'b0;
+    irq_set[IRQ_CE]         = i_ce_evt;
+    irq_set[IRQ_UE]         = i_ue_evt;
     irq_set[IRQ_RD_ERROR]   = i_rd_error_evt;
     irq_set[IRQ_RD_TIMEOUT] = i_rd_timeout_evt;
     irq_set[IRQ_WR_ERROR]   = i_wr_error_evt;
@@ -396,6 +415,14 @@ module gyb_regs
 
   assign o_irq_ce = irq_ce_r;
   assign o_irq_ue = irq_ue_r;
+
+  // ERROR UNIT ACCESS
+  assign ereg_access = i_psel && i_penable && (sel == SEL_EREG);
+  assign o_ereg.valid = ereg_access;
+  assign o_ereg.write = i_pwrite;
+  assign o_ereg.addr = addr;
+  assign o_ereg.wdata = wdata;
+  assign o_ereg.strb = wstrb;
 
   // PARTITION TABLES
   gyb_part_table u_table (
@@ -450,8 +477,17 @@ module gyb_regs
   assign o_cmd = cmd_r;
 
   // MAINTENANCE START
-  // A command or a passing commit starts the engine at the end of its access cycle.
-  assign o_maint_start = commit_pass || (write && sel == SEL_MAINT_CMD && wstrb[0]);
+  // A command or a passing commit starts the engine at the end of its access cycle. A
+  // retirement asked by the error unit starts only when the engine is idle and no transfer
+  // to a locked register is under way, because a setup phase checked against an idle engine
+  // must still find it idle in its access phase.
+  logic fw_start;
+  logic retire_go;
+
+  assign fw_start = commit_pass || (write && sel == SEL_MAINT_CMD && wstrb[0]);
+  assign retire_go = i_retire_valid && !i_maint_status.busy && !fw_start && !(setup && lockable);
+  assign o_maint_start = fw_start || retire_go;
+  assign o_retire_ack = retire_go;
   assign o_shadow_pool = shadow_pool;
 
   always_comb begin
@@ -461,6 +497,12 @@ module gyb_regs
       o_maint_cmd.kind  = MCMD_COMMIT;
       o_maint_cmd.cmo   = CMO_CLEANINV;
       o_maint_cmd.banks = '1;
+    end else if (retire_go) begin
+      o_maint_cmd       = '0;
+      o_maint_cmd.kind  = MCMD_RETIRE;
+      o_maint_cmd.cmo   = CMO_CLEANINV;
+      o_maint_cmd.way   = i_retire.way;
+      o_maint_cmd.banks = NUM_BANKS'(1) << i_retire.bank;
     end
   end
 
@@ -473,8 +515,14 @@ module gyb_regs
       |(irq_status_r & IRQ_UE_MASK)
   ));
 
-  a_no_ce_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !irq_status_r[IRQ_CE]);
+  a_ereg_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ereg.valid |=> !o_ereg.valid);
+
+  a_retire_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_ack |-> !fw_start);
+
+  a_retire_ack_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_ack |-> i_retire_valid);
 
   a_maint_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_maint_start |-> !i_maint_status.busy);

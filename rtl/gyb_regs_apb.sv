@@ -17,13 +17,16 @@ module gyb_regs_apb
     output logic                  o_pslverr,
 
     // REGISTER FILE SIDE
-    output logic                  o_setup,  // read data and response are captured
-    output logic                  o_write,  // write takes effect at the end of this cycle
+    output logic                  o_setup,      // read data and response are captured
+    output logic                  o_write,      // write takes effect at the end of this cycle
     output logic [APB_ADDR_W-1:0] o_addr,
     output logic [APB_DATA_W-1:0] o_wdata,
     output logic [           3:0] o_wstrb,
     input  logic [APB_DATA_W-1:0] i_rdata,
-    input  logic                  i_err
+    input  logic                  i_err,
+    input  logic                  i_ext,        // access phase answered by the error unit
+    input  logic [APB_DATA_W-1:0] i_ext_rdata,
+    input  logic                  i_ext_err
 );
 
   logic                  err_r;
@@ -40,8 +43,8 @@ module gyb_regs_apb
   assign o_wstrb   = i_pstrb;
 
   assign o_pready  = 1'b1;
-  assign o_prdata  = rdata_r;
-  assign o_pslverr = err_r;
+  assign o_prdata  = i_ext ? i_ext_rdata : rdata_r;
+  assign o_pslverr = err_r | (i_ext & i_ext_err);
 
   // RESPONSE
   always_ff @(posedge i_clk) begin
@@ -94,6 +97,12 @@ module gyb_regs_apb
     (i_psel && !i_pwrite) |-> (i_pstrb == '0));
 
   // SLAVE RESPONSE
+  a_ext_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ext |-> (i_psel && i_penable));
+
+  a_ext_no_setup_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ext |-> !err_r);
+
   a_err_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> (i_psel && i_penable));
 `endif

@@ -157,12 +157,75 @@ package gyb_regs_pkg;
 
   // INTERRUPTS
   localparam int unsigned IRQ_CE = 0;
+  localparam int unsigned IRQ_UE = 1;
   localparam int unsigned IRQ_RD_ERROR = 8;
   localparam int unsigned IRQ_RD_TIMEOUT = 9;
   localparam int unsigned IRQ_WR_ERROR = 10;
   localparam int unsigned IRQ_WR_TIMEOUT = 11;
   localparam reg_data_t IRQ_CE_MASK = 32'h0000_0001;
-  localparam reg_data_t IRQ_UE_MASK = 32'h0000_0F00;
+  localparam reg_data_t IRQ_UE_MASK = 32'h0000_0F02;
+
+  // ERROR UNIT REGISTERS
+  localparam reg_addr_t REG_SCRUB_INTERVAL = 12'h408;
+  localparam reg_addr_t REG_CE_COUNT = 12'h40C;
+  localparam reg_addr_t REG_UE_COUNT = 12'h410;
+  localparam reg_addr_t REG_LOG_STATUS = 12'h414;
+  localparam reg_addr_t REG_LOG_POP = 12'h418;
+  localparam reg_addr_t REG_LOG_HEAD0 = 12'h41C;
+  localparam reg_addr_t REG_LOG_ADDR_LO = 12'h420;
+  localparam reg_addr_t REG_LOG_ADDR_HI = 12'h424;
+  localparam reg_addr_t REG_LOG_SYNDROME = 12'h428;
+  localparam reg_addr_t REG_INJ_LOC = 12'h430;
+  localparam reg_addr_t REG_INJ_FLIP_LO = 12'h434;
+  localparam reg_addr_t REG_INJ_FLIP_HI = 12'h438;
+  localparam reg_addr_t REG_INJ_CMD = 12'h43C;
+  localparam reg_addr_t REG_RETIRE_THRESH = 12'h440;
+  localparam reg_addr_t REG_LOST_CLEAR = 12'h444;
+  localparam reg_addr_t REG_LOST_STATUS = 12'h448;
+  localparam reg_addr_t REG_LOST_REC = 12'h480;  // (bank, record) words
+  localparam reg_addr_t REG_LOST_REC_LAST = 12'h4BC;
+  localparam reg_addr_t REG_CORR_COUNT = 12'h500;  // (bank, way) words
+  localparam reg_addr_t REG_CORR_COUNT_LAST = 12'h5FC;
+
+  // ERROR UNIT FIELDS
+  localparam int unsigned LOG_STATUS_COUNT = 0;
+  localparam int unsigned LOG_STATUS_OVERFLOW = 16;
+  localparam int unsigned LOG_OVERFLOW_W = 16;
+  localparam int unsigned LOG_COUNT_W = 4;
+  localparam int unsigned LOG_POP_CLEAR_OVERFLOW = 31;
+  localparam int unsigned LOG_HEAD_KIND = 0;
+  localparam int unsigned LOG_HEAD_BANK = 4;
+  localparam int unsigned LOG_HEAD_WAY = 8;
+  localparam int unsigned LOG_HEAD_WORD = 12;
+  localparam int unsigned LOG_HEAD_PART = 16;
+  localparam int unsigned LOG_HEAD_SET = 24;
+  localparam int unsigned INJ_LOC_BANK = 0;
+  localparam int unsigned INJ_LOC_WAY = 8;
+  localparam int unsigned INJ_LOC_WORD = 12;
+  localparam int unsigned INJ_LOC_SET = 16;
+  localparam int unsigned INJ_LOC_TARGET_TAG = 24;
+  localparam reg_data_t INJ_LOC_MASK = 32'h01FF_FF03;
+  localparam int unsigned INJ_FLIP_HI_W = TAG_CW_W - APB_DATA_W;
+  localparam int unsigned INJ_CMD_START = 0;
+  localparam int unsigned LOST_REC_IDX = 0;
+  localparam int unsigned LOST_REC_MASK = 8;
+  localparam int unsigned LOST_REC_VALID = 31;
+  localparam int unsigned LOST_STATUS_OVERFLOW = 16;
+  localparam int unsigned ERR_COUNT_W = APB_DATA_W;
+  localparam int unsigned CORR_COUNT_W = 16;
+  localparam int unsigned RETIRE_THRESH_W = 16;
+
+  // One error log entry, as LOG_HEAD0 to LOG_SYNDROME show it.
+  typedef struct packed {
+    err_kind_e kind;
+    bank_t bank;
+    set_t set;
+    way_t way;
+    logic [WORD_IDX_W-1:0] word;
+    line_addr_t addr;
+    logic [TAG_CHK_W-1:0] syndrome;
+    part_t part;
+  } err_log_entry_t;
 
   // RESET VALUES
   localparam logic [TIMEOUT_W-1:0] RD_TIMEOUT_RESET = TIMEOUT_W'(4096);

@@ -53,9 +53,10 @@ module gyb_wb_entries
     input  axi_resp_e              i_b_resp,
 
     // EVENTS
-    output logic o_wb_done,
-    output logic o_wr_timeout_evt,
-    output logic o_wr_error_evt
+    output logic          o_wb_done,
+    output logic          o_wr_timeout_evt,
+    output logic          o_wr_error_evt,
+    output dram_err_evt_t o_err
 );
 
   typedef enum logic [2:0] {
@@ -246,8 +247,10 @@ module gyb_wb_entries
   // WRITE TIMEOUT
   logic    [NUM_WB-1:0] timeout_cand;
   logic    [NUM_WB-1:0] timeout_now;
+  logic                 timeout_found;
   logic                 timeout_any;
   wb_idx_t              timeout_idx;
+  logic                 b_error;
 
   always_comb begin
     for (int e = 0; e < NUM_WB; e++) begin
@@ -262,9 +265,14 @@ module gyb_wb_entries
   ) u_timeout_pick (
       .i_req(timeout_cand),
       .i_ptr('0),
-      .o_any(timeout_any),
+      .o_any(timeout_found),
       .o_idx(timeout_idx)
   );
+
+  // An error response takes the error record of this cycle, so an expired write waits for a
+  // cycle without one. Two records never share a cycle.
+  assign b_error     = (|b_ontime) && ((i_b_resp == RESP_SLVERR) || (i_b_resp == RESP_DECERR));
+  assign timeout_any = timeout_found && !b_error;
 
   assign timeout_now = timeout_any ? (NUM_WB'(1) << timeout_idx) : '0;
 
@@ -351,7 +359,7 @@ module gyb_wb_entries
       wb_free_r <= free_now;
       wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
       timeout_evt_r <= timeout_any;
-      error_evt_r <= (|b_ontime) && ((i_b_resp == RESP_SLVERR) || (i_b_resp == RESP_DECERR));
+      error_evt_r <= b_error;
       if (i_wr_grant && wr_cand_any) wr_ptr_r <= wr_idx + wb_idx_t'(1);
 
       for (int e = 0; e < NUM_WB; e++) begin
@@ -406,6 +414,35 @@ module gyb_wb_entries
     end
   end
 
+  // ERROR RECORDS
+  // A late B after a timeout makes no record, because the timeout already reported the loss.
+  dram_err_evt_t err_evt_r;
+  dram_err_evt_t err_evt_nxt;
+
+  always_comb begin
+    err_evt_nxt = '0;
+    if (b_error) begin
+      err_evt_nxt.valid = 1'b1;
+      err_evt_nxt.kind  = ERR_WR_RESP;
+      err_evt_nxt.addr  = addr_r[b_idx];
+      err_evt_nxt.part  = charge_r[b_idx];
+    end else if (timeout_any) begin
+      err_evt_nxt.valid = 1'b1;
+      err_evt_nxt.kind  = ERR_WR_TIMEOUT;
+      err_evt_nxt.addr  = addr_r[timeout_idx];
+      err_evt_nxt.part  = charge_r[timeout_idx];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_evt_r <= '0;
+    end else begin
+      err_evt_r <= err_evt_nxt;
+    end
+  end
+
+  assign o_err            = err_evt_r;
   assign o_wb_free        = wb_free_r;
   assign o_wb_done        = wb_done_r;
   assign o_wr_timeout_evt = timeout_evt_r;
@@ -481,6 +518,19 @@ module gyb_wb_entries
 
   a_forward_busy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fwd_busy & ~live) == '0);
+
+  a_err_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err.valid |-> o_err.kind inside {ERR_WR_RESP, ERR_WR_TIMEOUT});
+
+  // Every error response and every timeout is recorded
+  a_err_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_error |=> o_err.valid && o_err.kind == ERR_WR_RESP);
+
+  a_err_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    timeout_any |=> o_err.valid && o_err.kind == ERR_WR_TIMEOUT);
 `endif
 
 endmodule

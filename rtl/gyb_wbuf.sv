@@ -35,6 +35,7 @@ module gyb_wbuf
     // EVENTS
     output logic o_wr_timeout_evt,
     output logic o_wr_error_evt,
+    output dram_err_evt_t o_err,
 
     // AXI4 MASTER
     output logic                o_m_awvalid,
@@ -165,7 +166,8 @@ module gyb_wbuf
       .i_b_resp        (b_resp),
       .o_wb_done       (o_wb_done),
       .o_wr_timeout_evt(o_wr_timeout_evt),
-      .o_wr_error_evt  (o_wr_error_evt)
+      .o_wr_error_evt  (o_wr_error_evt),
+      .o_err           (o_err)
   );
 
   // REGULATOR

@@ -13,6 +13,8 @@ rtl/gyb_bank_plru.sv
 rtl/gyb_bank_lookup.sv
 rtl/gyb_bank_maint.sv
 rtl/gyb_bank_data.sv
+rtl/gyb_bank_event.sv
+rtl/gyb_bank_lost.sv
 rtl/gyb_bank_stage.sv
 rtl/gyb_bank.sv
 dv/bank/tb_bank.sv

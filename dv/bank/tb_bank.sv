@@ -38,6 +38,8 @@ module tb_bank;
   logic        rsp_valid;
   bank_rsp_t   rsp;
   stat_evt_t   stat;
+  err_evt_t    err;
+  lost_tab_t   lost;
 
   gyb_bank #(
       .BANK_INDEX(0)
@@ -61,7 +63,9 @@ module tb_bank;
       .o_stat           (stat),
       .i_mctx           ('0),
       .o_maint_valid    (),
-      .o_maint          ()
+      .o_maint          (),
+      .o_err            (err),
+      .i_lost           (lost)
   );
 
   // RANDOM NUMBERS
@@ -241,24 +245,29 @@ module tb_bank;
     line_addr_t line;
   } wbe_t;
 
-  mshr_t mshr[NUM_MSHR];
-  wbe_t  wbe[NUM_WB];
+  mshr_t    mshr                                                    [NUM_MSHR];
+  wbe_t     wbe                                                     [  NUM_WB];
+
+  // Internal ops waiting for the bank, as the error unit would queue them
+  bank_op_t iop_q                                                   [       $];
+  bit       eu_on;
+  bit       iop_last;
 
   // Knobs set by each test
-  int    mshr_limit;
-  int    wb_limit;
-  int    refuse_next;  // forced RETRY answers to the next misses
-  int    p_refuse;
-  int    p_error;
-  int    p_fill_err;
-  int    p_poison;
-  int    fill_lat_min;
-  int    fill_lat_max;
-  bit    hold_fills;
-  int    stage_ready_pct;
-  int    retry_delay_min;
-  int    retry_delay_max;
-  int    max_cycles;
+  int       mshr_limit;
+  int       wb_limit;
+  int       refuse_next;  // forced RETRY answers to the next misses
+  int       p_refuse;
+  int       p_error;
+  int       p_fill_err;
+  int       p_poison;
+  int       fill_lat_min;
+  int       fill_lat_max;
+  bit       hold_fills;
+  int       stage_ready_pct;
+  int       retry_delay_min;
+  int       retry_delay_max;
+  int       max_cycles;
 
   function automatic int cam_find(line_addr_t a);
     for (int m = 0; m < NUM_MSHR; m++) if (mshr[m].busy && mshr[m].line == a) return m;
@@ -516,6 +525,12 @@ module tb_bank;
     end
   endfunction
 
+  function automatic bit ports_waiting();
+    Req cand;
+    for (int p = 0; p < NUM_PORTS; p++) if (port_candidate(p, cand)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void issue_step();
     int best_m;
     Req best;
@@ -538,6 +553,13 @@ module tb_bank;
       issue_op(fill_op(best_m), null, best_m);
       return;
     end
+    // Internal ops take every other slot while port requests wait
+    if (iop_q.size() != 0 && !set_held(iop_q[0].set) && (!iop_last || !ports_waiting())) begin
+      iop_last = 1'b1;
+      issue_op(iop_q.pop_front(), null, -1);
+      return;
+    end
+    iop_last = 1'b0;
     best = null;
     for (int p = 0; p < NUM_PORTS; p++) begin
       Req cand;
@@ -595,11 +617,14 @@ module tb_bank;
       end
     end
 
-    if (rsp_valid) begin
+    if (inflight.size() != 0 && inflight[0].cycle == cyc - RECORD_STAGE) begin
       process_record();
-    end else if (stat.valid) begin
-      fail("statistics event without a result");
+    end else begin
+      if (rsp_valid) fail("result without an op");
+      if (stat.valid) fail("statistics event without a result");
+      if (err.valid) fail($sformatf("event %s without an op", err.kind.name()));
     end
+    error_unit_step();
     if (inflight.size() != 0 && inflight[0].cycle < cyc - RECORD_STAGE) begin
       fail($sformatf("op issued at %0d gave no result", inflight[0].cycle));
       void'(inflight.pop_front());
@@ -629,6 +654,56 @@ module tb_bank;
     end
   endfunction
 
+  // ERROR UNIT STAND-IN
+  // Corrections and rechecks are queued as the events ask; lost-line records are delivered.
+
+  function automatic bank_op_t mk_iop(op_e kind, int set, int way, int word, line_addr_t a,
+                                      bit target_tag, logic [TAG_CW_W-1:0] flip);
+    bank_op_t o;
+    o             = '0;
+    o.op          = kind;
+    o.set         = set_t'(set);
+    o.way         = way_t'(way);
+    o.word        = 4'(word);
+    o.addr        = a;
+    o.target_tag  = target_tag;
+    o.flip        = flip;
+    o.index_mask  = '1;
+    o.resp        = RESP_OKAY;
+    o.cmo         = CMO_NONE;
+    o.hold_set    = kind inside {OP_CORRECT, OP_INJECT, OP_RECHECK};
+    o.second_slot = o.hold_set;
+    return o;
+  endfunction
+
+  function automatic void error_unit_step();
+    if (err.valid && eu_on) begin
+      if (err.fix_req)
+        iop_q.push_back(mk_iop(OP_CORRECT, err.set, err.way, err.word, err.addr, 0, '0));
+      if (err.recheck_req)
+        iop_q.push_back(mk_iop(OP_RECHECK, err.set, err.way, 0, err.addr, 0, '0));
+    end
+    while (lost_rec_due.size() != 0 && lost_rec_due[0].due <= cyc) begin
+      ldue_t d;
+      bit placed;
+      d = lost_rec_due.pop_front();
+      placed = 1'b0;
+      for (int r = 0; r < LOST_RECS; r++) begin
+        if (!placed && !lost.rec[r].valid) begin
+          lost.rec[r] = '{valid: 1'b1, mask: d.r.mask, idx: d.r.idx};
+          placed = 1'b1;
+        end
+      end
+      if (!placed) lost.overflow = 1'b1;
+    end
+  endfunction
+
+  function automatic bit iops_busy();
+    if (iop_q.size() != 0) return 1'b1;
+    foreach (inflight[i]) if (inflight[i].req == null && inflight[i].op.op != OP_FILL) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void sink_pop();
     int e;
     e = int'(stage.idx);
@@ -637,7 +712,7 @@ module tb_bank;
       return;
     end
     if (stage.strb != stage_exp[e].strb) fail($sformatf("staging strobes of entry %0d", e));
-    if (merge_bytes(
+    if (!stage_exp[e].poison && merge_bytes(
             '0, stage.data, stage.strb
         ) != merge_bytes(
             '0, stage_exp[e].data, stage_exp[e].strb
@@ -645,6 +720,7 @@ module tb_bank;
       fail($sformatf("staging data of entry %0d (line %h)", e, stage_exp[e].line));
     end
     if (stage.poison != stage_exp[e].poison) fail($sformatf("staging poison of entry %0d", e));
+    // A poisoned line carries no data to compare
     if (stage_exp[e].bypass) begin
       dram[stage_exp[e].line] = merge_bytes(dram_get(stage_exp[e].line), stage.data, stage.strb);
     end else begin
@@ -675,6 +751,7 @@ module tb_bank;
     op              = '0;
     ans_valid       = 1'b0;
     ans             = '0;
+    lost            = '0;
     stage_ready     = 1'b0;
     ans_next_valid  = 1'b0;
     mshr_limit      = NUM_MSHR;
@@ -691,6 +768,10 @@ module tb_bank;
     retry_delay_min = 1;
     retry_delay_max = 6;
     max_cycles      = 200000;
+    eu_on           = 1'b1;
+    iop_last        = 1'b0;
+    lost_delay      = 3;
+    lost_mask_cfg   = '1;
     for (int p = 0; p < NUM_PORTS; p++) rtag_busy[p] = '0;
     for (int m = 0; m < NUM_MSHR; m++) mshr[m] = '{default: '0};
     for (int e = 0; e < NUM_WB; e++) begin
@@ -721,10 +802,22 @@ module tb_bank;
       "bank_victim_refused": test_victim_refused();
       "bank_pending_victim": test_pending_victim();
       "bank_random": test_random();
+      "bank_err_tag_ce": test_err_tag_ce();
+      "bank_err_tag_ue": test_err_tag_ue();
+      "bank_err_lost": test_err_lost();
+      "bank_err_data_ce": test_err_data_ce();
+      "bank_err_data_ue_clean": test_err_data_ue_clean();
+      "bank_err_data_ue_dirty": test_err_data_ue_dirty();
+      "bank_err_poison": test_err_poison();
+      "bank_err_inject": test_err_inject();
+      "bank_err_scrub": test_err_scrub();
+      "bank_err_random": test_err_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
 
+    $display("events %0d, internal ops %0d, lost misses %0d, recheck actions %0d", n_events, n_iop,
+             n_lost_miss, n_recheck_act);
     if (errors == 0)
       $display("PASS %s seed %0d (%0d requests, %0d cycles)", test_name, seed, req_count, cyc);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
@@ -751,7 +844,8 @@ module tb_bank;
     idle = 0;
     while (idle < 20) begin
       @(posedge clk);
-      idle = (all_done() && inflight.size() == 0 && !stage_valid && !mshr_busy()) ? idle + 1 : 0;
+      idle = (all_done() && inflight.size() == 0 && !stage_valid && !mshr_busy() &&
+              iop_q.size() == 0) ? idle + 1 : 0;
     end
     for (int e = 0; e < NUM_WB; e++)
       if (wbe[e].busy) fail($sformatf("writeback entry %0d open", e));

@@ -10,6 +10,44 @@ part_t m_owner[NUM_SETS][NUM_WAYS];
 tag_t m_tag[NUM_SETS][NUM_WAYS];
 bit [PLRU_W-1:0] m_plru[NUM_SETS];
 
+// Bits flipped in the tag and data codewords, known from each injection
+bit [TAG_CW_W-1:0] m_tflip[NUM_SETS][NUM_WAYS];
+bit [WORD_CW_W-1:0] m_dflip[int];
+
+// Lost-line records made for this bank, in model order
+typedef struct {
+  set_t mask;
+  set_t idx;
+} lrec_t;
+lrec_t m_lost[$];
+bit m_lost_over;
+
+// Error unit stand-in: records reach i_lost a few cycles after the event
+typedef struct {
+  int    due;
+  lrec_t r;
+} ldue_t;
+ldue_t lost_rec_due[$];
+int lost_delay;
+set_t lost_mask_cfg;
+err_evt_t ev_log[$];
+
+// Event expected from the op being checked
+err_evt_t exp_err;
+bit exp_part_known;
+int n_events;
+
+// Tag check of one set
+bit tc_fix[NUM_WAYS];
+bit tc_dbl[NUM_WAYS];
+bit tc_kill[NUM_WAYS];
+bit tc_bad[NUM_WAYS];
+bit tc_lostw[NUM_WAYS];
+err_kind_e tc_kind;
+int tc_way;
+bit tc_retry;
+bit tc_any_lost;
+
 // The op one cycle older than the op being decided. While its answer is unknown the bank
 // treats it as granted, and refuses lookups of its line and of its victim's line.
 bit prev_valid;
@@ -37,11 +75,15 @@ int n_fill;
 int n_bypass;
 int n_claim_retry;
 int n_stage_retry;
+int n_lost_miss;
+int n_iop;
+int n_recheck_act;
 
 typedef enum int {
   P_HIT,
   P_ALLOC,
-  P_RETRY
+  P_RETRY,
+  P_LOST
 } pact_e;
 
 function automatic void model_reset();
@@ -56,7 +98,12 @@ function automatic void model_reset();
       m_tag[s][w]     = '0;
     end
   end
-  prev_valid    = 1'b0;
+  prev_valid = 1'b0;
+  m_dflip.delete();
+  m_lost.delete();
+  m_lost_over = 1'b0;
+  n_events    = 0;
+  for (int s = 0; s < NUM_SETS; s++) for (int w = 0; w < NUM_WAYS; w++) m_tflip[s][w] = '0;
   n_hit         = 0;
   n_miss        = 0;
   n_retry       = 0;
@@ -67,6 +114,9 @@ function automatic void model_reset();
   n_bypass      = 0;
   n_claim_retry = 0;
   n_stage_retry = 0;
+  n_lost_miss   = 0;
+  n_iop         = 0;
+  n_recheck_act = 0;
 endfunction
 
 // Walk from the root: a way on the left of node n is under child 2n+1.
@@ -107,55 +157,271 @@ function automatic int ref_pick(bit [PLRU_W-1:0] t, way_mask_t mask);
   return low;
 endfunction
 
-function automatic void process_record();
-  IssuedOp io;
-  if (inflight.size() == 0) begin
-    fail("result without an op");
+// ERROR STATE HELPERS
+function automatic int dkey(int s, int w, int i);
+  return (s * NUM_WAYS + w) * WORDS_PER_LINE + i;
+endfunction
+
+function automatic int dcount(int s, int w, int i);
+  return m_dflip.exists(dkey(s, w, i)) ? $countones(m_dflip[dkey(s, w, i)]) : 0;
+endfunction
+
+// Words of a row with exactly n flipped bits (n = 2 means two or more)
+function automatic bit [WORDS_PER_LINE-1:0] dwords(int s, int w, int n);
+  bit [WORDS_PER_LINE-1:0] m;
+  for (int i = 0; i < WORDS_PER_LINE; i++) begin
+    m[i] = (n >= 2) ? (dcount(s, w, i) >= 2) : (dcount(s, w, i) == n);
+  end
+  return m;
+endfunction
+
+function automatic void dclear(int s, int w, bit [WORDS_PER_LINE-1:0] m);
+  for (int i = 0; i < WORDS_PER_LINE; i++) if (m[i]) m_dflip.delete(dkey(s, w, i));
+endfunction
+
+function automatic int low_bit(bit [WORDS_PER_LINE-1:0] m);
+  for (int i = 0; i < WORDS_PER_LINE; i++) if (m[i]) return i;
+  return 0;
+endfunction
+
+function automatic bit [WORDS_PER_LINE-1:0] strb_words(strb_t strb, bit all);
+  bit [WORDS_PER_LINE-1:0] m;
+  for (int i = 0; i < WORDS_PER_LINE; i++) m[i] = all ? &strb[i*4+:4] : |strb[i*4+:4];
+  return m;
+endfunction
+
+function automatic strb_t words_strb(bit [WORDS_PER_LINE-1:0] m);
+  strb_t st;
+  for (int j = 0; j < STRB_W; j++) st[j] = m[j/4];
+  return st;
+endfunction
+
+function automatic void m_clear_way(int s, int w);
+  m_valid[s][w]   = 1'b0;
+  m_pending[s][w] = 1'b0;
+  m_dirty[s][w]   = 1'b0;
+  m_poison[s][w]  = 1'b0;
+  m_owner[s][w]   = '0;
+  m_tag[s][w]     = '0;
+  m_tflip[s][w]   = '0;
+endfunction
+
+function automatic bit lost_match(line_addr_t l);
+  if (m_lost_over) return 1'b1;
+  foreach (m_lost[i]) if ((line_index(l) & m_lost[i].mask) == m_lost[i].idx) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic int rank(err_kind_e k);
+  case (k)
+    ERR_NONE: return 0;
+    ERR_TAG_CE, ERR_DATA_CE: return 1;
+    ERR_TAG_LOST: return 3;
+    default: return 2;
+  endcase
+endfunction
+
+// Single-bit ways are corrected and replayed; of the unreadable ways the lowest is reported,
+// a lost dirty line before any other.
+function automatic void tag_check(int s);
+  int nd;
+  nd          = 0;
+  tc_kind     = ERR_NONE;
+  tc_way      = 0;
+  tc_any_lost = 1'b0;
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    tc_fix[w]   = $countones(m_tflip[s][w]) == 1;
+    tc_dbl[w]   = $countones(m_tflip[s][w]) >= 2;
+    tc_kill[w]  = tc_dbl[w] && !m_pending[s][w];
+    tc_bad[w]   = tc_dbl[w] && m_pending[s][w];
+    tc_lostw[w] = tc_kill[w] && m_dirty[s][w];
+    nd += int'(tc_dbl[w]);
+    tc_any_lost |= tc_lostw[w];
+  end
+  for (int w = NUM_WAYS - 1; w >= 0; w--)
+  if (tc_fix[w]) begin
+    tc_kind = ERR_TAG_CE;
+    tc_way  = w;
+  end
+  if (nd > 0)
+    for (int w = NUM_WAYS - 1; w >= 0; w--)
+    if (tc_dbl[w]) begin
+      tc_kind = ERR_TAG_UE;
+      tc_way  = w;
+    end
+  if (tc_any_lost)
+    for (int w = NUM_WAYS - 1; w >= 0; w--)
+    if (tc_lostw[w]) begin
+      tc_kind = ERR_TAG_LOST;
+      tc_way  = w;
+    end
+  tc_retry = nd > 1;
+  for (int w = 0; w < NUM_WAYS; w++) if (tc_fix[w]) tc_retry = 1'b1;
+endfunction
+
+// Corrected ways are written back; the reported unreadable way is written invalid.
+function automatic void tag_apply(int s);
+  for (int w = 0; w < NUM_WAYS; w++) if (tc_fix[w]) m_tflip[s][w] = '0;
+  if (tc_kind inside {ERR_TAG_LOST, ERR_TAG_UE} && tc_kill[tc_way]) begin
+    if (tc_kind == ERR_TAG_LOST) begin
+      lrec_t r;
+      r.mask = lost_mask_cfg;
+      r.idx  = set_t'(s) & lost_mask_cfg;
+      lost_rec_due.push_back('{cyc + lost_delay, r});
+      if (m_lost.size() >= LOST_RECS) m_lost_over = 1'b1;
+      else m_lost.push_back(r);
+    end
+    m_clear_way(s, tc_way);
+  end
+endfunction
+
+function automatic void expect_tag_err(int s, part_t part, bit part_known);
+  exp_err        = '0;
+  exp_err.valid  = 1'b1;
+  exp_err.kind   = tc_kind;
+  exp_err.set    = set_t'(s);
+  exp_err.way    = way_t'(tc_way);
+  exp_err.part   = part;
+  exp_part_known = part_known || tc_kind == ERR_TAG_CE;
+  if (tc_kind == ERR_TAG_CE) begin
+    exp_err.addr = {m_tag[s][tc_way], 2'b00};
+    if (!part_known) exp_err.part = m_owner[s][tc_way];
+  end
+endfunction
+
+// A data event replaces the tag event only when it is worse.
+function automatic void expect_data_err(err_kind_e k, int s, int w, int word, line_addr_t a,
+                                        part_t part, bit fix, bit recheck);
+  if (k == ERR_NONE) return;
+  if (exp_err.valid && rank(err_kind_e'(exp_err.kind)) >= rank(k)) return;
+  exp_err             = '0;
+  exp_err.valid       = 1'b1;
+  exp_err.kind        = k;
+  exp_err.set         = set_t'(s);
+  exp_err.way         = way_t'(w);
+  exp_err.word        = 4'(word);
+  exp_err.addr        = a;
+  exp_err.part        = part;
+  exp_err.fix_req     = fix;
+  exp_err.recheck_req = recheck;
+  exp_part_known      = 1'b1;
+endfunction
+
+function automatic void check_err(string who);
+  if (err.valid != exp_err.valid) begin
+    fail($sformatf(
+         "%s: event %0d %s, model %0d %s",
+         who,
+         err.valid,
+         err.kind.name(),
+         exp_err.valid,
+         exp_err.kind.name()
+         ));
     return;
   end
-  io = inflight.pop_front();
-  if (io.cycle != cyc - RECORD_STAGE) begin
-    fail($sformatf("result of op issued at %0d arrived at %0d", io.cycle, cyc));
+  if (!err.valid) return;
+  n_events++;
+  if (err.kind != exp_err.kind || err.set != exp_err.set || err.way != exp_err.way ||
+      err.fix_req != exp_err.fix_req || err.recheck_req != exp_err.recheck_req ||
+      (exp_part_known && err.part != exp_err.part)) begin
+    fail($sformatf(
+         "%s: event %s set %0d way %0d fix %0d recheck %0d part %0d, model %s set %0d way %0d fix %0d recheck %0d part %0d",
+         who,
+         err.kind.name(),
+         err.set,
+         err.way,
+         err.fix_req,
+         err.recheck_req,
+         err.part,
+         exp_err.kind.name(),
+         exp_err.set,
+         exp_err.way,
+         exp_err.fix_req,
+         exp_err.recheck_req,
+         exp_err.part
+         ));
   end
-  if (io.req == null) model_fill(io);
-  else model_port(io);
+  if (err.kind inside {ERR_TAG_CE, ERR_DATA_CE, ERR_DATA_UE, ERR_DATA_INVAL, ERR_DATA_POISON} &&
+      (err.kind != ERR_TAG_CE || err.addr != exp_err.addr)) begin
+    if (err.kind != ERR_TAG_CE && (err.word != exp_err.word || err.addr != exp_err.addr))
+      fail($sformatf(
+           "%s: event word %0d addr %h, model %0d %h",
+           who,
+           err.word,
+           err.addr,
+           exp_err.word,
+           exp_err.addr
+           ));
+    if (err.kind == ERR_TAG_CE)
+      fail($sformatf("%s: event address %h, model %h", who, err.addr, exp_err.addr));
+  end
+  if (err.kind inside {ERR_TAG_CE, ERR_TAG_UE, ERR_TAG_LOST, ERR_DATA_CE, ERR_DATA_UE,
+                       ERR_DATA_INVAL, ERR_DATA_POISON} && err.syndrome == '0) begin
+    fail($sformatf("%s: event %s without a syndrome", who, err.kind.name()));
+  end
+  ev_log.push_back(err);
+endfunction
+
+// One op leaves B5: port ops and fills with a result, internal ops without.
+function automatic void process_record();
+  IssuedOp io;
+  io             = inflight.pop_front();
+  exp_err        = '0;
+  exp_part_known = 1'b1;
+  if (io.req != null || io.op.op == OP_FILL) begin
+    if (!rsp_valid) begin
+      fail($sformatf("op %s issued at %0d gave no result", io.op.op.name(), io.cycle));
+      return;
+    end
+    if (io.req == null) model_fill(io);
+    else model_port(io);
+  end else begin
+    if (rsp_valid) fail($sformatf("internal op %s gave a result", io.op.op.name()));
+    if (stat.valid) fail("statistics event for an internal op");
+    model_iop(io);
+  end
+  check_err($sformatf("op %s issued at %0d", io.op.op.name(), io.cycle));
 endfunction
 
 function automatic void model_port(IssuedOp io);
-  Req                       r;
-  int                       s;
-  tag_t                     t;
-  bit                       first;
-  bit                       vv         [NUM_WAYS];
-  bit                       vp         [NUM_WAYS];
-  bit                       vd         [NUM_WAYS];
-  bit                       vpo        [NUM_WAYS];
-  part_t                    vo         [NUM_WAYS];
-  tag_t                     vt         [NUM_WAYS];
-  bit          [PLRU_W-1:0] plru;
-  bit                       conflict;
-  pact_e                    act;
-  alloc_kind_e              kind;
-  int                       way;
-  int                       hw;
-  int                       nmatch;
-  int                       load;
-  int                       freew;
-  bit                       vic_valid;
-  bit                       vic_dirty;
-  bit                       vic_poison;
-  tag_t                     vic_tag;
-  part_t                    vic_owner;
-  alloc_ans_e               an;
-  res_e                     eres;
-  axi_resp_e                eresp;
-  bit                       concl;
-  bit                       hit;
-  bit                       evict;
-  bit                       check_mref;
-  bit                       check_data;
-  bit                       need_wb;
-  line_addr_t               vic_line;
+  Req                               r;
+  int                               s;
+  tag_t                             t;
+  bit                               first;
+  bit                               vv         [NUM_WAYS];
+  bit                               vp         [NUM_WAYS];
+  bit                               vd         [NUM_WAYS];
+  bit                               vpo        [NUM_WAYS];
+  part_t                            vo         [NUM_WAYS];
+  tag_t                             vt         [NUM_WAYS];
+  bit          [        PLRU_W-1:0] plru;
+  bit                               conflict;
+  pact_e                            act;
+  alloc_kind_e                      kind;
+  int                               way;
+  int                               hw;
+  int                               nmatch;
+  int                               load;
+  int                               freew;
+  bit                               vic_valid;
+  bit                               vic_dirty;
+  bit                               vic_poison;
+  tag_t                             vic_tag;
+  part_t                            vic_owner;
+  alloc_ans_e                       an;
+  res_e                             eres;
+  axi_resp_e                        eresp;
+  bit                               concl;
+  bit                               hit;
+  bit                               evict;
+  bit                               check_mref;
+  bit                               check_data;
+  bit                               need_wb;
+  line_addr_t                       vic_line;
+  bit                               ue_read;
+  bit          [WORDS_PER_LINE-1:0] d2;
+  bit          [WORDS_PER_LINE-1:0] d1;
+  bit          [WORDS_PER_LINE-1:0] ue_w;
 
   r     = io.req;
   s     = int'(line_index(r.line));
@@ -173,6 +439,21 @@ function automatic void model_port(IssuedOp io);
   end
   plru     = m_plru[s];
   conflict = 1'b0;
+  tag_check(s);
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    if (tc_kill[w]) begin
+      vv[w]  = 1'b0;
+      vp[w]  = 1'b0;
+      vd[w]  = 1'b0;
+      vpo[w] = 1'b0;
+      vo[w]  = '0;
+      vt[w]  = '0;
+    end
+    if (tc_bad[w]) begin
+      vv[w] = 1'b0;
+      vp[w] = 1'b1;
+    end
+  end
   if (prev_valid && prev_cycle == io.cycle - 1 && prev_set == s) begin
     if (prev_claim) begin
       conflict = (prev_tag == t) || (prev_vic_valid && prev_vic_tag == t);
@@ -199,7 +480,7 @@ function automatic void model_port(IssuedOp io);
   hw         = -1;
   nmatch     = 0;
   for (int w = 0; w < NUM_WAYS; w++) begin
-    if ((vv[w] || vp[w]) && vt[w] == t) begin
+    if ((vv[w] || vp[w]) && !tc_bad[w] && vt[w] == t) begin
       hw = w;
       nmatch++;
     end
@@ -207,9 +488,9 @@ function automatic void model_port(IssuedOp io);
   if (nmatch > 1) fail($sformatf("model holds two copies of line %h", r.line));
   load = at(load_at, io.cycle + 2);
 
-  if (conflict) begin
+  if (conflict || tc_retry) begin
     act = P_RETRY;
-    n_claim_retry++;
+    if (!tc_retry) n_claim_retry++;
   end else if (hw >= 0 && vv[hw]) begin
     act = P_HIT;
     way = hw;
@@ -217,6 +498,9 @@ function automatic void model_port(IssuedOp io);
     act  = P_ALLOC;
     kind = ALLOC_SECONDARY;
     way  = hw;
+  end else if (tc_any_lost || lost_match(r.line)) begin
+    act = P_LOST;
+    n_lost_miss++;
   end else if (r.mask == '0) begin
     if (!r.is_write) begin
       act  = P_ALLOC;
@@ -296,15 +580,50 @@ function automatic void model_port(IssuedOp io);
   evict      = 1'b0;
   check_mref = 1'b0;
   check_data = 1'b0;
+  ue_read    = 1'b0;
+  d2         = '0;
+  d1         = '0;
+  ue_w       = '0;
+  if (tc_kind != ERR_NONE) expect_tag_err(s, r.part, 1'b1);
   case (act)
     P_HIT: begin
       eres  = RES_DONE;
       concl = first;
       hit   = 1'b1;
-      if (!r.is_write && vpo[way]) eresp = RESP_SLVERR;
-      check_data = !r.is_write && eresp == RESP_OKAY;
+      if (!(r.is_write && r.full)) begin
+        d2 = dwords(s, way, 2);
+        d1 = dwords(s, way, 1);
+      end
+      if (!r.is_write) begin
+        if (vpo[way]) begin
+          eresp = RESP_SLVERR;
+        end else if (d2 != '0) begin
+          // Unreadable data is never returned: the read replays after a recheck.
+          eres    = RES_RETRY;
+          concl   = 1'b0;
+          hit     = 1'b0;
+          ue_read = 1'b1;
+          expect_data_err(ERR_DATA_UE, s, way, low_bit(d2), r.line, r.part, 1'b0, 1'b1);
+        end else if (d1 != '0) begin
+          expect_data_err(ERR_DATA_CE, s, way, low_bit(d1), r.line, r.part, 1'b1, 1'b0);
+        end
+      end else if (!r.full) begin
+        ue_w = d2 & ~strb_words(r.strb, 1'b1);
+        if ((ue_w & strb_words(r.strb, 1'b0)) != '0) eresp = RESP_SLVERR;
+        if (!vpo[way] && ue_w != '0) begin
+          expect_data_err(ERR_DATA_UE, s, way, low_bit(ue_w), r.line, r.part, 1'b0, 1'b1);
+        end else if (d1 != '0) begin
+          expect_data_err(ERR_DATA_CE, s, way, low_bit(d1), r.line, r.part, 1'b0, 1'b0);
+        end
+      end
+      check_data = !r.is_write && eres == RES_DONE && eresp == RESP_OKAY;
     end
     P_RETRY: eres = RES_RETRY;
+    P_LOST: begin
+      eres  = RES_DONE;
+      eresp = RESP_SLVERR;
+      concl = first;
+    end
     default: begin
       case (an)
         ANS_GRANT: begin
@@ -344,6 +663,17 @@ function automatic void model_port(IssuedOp io);
     end
   endcase
   hit = concl && hit;
+  if (act == P_ALLOC && an == ANS_GRANT && need_wb && kind != ALLOC_BYPASS_WR) begin
+    d2 = dwords(s, way, 2);
+    d1 = dwords(s, way, 1);
+    if (vic_poison || d2 != '0) begin
+      vic_poison = 1'b1;
+      expect_data_err(ERR_WB_POISON, s, way, low_bit(d2 != '0 ? d2 : d1), vic_line, r.part, 1'b0,
+                      1'b0);
+    end else if (d1 != '0) begin
+      expect_data_err(ERR_DATA_CE, s, way, low_bit(d1), vic_line, r.part, 1'b1, 1'b0);
+    end
+  end
 
   if (rsp.res != eres || int'(rsp.port) != r.port || rsp.rtag != r.rtag ||
       rsp.is_write != r.is_write || rsp.concl != concl || rsp.hit != hit ||
@@ -373,12 +703,14 @@ function automatic void model_port(IssuedOp io);
   end
 
   // STATE UPDATE
+  tag_apply(s);
   if (act == P_HIT) begin
-    if (first) m_plru[s] = ref_touch(m_plru[s], way);
+    if (first && !ue_read) m_plru[s] = ref_touch(m_plru[s], way);
     if (r.is_write) begin
       m_dirty[s][way] = 1'b1;
       if (r.full) m_poison[s][way] = 1'b0;
-      golden[r.line] = merge_bytes(golden_get(r.line), r.data, r.strb);
+      dclear(s, way, ~ue_w);
+      golden[r.line] = merge_bytes(golden_get(r.line), r.data, r.strb & ~words_strb(ue_w));
     end
   end else if (act == P_ALLOC && an == ANS_GRANT) begin
     if (need_wb) begin
@@ -407,6 +739,9 @@ function automatic void model_port(IssuedOp io);
       m_poison[s][way]  = 1'b0;
       m_owner[s][way]   = r.part;
       m_tag[s][way]     = t;
+      m_tflip[s][way]   = '0;
+      if (kind == ALLOC_FULLW) dclear(s, way, '1);
+      else if (r.is_write) dclear(s, way, strb_words(r.strb, 1'b0));
       if (evict) n_evict++;
     end
     if (r.is_write) golden[r.line] = merge_bytes(golden_get(r.line), r.data, r.strb);
@@ -427,7 +762,7 @@ function automatic void model_port(IssuedOp io);
   prev_vic_tag = vic_tag;
   prev_touch      = first && (act == P_HIT ||
       (act == P_ALLOC && kind inside {ALLOC_SECONDARY, ALLOC_MISS, ALLOC_FULLW}));
-  prev_touched    = (act == P_HIT) || (kind == ALLOC_SECONDARY && an == ANS_PARK) ||
+  prev_touched    = (act == P_HIT && !ue_read) || (kind == ALLOC_SECONDARY && an == ANS_PARK) ||
       (kind inside {ALLOC_MISS, ALLOC_FULLW} && an == ANS_GRANT);
 
   // COUNTS AND REQUEST STATE
@@ -461,43 +796,59 @@ function automatic void model_port(IssuedOp io);
 endfunction
 
 function automatic void model_fill(IssuedOp io);
-  bank_op_t  o;
-  int        s;
-  int        w;
-  tag_t      t;
-  bit        owned;
-  res_e      eres;
-  axi_resp_e eresp;
-  bit        found;
+  bank_op_t                       o;
+  int                             s;
+  int                             w;
+  tag_t                           t;
+  bit                             owned;
+  res_e                           eres;
+  axi_resp_e                      eresp;
+  bit                             found;
+  bit                             merge;
+  bit        [WORDS_PER_LINE-1:0] bad;
+  bit        [WORDS_PER_LINE-1:0] d1;
 
-  o     = io.op;
-  s     = int'(o.set);
-  w     = int'(o.way);
-  t     = line_tag(o.addr);
-  owned = m_pending[s][w] && m_tag[s][w] == t;
+  o = io.op;
+  s = int'(o.set);
+  w = int'(o.way);
+  t = line_tag(o.addr);
   n_fill++;
+  merge = o.prim_valid && o.prim_write;
+  bad   = '0;
+  tag_check(s);
+  if (tc_kind != ERR_NONE) expect_tag_err(s, o.part, 1'b1);
+  // An unreadable pending way still belongs to this fill.
+  owned = m_pending[s][w] && (m_tag[s][w] == t || tc_bad[w]);
   if (o.install && !owned) fail($sformatf("fill of %h to a way it does not own", o.addr));
+  tag_apply(s);
 
   if (o.resp != RESP_OKAY) begin
-    if (o.install || owned) begin
-      m_valid[s][w]   = 1'b0;
-      m_pending[s][w] = 1'b0;
-      m_dirty[s][w]   = 1'b0;
-      m_poison[s][w]  = 1'b0;
-      m_owner[s][w]   = '0;
-      m_tag[s][w]     = '0;
-    end
+    if (o.install || owned) m_clear_way(s, w);
   end else if (o.install) begin
     m_valid[s][w]   = 1'b1;
     m_pending[s][w] = 1'b0;
-    m_dirty[s][w]   = o.prim_valid && o.prim_write;
-    m_poison[s][w]  = o.poison;
+    m_dirty[s][w]   = merge;
+    m_poison[s][w]  = o.poison && !(merge && o.strb == '1);
     m_owner[s][w]   = o.part;
     m_tag[s][w]     = t;
+    m_tflip[s][w]   = '0;
+    if (merge) begin
+      // The primary's bytes come from the array; other words take the DRAM line.
+      bad = strb_words(o.strb, 1'b0) & dwords(s, w, 2);
+      d1  = strb_words(o.strb, 1'b0) & dwords(s, w, 1);
+      if (bad != '0) begin
+        expect_data_err(ERR_DATA_UE, s, w, low_bit(bad), o.addr, o.part, 1'b0, 1'b1);
+      end else if (d1 != '0) begin
+        expect_data_err(ERR_DATA_CE, s, w, low_bit(d1), o.addr, o.part, 1'b0, 1'b0);
+      end
+      dclear(s, w, ~bad);
+    end else begin
+      dclear(s, w, '1);
+    end
   end
 
   eres = o.prim_valid ? RES_DONE : RES_NONE;
-  eresp = (o.resp != RESP_OKAY) ? RESP_SLVERR :
+  eresp = (o.resp != RESP_OKAY || bad != '0) ? RESP_SLVERR :
       ((!o.prim_write && o.poison) ? RESP_SLVERR : RESP_OKAY);
   if (rsp.res != eres || !rsp.wake || rsp.wake_ref != o.mref || rsp.wake_resp != o.resp ||
       rsp.concl || rsp.hit) begin
@@ -542,6 +893,72 @@ function automatic void model_fill(IssuedOp io);
     end
   end
 
+  prev_valid = 1'b1;
+  prev_cycle = io.cycle;
+  prev_set   = s;
+  prev_claim = 1'b0;
+  prev_touch = 1'b0;
+endfunction
+
+// Scrub, recheck, correction and injection ops
+function automatic void model_iop(IssuedOp io);
+  bank_op_t o;
+  int s;
+  int w;
+  int k;
+  bit valid;
+  bit cand;
+  bit [WORDS_PER_LINE-1:0] d2;
+  bit [WORDS_PER_LINE-1:0] d1;
+  o = io.op;
+  s = int'(o.set);
+  w = int'(o.way);
+  n_iop++;
+  if (o.op == OP_INJECT) begin
+    if (o.target_tag) begin
+      m_tflip[s][w] ^= o.flip;
+    end else begin
+      k = dkey(s, w, int'(o.word));
+      m_dflip[k] = (m_dflip.exists(k) ? m_dflip[k] : '0) ^ o.flip[WORD_CW_W-1:0];
+      if (m_dflip[k] == '0) m_dflip.delete(k);
+    end
+  end else begin
+    tag_check(s);
+    if (tc_kind != ERR_NONE) expect_tag_err(s, '0, 1'b0);
+    valid = m_valid[s][w] && !tc_dbl[w];
+    d2    = dwords(s, w, 2);
+    d1    = dwords(s, w, 1);
+    case (o.op)
+      OP_SCRUB: begin
+        if (valid && d2 != '0 && !m_poison[s][w]) begin
+          expect_data_err(ERR_DATA_UE, s, w, low_bit(d2), {m_tag[s][w], 2'b00}, m_owner[s][w], 1'b0,
+                          1'b1);
+        end else if (valid && d1 != '0) begin
+          expect_data_err(ERR_DATA_CE, s, w, low_bit(d1), {m_tag[s][w], 2'b00}, m_owner[s][w], 1'b1,
+                          1'b0);
+        end
+        tag_apply(s);
+      end
+      OP_RECHECK: begin
+        cand = valid && m_tag[s][w] == line_tag(o.addr) && !tc_fix[w] && d2 != '0;
+        if (cand) begin
+          expect_data_err(m_dirty[s][w] ? ERR_DATA_POISON : ERR_DATA_INVAL, s, w, low_bit(d2),
+                          o.addr, m_owner[s][w], 1'b0, 1'b0);
+        end
+        tag_apply(s);
+        if (cand) begin
+          n_recheck_act++;
+          if (m_dirty[s][w]) m_poison[s][w] = 1'b1;
+          else m_clear_way(s, w);
+        end
+      end
+      default: begin
+        // Correction: a word still holding one flipped bit is rewritten.
+        if (dcount(s, w, int'(o.word)) == 1) dclear(s, w, 16'(1) << o.word);
+        tag_apply(s);
+      end
+    endcase
+  end
   prev_valid = 1'b1;
   prev_cycle = io.cycle;
   prev_set   = s;

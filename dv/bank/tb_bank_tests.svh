@@ -359,3 +359,562 @@ task automatic test_random();
   $display("random: victim pending %0d evictions %0d fills %0d bypass %0d staged %0d", n_vicpend,
            n_evict, n_fill, n_bypass, stage_pops);
 endtask
+
+// ERROR TEST HELPERS
+function automatic int way_of(line_addr_t l);
+  int s;
+  s = int'(line_index(l));
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    if ((m_valid[s][w] || m_pending[s][w]) && m_tag[s][w] == line_tag(l)) return w;
+  end
+  return -1;
+endfunction
+
+task automatic wait_iops(int limit = 2000);
+  int start;
+  start = cyc;
+  while (iops_busy()) begin
+    @(posedge clk);
+    if (cyc - start > limit) begin
+      fail("internal ops not finished");
+      return;
+    end
+  end
+  repeat (2) @(posedge clk);
+endtask
+
+task automatic run_iop(bank_op_t o);
+  iop_q.push_back(o);
+  wait_iops();
+endtask
+
+task automatic flip_tag(line_addr_t l, int bits);
+  logic [TAG_CW_W-1:0] f;
+  int w;
+  w = way_of(l);
+  if (w < 0) begin
+    fail($sformatf("line %h not in the model", l));
+    return;
+  end
+  f = TAG_CW_W'(1) << rnd_range(0, TAG_CW_W - 1);
+  while (bits == 2 && $countones(f) < 2) f |= TAG_CW_W'(1) << rnd_range(0, TAG_CW_W - 1);
+  run_iop(mk_iop(OP_INJECT, int'(line_index(l)), w, 0, '0, 1'b1, f));
+endtask
+
+task automatic flip_data(line_addr_t l, int word, int bits);
+  logic [TAG_CW_W-1:0] f;
+  int w;
+  w = way_of(l);
+  if (w < 0) begin
+    fail($sformatf("line %h not in the model", l));
+    return;
+  end
+  f = TAG_CW_W'(1) << rnd_range(0, WORD_CW_W - 1);
+  while (bits == 2 && $countones(f) < 2) f |= TAG_CW_W'(1) << rnd_range(0, WORD_CW_W - 1);
+  run_iop(mk_iop(OP_INJECT, int'(line_index(l)), w, word, '0, 1'b0, f));
+endtask
+
+task automatic scrub(line_addr_t l);
+  run_iop(mk_iop(OP_SCRUB, int'(line_index(l)), way_of(l), 0, '0, 1'b0, '0));
+endtask
+
+function automatic bit saw(int mark, err_kind_e k, int set);
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == k && int'(ev_log[i].set) == set) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic do_rd(int port, line_addr_t l, output Req r, input way_mask_t mask = '1);
+  r = rd(port, 3'd0, mask, l);
+  wait_done(r);
+endtask
+
+task automatic do_wr(int port, line_addr_t l, bit full, output Req r, input way_mask_t mask = '1);
+  r = wr(port, 3'd0, mask, l, full);
+  wait_done(r);
+endtask
+
+// A partial write of whole words only
+function automatic Req wr_words(int port, line_addr_t l, bit [WORDS_PER_LINE-1:0] words);
+  return new_req(port, 3'd0, '1, l, 1'b1, 1'b0, words_strb(words), rnd_line());
+endfunction
+
+function automatic void set_record(set_t mask, set_t idx);
+  for (int r = 0; r < LOST_RECS; r++) begin
+    if (!lost.rec[r].valid) begin
+      lost.rec[r] = '{valid: 1'b1, mask: mask, idx: idx & mask};
+      m_lost.push_back('{mask, idx & mask});
+      return;
+    end
+  end
+  fail("no free lost record");
+endfunction
+
+function automatic void clear_records();
+  lost = '0;
+  m_lost.delete();
+  m_lost_over = 1'b0;
+endfunction
+
+// Tag single-bit: the op is refused and replays after the entry is rewritten.
+task automatic test_err_tag_ce();
+  localparam int S = 7;
+  line_addr_t a;
+  line_addr_t b;
+  int mark;
+  Req r;
+  a = mk_line(1, S);
+  b = mk_line(2, S);
+  do_rd(0, a, r);
+  do_rd(1, b, r);
+  mark = ev_log.size();
+  flip_tag(a, 1);
+  do_rd(0, a, r);
+  expect_true(res_at(r, 0) == RES_RETRY && res_at(r, 1) == RES_DONE, "read refused then served");
+  expect_true(r.concl_hit && r.final_resp == RESP_OKAY, "replayed read hits");
+  expect_true(saw(mark, ERR_TAG_CE, S), "tag CE reported");
+
+  // Two ways at once: both rewritten by one refused op
+  flip_tag(a, 1);
+  flip_tag(b, 1);
+  mark = ev_log.size();
+  do_rd(2, b, r);
+  expect_true(res_at(r, 0) == RES_RETRY && res_at(r, 1) == RES_DONE, "one replay fixes both");
+  do_rd(2, a, r);
+  expect_true(res_at(r, 0) == RES_DONE && r.concl_hit, "other way was corrected too");
+
+  // A scrub corrects the entry, so the next read is not refused
+  flip_tag(b, 1);
+  mark = ev_log.size();
+  scrub(b);
+  expect_true(saw(mark, ERR_TAG_CE, S), "scrub reports tag CE");
+  do_rd(3, b, r);
+  expect_true(res_at(r, 0) == RES_DONE && r.concl_hit, "read after scrub hits first time");
+
+  // A fill passes a set with a single-bit way and corrects it
+  flip_tag(a, 1);
+  mark = ev_log.size();
+  do_rd(0, mk_line(3, S), r);
+  expect_true(res_at(r, 0) == RES_RETRY, "miss refused on tag CE");
+  expect_true(res_at(r, 1) == RES_MISS, "miss replays");
+endtask
+
+// Tag double-bit: a clean way is dropped and refetched; a pending way stays owned.
+task automatic test_err_tag_ue();
+  localparam int S = 9;
+  line_addr_t a;
+  line_addr_t pl;
+  line_addr_t ql;
+  line_addr_t c1;
+  line_addr_t c2;
+  int mark;
+  int wp;
+  Req r, p, q, r2;
+  a  = mk_line(1, S);
+  pl = mk_line(2, S);
+  ql = mk_line(3, S);
+  c1 = mk_line(4, S);
+  c2 = mk_line(5, S);
+  do_rd(0, a, r);
+  mark = ev_log.size();
+  flip_tag(a, 2);
+  do_rd(0, a, r);
+  expect_true(saw(mark, ERR_TAG_UE, S), "tag UE reported");
+  expect_true(res_at(r, 0) == RES_MISS && !r.concl_hit, "clean line refetched as a miss");
+  expect_true(r.final_resp == RESP_OKAY, "refetched data good");
+
+  // Pending way with an unreadable tag (review row 8)
+  hold_fills = 1'b1;
+  p = wr(0, 3'd0, ALL_WAYS, pl, 1'b0);
+  wait_state(p, ST_WAITFILL);
+  wp   = way_of(pl);
+  mark = ev_log.size();
+  flip_tag(pl, 2);
+  q = rd(1, 3'd0, way_mask_t'(1) << wp, ql);
+  wait_state(q, ST_PARKED);
+  expect_true(q.kind_log[0] == ALLOC_VICPEND, "unreadable pending way is no victim");
+  expect_true(saw(mark, ERR_TAG_UE, S), "pending way UE reported");
+  r2 = rd(2, 3'd0, ALL_WAYS, pl);
+  wait_state(r2, ST_PARKED);
+  expect_true(r2.way_log[0] != wp, "unreadable pending way matches nothing");
+  release_fills();
+  wait_done(p);
+  wait_done(q);
+  wait_done(r2);
+  do_rd(3, pl, r);
+  expect_true(r.final_resp == RESP_OKAY, "written line intact after its fill");
+
+  // Two unreadable ways: each is reported and dropped in turn
+  do_rd(0, c1, r);
+  do_rd(0, c2, r);
+  flip_tag(c1, 2);
+  flip_tag(c2, 2);
+  mark = ev_log.size();
+  do_rd(1, c2, r);
+  expect_true(res_at(r, 0) == RES_RETRY, "several unreadable ways refuse a port op");
+  expect_true(r.final_resp == RESP_OKAY && !r.concl_hit, "then the line is refetched");
+endtask
+
+// Lost dirty line: its set answers SLVERR to misses from the finding op on.
+task automatic test_err_lost();
+  localparam int S = 11;
+  line_addr_t d;
+  line_addr_t h;
+  int mark;
+  Req r, x[4], g;
+  d = mk_line(1, S);
+  h = mk_line(2, S);
+  do_rd(0, h, r);
+  do_rd(0, d, r);
+  do_wr(0, d, 1'b0, r);
+  lost_delay = 3;
+  flip_tag(d, 2);
+  mark = ev_log.size();
+  // Back-to-back misses: the first finds the line, the rest rely on the bank's window
+  for (int i = 0; i < 4; i++) x[i] = rd(i, 3'd0, ALL_WAYS, mk_line(10 + i, S));
+  for (int i = 0; i < 4; i++) wait_done(x[i]);
+  expect_true(saw(mark, ERR_TAG_LOST, S), "lost line reported");
+  for (int i = 0; i < 4; i++) begin
+    expect_true(x[i].final_resp == RESP_SLVERR && x[i].concl_seen && !x[i].concl_hit, $sformatf(
+                "miss %0d in the lost set answered SLVERR as a miss", i));
+  end
+  expect_true(x[3].issue_cycles[0] <= x[0].issue_cycles[0] + 4, "misses issued back to back");
+  repeat (20) @(posedge clk);
+  expect_true(lost.rec[0].valid && lost.rec[0].idx == S, "record delivered");
+  do_rd(1, d, r);
+  expect_true(r.final_resp == RESP_SLVERR, "lost line answers SLVERR");
+  do_rd(1, h, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "other line of the set still hits");
+  g = wr(2, 3'd0, ALL_WAYS, mk_line(20, S), 1'b1);
+  wait_done(g);
+  expect_true(g.final_resp == RESP_SLVERR && res_at(g, 0) == RES_DONE, "full write miss refused");
+  clear_records();
+
+  // A record with a mask arrives on i_lost alone
+  do_rd(0, mk_line(3, 8'h15), r);
+  set_record(8'h0F, 8'h05);
+  @(posedge clk);
+  do_rd(0, mk_line(4, 8'h25), r);
+  expect_true(r.final_resp == RESP_SLVERR, "record matches under its mask");
+  do_rd(0, mk_line(3, 8'h15), r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "hit under a record is served");
+  do_rd(0, mk_line(4, 8'h26), r);
+  expect_true(r.final_resp == RESP_OKAY, "other index not matched");
+  clear_records();
+  @(posedge clk);
+  do_rd(0, mk_line(5, 8'h25), r);
+  expect_true(r.final_resp == RESP_OKAY, "cleared record no longer matches");
+
+  // Overflow: every miss of the bank
+  lost.overflow = 1'b1;
+  m_lost_over   = 1'b1;
+  @(posedge clk);
+  do_rd(1, mk_line(6, 8'h40), r);
+  expect_true(r.final_resp == RESP_SLVERR, "overflow refuses any miss");
+  do_rd(1, mk_line(5, 8'h25), r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "overflow keeps hits");
+  clear_records();
+endtask
+
+// Data single-bit: corrected data, a correction op, victims staged corrected.
+task automatic test_err_data_ce();
+  localparam int S = 13;
+  line_addr_t a;
+  line_addr_t v;
+  int mark;
+  int wv;
+  Req r;
+  a = mk_line(1, S);
+  v = mk_line(2, S);
+  do_rd(0, a, r);
+  mark = ev_log.size();
+  flip_data(a, 3, 1);
+  do_rd(0, a, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit && res_at(r, 0) == RES_DONE,
+              "corrected read served");
+  expect_true(saw(mark, ERR_DATA_CE, S), "data CE reported");
+  wait_iops();
+  mark = ev_log.size();
+  scrub(a);
+  expect_true(ev_log.size() == mark, "correction op rewrote the word");
+
+  // Partial write rewrites every readable word
+  flip_data(a, 9, 1);
+  mark = ev_log.size();
+  r = wr_words(1, a, 16'h0001);
+  wait_done(r);
+  expect_true(saw(mark, ERR_DATA_CE, S) && r.final_resp == RESP_OKAY, "write hit corrects");
+  mark = ev_log.size();
+  scrub(a);
+  expect_true(ev_log.size() == mark, "nothing left after the write");
+
+  // Dirty victim with a single-bit error goes out corrected
+  do_rd(0, v, r);
+  do_wr(0, v, 1'b0, r);
+  wv = way_of(v);
+  flip_data(v, 7, 1);
+  mark = ev_log.size();
+  do_rd(2, mk_line(3, S), r, way_mask_t'(1) << wv);
+  repeat (20) @(posedge clk);
+  expect_true(saw(mark, ERR_DATA_CE, S), "victim CE reported");
+  do_rd(2, v, r);
+  expect_true(r.final_resp == RESP_OKAY && !r.concl_hit, "victim refetched good");
+endtask
+
+// Data double-bit on a clean line: refused, invalidated by the recheck, refetched.
+task automatic test_err_data_ue_clean();
+  localparam int S = 15;
+  line_addr_t a;
+  int mark;
+  Req r;
+  a = mk_line(1, S);
+  do_rd(0, a, r);
+  mark = ev_log.size();
+  flip_data(a, 5, 2);
+  do_rd(0, a, r);
+  expect_true(res_at(r, 0) == RES_RETRY, "unreadable read refused");
+  expect_true(saw(mark, ERR_DATA_UE, S) && saw(mark, ERR_DATA_INVAL, S), "UE then invalidation");
+  expect_true(r.final_resp == RESP_OKAY && r.concl_seen && !r.concl_hit, "refetched as a miss");
+  expect_true(n_recheck_act > 0, "recheck acted");
+endtask
+
+// Data double-bit on a dirty line: poisoned by the recheck, reads answer SLVERR.
+task automatic test_err_data_ue_dirty();
+  localparam int S = 17;
+  line_addr_t d;
+  int mark;
+  int wd;
+  Req r;
+  d = mk_line(1, S);
+  do_rd(0, d, r);
+  r = wr_words(0, d, 16'h00F0);
+  wait_done(r);
+  mark = ev_log.size();
+  flip_data(d, 2, 2);
+  do_rd(0, d, r);
+  expect_true(res_at(r, 0) == RES_RETRY, "unreadable read refused");
+  expect_true(saw(mark, ERR_DATA_UE, S) && saw(mark, ERR_DATA_POISON, S), "UE then poison");
+  expect_true(r.final_resp == RESP_SLVERR && r.concl_hit, "poisoned line answers SLVERR");
+  wd   = way_of(d);
+  mark = ev_log.size();
+  do_rd(1, mk_line(2, S), r, way_mask_t'(1) << wd);
+  repeat (20) @(posedge clk);
+  expect_true(saw(mark, ERR_WB_POISON, S), "victim written back poisoned");
+  do_rd(1, d, r);
+  expect_true(r.final_resp == RESP_SLVERR && !r.concl_hit, "refetched poisoned line SLVERR");
+endtask
+
+// Poison: reads SLVERR until a full write; poisoned fills.
+task automatic test_err_poison();
+  localparam int S = 19;
+  line_addr_t d;
+  line_addr_t p;
+  line_addr_t q;
+  int mark;
+  Req r;
+  d = mk_line(1, S);
+  p = mk_line(2, S);
+  q = mk_line(3, S);
+  do_rd(0, d, r);
+  r = wr_words(0, d, 16'h0F00);
+  wait_done(r);
+  flip_data(d, 1, 2);
+  do_rd(0, d, r);
+  expect_true(r.final_resp == RESP_SLVERR, "poisoned read SLVERR");
+  r = wr_words(1, d, 16'h0400);
+  wait_done(r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "partial write applied");
+  do_rd(0, d, r);
+  expect_true(r.final_resp == RESP_SLVERR, "partial write keeps poison");
+  do_wr(1, d, 1'b1, r);
+  do_rd(0, d, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "full write clears poison");
+
+  // Poisoned DRAM line: read primary, then a hit
+  dram_poison[p] = 1'b1;
+  do_rd(2, p, r);
+  expect_true(r.final_resp == RESP_SLVERR && !r.concl_hit, "poisoned fill answers SLVERR");
+  do_rd(2, p, r);
+  expect_true(r.final_resp == RESP_SLVERR && r.concl_hit, "installed poisoned");
+
+  // Poisoned DRAM line under a partial write primary
+  dram_poison[q] = 1'b1;
+  r = wr_words(3, q, 16'h0003);
+  wait_done(r);
+  expect_true(r.final_resp == RESP_OKAY, "write primary applied");
+  do_rd(3, q, r);
+  expect_true(r.final_resp == RESP_SLVERR && r.concl_hit, "merged line still poisoned");
+  mark = ev_log.size();
+  do_rd(1, mk_line(4, S), r, way_mask_t'(1) << way_of(q));
+  repeat (20) @(posedge clk);
+  expect_true(saw(mark, ERR_WB_POISON, S), "poisoned dirty victim reported");
+endtask
+
+// Injection into tags and data, one and two bits, then the read sees the event.
+task automatic test_err_inject();
+  localparam int S = 21;
+  line_addr_t a;
+  line_addr_t b;
+  int mark;
+  Req r, r2;
+  a = mk_line(1, S);
+  b = mk_line(2, S);
+  do_rd(0, a, r);
+  mark = ev_log.size();
+  flip_tag(a, 1);
+  expect_true(ev_log.size() == mark, "injection reports nothing");
+  do_rd(0, a, r);
+  expect_true(saw(mark, ERR_TAG_CE, S) && res_at(r, 0) == RES_RETRY, "tag one bit");
+  mark = ev_log.size();
+  flip_tag(a, 2);
+  do_rd(0, a, r);
+  expect_true(saw(mark, ERR_TAG_UE, S) && res_at(r, 0) == RES_MISS, "tag two bits");
+  mark = ev_log.size();
+  flip_data(a, 0, 1);
+  do_rd(0, a, r);
+  expect_true(saw(mark, ERR_DATA_CE, S) && r.final_resp == RESP_OKAY, "data one bit");
+  wait_iops();
+  mark = ev_log.size();
+  flip_data(a, 15, 2);
+  do_rd(0, a, r);
+  expect_true(saw(mark, ERR_DATA_UE, S) && res_at(r, 0) == RES_RETRY, "data two bits");
+
+  // Injection right behind a miss claiming the same way
+  hold_fills = 1'b1;
+  r = rd(1, 3'd0, way_mask_t'(16'h8000), b);
+  while (r.state != ST_ISSUED) @(posedge clk);
+  iop_q.push_back(mk_iop(OP_INJECT, S, 15, 0, '0, 1'b1, TAG_CW_W'(1) << 20));
+  wait_state(r, ST_WAITFILL);
+  wait_iops();
+  mark = ev_log.size();
+  r2   = rd(2, 3'd0, ALL_WAYS, b);
+  wait_state(r2, ST_PARKED);
+  expect_true(saw(mark, ERR_TAG_CE, S) && res_at(r2, 0) == RES_RETRY, "pending entry flipped");
+  expect_true(r2.kind_log[0] == ALLOC_SECONDARY, "pending entry kept its line");
+  release_fills();
+  wait_done(r);
+  wait_done(r2);
+endtask
+
+// Scrub: reports, asks corrections and rechecks, gives no result and skips invalid ways.
+task automatic test_err_scrub();
+  localparam int S = 23;
+  line_addr_t a;
+  line_addr_t c;
+  int mark;
+  int wa;
+  Req r;
+  a = mk_line(1, S);
+  c = mk_line(2, S);
+  do_rd(0, a, r);
+  mark = ev_log.size();
+  scrub(a);
+  expect_true(ev_log.size() == mark, "clean line scrubs quietly");
+  flip_data(a, 4, 1);
+  scrub(a);
+  expect_true(saw(mark, ERR_DATA_CE, S), "scrub finds CE");
+  wait_iops();
+  mark = ev_log.size();
+  scrub(a);
+  expect_true(ev_log.size() == mark, "correction op fixed it");
+  flip_data(a, 6, 2);
+  scrub(a);
+  expect_true(saw(mark, ERR_DATA_UE, S) && saw(mark, ERR_DATA_INVAL, S), "scrub UE rechecked");
+  expect_true(way_of(a) < 0, "clean line invalidated");
+
+  // Data of an invalid way is not checked
+  do_rd(0, c, r);
+  wa = way_of(c);
+  flip_data(c, 8, 2);
+  do_wr(1, c, 1'b1, r);
+  mark = ev_log.size();
+  run_iop(mk_iop(OP_SCRUB, S, (wa + 1) % NUM_WAYS, 0, '0, 1'b0, '0));
+  expect_true(ev_log.size() == mark, "invalid way skipped");
+  scrub(c);
+  expect_true(ev_log.size() == mark, "full write replaced the bad word");
+endtask
+
+// Random traffic with injected flips, scrubs, corrections and rechecks.
+task automatic test_err_random();
+  int n_per_port;
+  int window;
+  int sets       [        3];
+  int n_upper;
+  int left       [NUM_PORTS];
+  int busy;
+  int n_inj;
+  int n_scrub;
+
+  n_per_port      = 300;
+  window          = 6;
+  sets[0]         = 3;
+  sets[1]         = 100;
+  sets[2]         = 200;
+  n_upper         = rnd_range(14, 22);
+  p_refuse        = 3;
+  p_fill_err      = 1;
+  p_poison        = 1;
+  fill_lat_min    = 3;
+  fill_lat_max    = rnd_range(20, 60);
+  stage_ready_pct = rnd_range(30, 90);
+  mshr_limit      = rnd_range(4, NUM_MSHR);
+  wb_limit        = rnd_range(2, NUM_WB);
+  lost_delay      = rnd_range(1, 3);
+  max_cycles      = 400000;
+  n_inj           = 0;
+  n_scrub         = 0;
+  for (int p = 0; p < NUM_PORTS; p++) left[p] = n_per_port;
+
+  do begin
+    @(posedge clk);
+    busy = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (left[p] > 0 && port_q[p].size() < window && chance(40)) begin
+        line_addr_t l;
+        int kind;
+        l    = mk_line(rnd_range(0, n_upper - 1), sets[rnd_range(0, 2)]);
+        kind = rnd_range(0, 99);
+        if (kind < 55) void'(rd(p, 3'd0, ALL_WAYS, l));
+        else void'(wr(p, 3'd0, ALL_WAYS, l, kind >= 85));
+        left[p]--;
+      end
+      busy += left[p];
+    end
+    // Flips only into clean codewords, so no codeword holds more than two
+    if (!iops_busy() && chance(6)) begin
+      int s;
+      int w;
+      int word;
+      bit on_tag;
+      logic [TAG_CW_W-1:0] f;
+      s      = sets[rnd_range(0, 2)];
+      w      = rnd_range(0, NUM_WAYS - 1);
+      word   = rnd_range(0, WORDS_PER_LINE - 1);
+      on_tag = chance(30);
+      f      = TAG_CW_W'(1) << rnd_range(0, on_tag ? TAG_CW_W - 1 : WORD_CW_W - 1);
+      if (chance(on_tag ? 15 : 30)) f |= TAG_CW_W'(1) << rnd_range(0, WORD_CW_W - 1);
+      if (on_tag ? (m_tflip[s][w] == '0) : !m_dflip.exists(dkey(s, w, word))) begin
+        iop_q.push_back(mk_iop(OP_INJECT, s, w, word, '0, on_tag, f));
+        n_inj++;
+      end
+    end else if (iop_q.size() == 0 && chance(3)) begin
+      iop_q.push_back(
+          mk_iop(OP_SCRUB, sets[rnd_range(0, 2)], rnd_range(0, NUM_WAYS - 1), 0, '0, 1'b0, '0));
+      n_scrub++;
+    end
+  end while (busy > 0);
+
+  // Read every line back through the cache
+  p_refuse   = 0;
+  p_fill_err = 0;
+  p_poison   = 0;
+  for (int s = 0; s < 3; s++) begin
+    for (int u = 0; u < n_upper; u++) begin
+      while (port_q[0].size() >= window) @(posedge clk);
+      void'(rd(0, 3'd0, ALL_WAYS, mk_line(u, sets[s])));
+    end
+  end
+  $display("random: injections %0d scrubs %0d hits %0d misses %0d retries %0d", n_inj, n_scrub,
+           n_hit, n_miss, n_retry);
+endtask

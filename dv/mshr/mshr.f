@@ -2,6 +2,7 @@ rtl/gyb_pkg.sv
 rtl/gyb_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/gyb_mshr_prio.sv
+rtl/gyb_mshr_rr.sv
 rtl/gyb_mshr_alloc.sv
 rtl/gyb_mshr_rdq.sv
 rtl/gyb_mshr_fill.sv

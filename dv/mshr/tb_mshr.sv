@@ -6,7 +6,7 @@ module tb_mshr;
   localparam longint WATCHDOG_CYCLES = 600_000;
   localparam longint HANG_CYCLES = 40_000;
   localparam longint RD_WAIT_LIMIT = 400;  // an offered read of a served partition
-  localparam int NUM_KINDS = 6;
+  localparam int NUM_KINDS = 7;
 
   // PHASES OF A MODEL ENTRY
   localparam int P_IDLE = 0;
@@ -20,40 +20,41 @@ module tb_mshr;
   // CLOCK AND RESET
   logic clk = 1'b0;
   always #5 clk = !clk;
-  logic                        rst_n;
-  longint                      cyc = 0;
+  logic                          rst_n;
+  longint                        cyc = 0;
 
   // DUT PORTS
-  cfg_t                        cfg;
-  cfg_cmd_t                    cmd;
-  logic        [NUM_BANKS-1:0] alloc_valid;
-  alloc_req_t  [NUM_BANKS-1:0] alloc;
-  logic        [NUM_BANKS-1:0] ans_valid;
-  alloc_ans_t  [NUM_BANKS-1:0] ans;
-  logic        [NUM_BANKS-1:0] wb_open_valid;
-  wb_open_t    [NUM_BANKS-1:0] wb_open;
-  logic        [   NUM_WB-1:0] wb_free;
-  logic        [NUM_BANKS-1:0] mshr_free_valid;
-  mshr_idx_t   [NUM_BANKS-1:0] mshr_free_idx;
-  logic        [NUM_BANKS-1:0] fill_valid;
-  fill_op_t    [NUM_BANKS-1:0] fill;
-  logic        [NUM_BANKS-1:0] fill_ready;
-  logic        [NUM_BANKS-1:0] fwdq_valid;
-  fwd_query_t  [NUM_BANKS-1:0] fwdq;
-  fwd_ans_e    [NUM_BANKS-1:0] fwd_ans;
-  logic                        fwd_valid;
-  fwd_line_t                   fwd;
-  logic                        wb_done;
-  logic        [NUM_PARTS-1:0] rd_valid;
-  dram_rd_t    [NUM_PARTS-1:0] rd;
-  logic        [NUM_PARTS-1:0] rd_ready;
-  logic                        rbeat_valid;
-  dram_rbeat_t                 rbeat;
-  logic                        free_evt;
-  logic        [ NUM_MSHR-1:0] busy;
-  logic        [ NUM_MSHR-1:0] unusable;
-  logic                        rd_timeout_evt;
-  logic                        rd_error_evt;
+  cfg_t                          cfg;
+  cfg_cmd_t                      cmd;
+  logic          [NUM_BANKS-1:0] alloc_valid;
+  alloc_req_t    [NUM_BANKS-1:0] alloc;
+  logic          [NUM_BANKS-1:0] ans_valid;
+  alloc_ans_t    [NUM_BANKS-1:0] ans;
+  logic          [NUM_BANKS-1:0] wb_open_valid;
+  wb_open_t      [NUM_BANKS-1:0] wb_open;
+  logic          [   NUM_WB-1:0] wb_free;
+  logic          [NUM_BANKS-1:0] mshr_free_valid;
+  mshr_idx_t     [NUM_BANKS-1:0] mshr_free_idx;
+  logic          [NUM_BANKS-1:0] fill_valid;
+  fill_op_t      [NUM_BANKS-1:0] fill;
+  logic          [NUM_BANKS-1:0] fill_ready;
+  logic          [NUM_BANKS-1:0] fwdq_valid;
+  fwd_query_t    [NUM_BANKS-1:0] fwdq;
+  fwd_ans_e      [NUM_BANKS-1:0] fwd_ans;
+  logic                          fwd_valid;
+  fwd_line_t                     fwd;
+  logic                          wb_done;
+  logic          [NUM_PARTS-1:0] rd_valid;
+  dram_rd_t      [NUM_PARTS-1:0] rd;
+  logic          [NUM_PARTS-1:0] rd_ready;
+  logic                          rbeat_valid;
+  dram_rbeat_t                   rbeat;
+  logic                          free_evt;
+  logic          [ NUM_MSHR-1:0] busy;
+  logic          [ NUM_MSHR-1:0] unusable;
+  logic                          rd_timeout_evt;
+  logic                          rd_error_evt;
+  dram_err_evt_t                 err_rec;
 
   gyb_mshr u_dut (
       .i_clk            (clk),
@@ -87,7 +88,8 @@ module tb_mshr;
       .o_busy           (busy),
       .o_unusable       (unusable),
       .o_rd_timeout_evt (rd_timeout_evt),
-      .o_rd_error_evt   (rd_error_evt)
+      .o_rd_error_evt   (rd_error_evt),
+      .o_err            (err_rec)
   );
 
   // RANDOM NUMBERS
@@ -137,7 +139,7 @@ module tb_mshr;
   int seed;
   bit traffic_on;
   int req_pct;
-  int kind_w[NUM_KINDS];  // MISS, FULLW, SECONDARY, VICPEND, BYPASS_RD, BYPASS_WR
+  int kind_w[NUM_KINDS];  // MISS, FULLW, SECONDARY, VICPEND, BYPASS_RD, BYPASS_WR, maintenance
   int lines_per_bank;  // 0: every request on a new line
   int wb_pct;
   int part_count;
@@ -146,6 +148,8 @@ module tb_mshr;
   int fwd_w[4];  // NONE, DATA, WAIT, HELD
   int same_fwd_pct;
   int fwd_delay_max;
+  int fwd_poison_pct;
+  bit wb_hold;  // writeback entries stay busy until released by the test
   int wb_done_pct;
   int wb_free_min;
   int wb_free_max;
@@ -193,6 +197,12 @@ module tb_mshr;
   bit m_orphan[NUM_MSHR][8];
   bit w_busy[NUM_WB];
   part_t w_part[NUM_WB];
+  bit w_maint[NUM_WB];
+
+  // Error record seen for the current read of an MSHR
+  bit m_rec_valid[NUM_MSHR];
+  err_kind_e m_rec_kind[NUM_MSHR];
+  longint m_rec_at[NUM_MSHR];
 
   typedef struct {
     int serial;
@@ -202,6 +212,7 @@ module tb_mshr;
     longint ready_at;
     int sent;
     bit err[2];
+    axi_resp_e resp[2];
     bit poison[2];
     bit drop;
   } dram_rsp_t;
@@ -269,6 +280,14 @@ module tb_mshr;
   int n_part_grant[NUM_PARTS];
   int n_part_retry[NUM_PARTS];
   int n_rsv_violation;
+  int n_maint_grant;
+  int n_maint_retry;
+  int n_port_wb_refused_last;  // port requests refused with exactly one entry free
+  int n_rec[err_kind_e];
+  int n_fill_fwd_poison;
+  int n_rec_collision;
+  err_kind_e rec_log_kind[$];
+  longint rec_log_at[$];
   int n_error_after_release;
   bit released;
   longint n_inflight_sum;
@@ -393,7 +412,11 @@ module tb_mshr;
     bit refused[NUM_BANKS];
     bit rneed_m[NUM_BANKS];
     bit rneed_w[NUM_BANKS];
+    bit rmaint[NUM_BANKS];
     bit exp_wb_open[NUM_BANKS];
+    int port_w;
+    int maint_w;
+    int keep_w;
 
     for (int p = 0; p < NUM_PARTS; p++) begin
       held_m[p] = 0;
@@ -403,6 +426,8 @@ module tb_mshr;
     end
     free_m = 0;
     free_w = 0;
+    port_w = 0;
+    maint_w = 0;
     lo = 1'b1;
     hi = 1'b1;
     // An MSHR freed in the decision cycle has left the CAM but is granted only from the next
@@ -442,6 +467,7 @@ module tb_mshr;
       refused[b] = 1'b0;
       rneed_m[b] = 1'b0;
       rneed_w[b] = 1'b0;
+      rmaint[b] = 1'b0;
       exp_wb_open[b] = 1'b0;
       if (ans_valid[b] !== req_prev_valid[b]) begin
         fail($sformatf(
@@ -454,6 +480,8 @@ module tb_mshr;
       a = ans[b];
       last_ans[b] = a;
       last_ans_new[b] = 1'b1;
+      // A maintenance writeback is a full-line request that is not a write
+      rmaint[b] = r.kind == ALLOC_FULLW && !r.is_write;
       cam = cam_find(r.addr);
       vic = way_find(b, r.set, r.way);
       resource = 1'b0;
@@ -520,6 +548,7 @@ module tb_mshr;
       if (resource) begin
         if (a.ans == ANS_GRANT) begin
           n_part_grant[r.part]++;
+          if (rmaint[b]) n_maint_grant++;
           if (rneed_m[b]) begin
             int i;
             i = int'(a.mref.idx);
@@ -532,21 +561,22 @@ module tb_mshr;
             end
             taken_m[i] = 1'b1;
             g_m[r.part]++;
-            m_busy[i]     = 1'b1;
-            m_phase[i]    = P_QUERY;
-            m_line[i]     = r.addr;
-            m_gen[i]      = int'(a.mref.gen);
-            m_part[i]     = r.part;
-            m_set[i]      = r.set;
-            m_way[i]      = r.way;
-            m_install[i]  = r.kind == ALLOC_MISS;
-            m_pwrite[i]   = r.is_write;
-            m_pport[i]    = r.port;
-            m_prtag[i]    = r.rtag;
-            m_pstrb[i]    = r.is_write ? r.strb : '0;
-            m_held[i]     = 1'b0;
-            m_grant_at[i] = cyc;
-            m_complete[i] = 1'b0;
+            m_busy[i]      = 1'b1;
+            m_phase[i]     = P_QUERY;
+            m_line[i]      = r.addr;
+            m_gen[i]       = int'(a.mref.gen);
+            m_part[i]      = r.part;
+            m_set[i]       = r.set;
+            m_way[i]       = r.way;
+            m_install[i]   = r.kind == ALLOC_MISS;
+            m_pwrite[i]    = r.is_write;
+            m_pport[i]     = r.port;
+            m_prtag[i]     = r.rtag;
+            m_pstrb[i]     = r.is_write ? r.strb : '0;
+            m_held[i]      = 1'b0;
+            m_grant_at[i]  = cyc;
+            m_complete[i]  = 1'b0;
+            m_rec_valid[i] = 1'b0;
           end
           if (a.wb_valid != rneed_w[b]) begin
             fail($sformatf("bank %0d writeback entry %0b, want %0b", b, a.wb_valid, rneed_w[b]));
@@ -556,14 +586,20 @@ module tb_mshr;
             if (w_busy[e] || taken_w[e]) fail($sformatf("bank %0d granted busy WB %0d", b, e));
             taken_w[e] = 1'b1;
             g_w[r.part]++;
-            w_busy[e] = 1'b1;
-            w_part[e] = r.part;
-            wb_free_q.push_back('{idx: e, due: cyc + longint'(range(wb_free_min, wb_free_max))});
+            w_busy[e]  = 1'b1;
+            w_part[e]  = r.part;
+            w_maint[e] = rmaint[b];
+            if (rmaint[b]) maint_w++;
+            else port_w++;
+            wb_free_q.push_back(
+                '{idx: e, due: wb_hold ? NEVER : cyc + longint'(range(wb_free_min, wb_free_max))
+                });
             exp_wb_open[b] = 1'b1;
           end
         end else if (a.ans == ANS_RETRY) begin
           refused[b] = 1'b1;
           n_part_retry[r.part]++;
+          if (rmaint[b]) n_maint_retry++;
         end else begin
           fail($sformatf("bank %0d: want GRANT or RETRY got %s", b, a.ans.name()));
         end
@@ -588,10 +624,16 @@ module tb_mshr;
            shared_m,
            slack_m
            ));
-    if (total_w > free_w || (shared_w > 0 && shared_w > slack_w))
+    // Without a maintenance grant the last free writeback entry stays free; port grants never
+    // take it in any order
+    keep_w = maint_w == 0 ? 1 : 0;
+    if (total_w > free_w || (shared_w > 0 && shared_w > slack_w - keep_w)
+        || (port_w > 0 && port_w > free_w - 1))
       fail($sformatf(
-           "WB grants break the reservations (%0d grants, %0d shared, slack %0d)",
-           total_w,
+           "WB grants break the reservations (%0d port, %0d maintenance of %0d free, %0d shared, slack %0d)",
+           port_w,
+           maint_w,
+           free_w,
            shared_w,
            slack_w
            ));
@@ -606,14 +648,17 @@ module tb_mshr;
         part_t p;
         bit ok_m;
         bit ok_w;
+        int keep;
         p = req_prev[b].part;
+        keep = rmaint[b] ? 0 : 1;
         ok_m = !rneed_m[b] || (free_m > 0 && (unused_m[p] - g_m[p] > 0 || slack_m > 0));
-        ok_w = !rneed_w[b] || (free_w > 0 && (unused_w[p] - g_w[p] > 0 || slack_w > 0));
+        ok_w = !rneed_w[b] || (free_w > keep && (unused_w[p] - g_w[p] > 0 || slack_w > keep));
         if (ok_m && ok_w) fail($sformatf("bank %0d RETRY although entries were left", b));
         if (rneed_m[b] && unused_m[p] - g_m[p] > 0 && free_m > 0
-            && (!rneed_w[b] || (unused_w[p] - g_w[p] > 0 && free_w > 0))) begin
+            && (!rneed_w[b] || (unused_w[p] - g_w[p] > 0 && free_w > keep))) begin
           n_rsv_violation++;
         end
+        if (rneed_w[b] && !rmaint[b] && free_w == 1) n_port_wb_refused_last++;
       end
     end
 
@@ -677,7 +722,9 @@ module tb_mshr;
     int sum_m;
     int sum_w;
     bit any_unusable;
+    bit any_maint;
     any_unusable = 1'b0;
+    any_maint = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       held_m[p] = 0;
       held_w[p] = 0;
@@ -690,7 +737,10 @@ module tb_mshr;
       if (unusable[i]) any_unusable = 1'b1;
       if (m_busy[i]) held_m[m_part[i]]++;
     end
-    for (int e = 0; e < NUM_WB; e++) if (w_busy[e]) held_w[w_part[e]]++;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (w_busy[e]) held_w[w_part[e]]++;
+      if (w_busy[e] && w_maint[e]) any_maint = 1'b1;
+    end
     if (free_evt !== prev_free_any) fail("o_free_evt does not follow the frees");
 
     // With every entry usable, the held entries and the unused reservations fit the pool
@@ -704,6 +754,7 @@ module tb_mshr;
     end
     if (!any_unusable && sum_m > NUM_MSHR) fail("MSHR reservations overrun");
     if (sum_w > NUM_WB) fail("WB reservations overrun");
+    if (!any_maint && sum_w > NUM_WB - 1) fail("the writeback entry kept for maintenance is taken");
   endtask
 
   // FORWARDING QUERIES AND LINES
@@ -733,7 +784,7 @@ module tb_mshr;
             fwd_item_t item;
             item.idx        = i;
             item.data       = random_line();
-            item.poison     = chance(10);
+            item.poison     = chance(fwd_poison_pct);
             item.due        = cyc + longint'(range(1, fwd_delay_max));
             m_fwd_data[i]   = item.data;
             m_fwd_poison[i] = item.poison;
@@ -807,6 +858,9 @@ module tb_mshr;
     r.err[1] = chance(err_pct);
     r.poison[0] = chance(poison_pct);
     r.poison[1] = chance(poison_pct);
+    for (int k = 0; k < 2; k++) begin
+      r.resp[k] = !r.err[k] ? RESP_OKAY : chance(50) ? RESP_SLVERR : RESP_DECERR;
+    end
     if (r.drop || hold_new) r.ready_at = NEVER;
     else if (chance(late_pct))
       r.ready_at = cyc + longint'(int'(cfg.rd_timeout) + range(late_min, late_max));
@@ -846,14 +900,80 @@ module tb_mshr;
     if (last) rsp_q.delete(k);
   endtask
 
+  // ERROR RECORDS
+  // A record comes the cycle after its line completes, or at least two cycles after the
+  // read's deadline, and always before the fill op of that read.
+  localparam longint REC_LATE_LIMIT = 100;
+
+  task automatic observe_err();
+    int i;
+    longint t;
+    if (!err_rec.valid) return;
+    rec_log_kind.push_back(err_rec.kind);
+    rec_log_at.push_back(cyc);
+    if (n_rec.exists(err_rec.kind)) n_rec[err_rec.kind]++;
+    else n_rec[err_rec.kind] = 1;
+    i = cam_find(err_rec.addr);
+    if (i < 0) begin
+      fail($sformatf("%s record for line %0h without an MSHR", err_rec.kind.name(), err_rec.addr));
+      return;
+    end
+    if (err_rec.part != m_part[i]) fail($sformatf("record partition of MSHR %0d", i));
+    if (m_rec_valid[i]) fail($sformatf("two records for one read of MSHR %0d", i));
+    t = longint'(cfg.rd_timeout);
+    case (err_rec.kind)
+      ERR_FILL_RESP, ERR_FILL_POISON: begin
+        if (m_phase[i] != P_DRAM || !m_complete[i] || m_complete_at[i] != cyc - 1)
+          fail($sformatf(
+               "%s record of MSHR %0d not the cycle after its line", err_rec.kind.name(), i));
+        else if (err_rec.kind == ERR_FILL_RESP && !m_exp_err[i])
+          fail($sformatf("response record of MSHR %0d without an error response", i));
+        else if (err_rec.kind == ERR_FILL_POISON && (m_exp_err[i] || !m_exp_poison[i]))
+          fail($sformatf("poison record of MSHR %0d for a line without poison only", i));
+      end
+      ERR_RD_TIMEOUT: begin
+        if (m_phase[i] != P_DRAM || t == 0 || cyc < m_ar_at[i] + t + 2)
+          fail($sformatf("early timeout record of MSHR %0d", i));
+        else if (m_complete[i] && m_complete_at[i] <= cyc - 1)
+          fail($sformatf("timeout record of MSHR %0d after its line completed", i));
+        else if (cyc > m_ar_at[i] + t + 2 + REC_LATE_LIMIT)
+          fail($sformatf("timeout record of MSHR %0d %0d cycles late", i, cyc - m_ar_at[i] - t));
+      end
+      default: fail($sformatf("record kind %s from the MSHR unit", err_rec.kind.name()));
+    endcase
+    m_rec_valid[i] = 1'b1;
+    m_rec_kind[i]  = err_rec.kind;
+    m_rec_at[i]    = cyc;
+  endtask
+
+  task automatic check_record(int i, err_kind_e exp_rec, err_kind_e alt_rec);
+    if (exp_rec == ERR_NONE) begin
+      if (m_rec_valid[i])
+        fail($sformatf("%s record for MSHR %0d whose fill expects none", m_rec_kind[i].name(), i));
+    end else if (!m_rec_valid[i]) begin
+      fail($sformatf("missing %s record for MSHR %0d", exp_rec.name(), i));
+    end else if (m_rec_kind[i] != exp_rec && m_rec_kind[i] != alt_rec) begin
+      fail($sformatf("record %s for MSHR %0d, want %s", m_rec_kind[i].name(), i, exp_rec.name()));
+    end
+    m_rec_valid[i] = 1'b0;
+  endtask
+
+  function automatic int rec_count(err_kind_e k);
+    return n_rec.exists(k) ? n_rec[k] : 0;
+  endfunction
+
   // FILL OPS
   task automatic observe_fills();
     for (int b = 0; b < NUM_BANKS; b++) begin
       fill_op_t f;
       int i;
+      err_kind_e exp_rec;
+      err_kind_e alt_rec;
       if (!(fill_valid[b] && fill_ready[b])) continue;
       f = fill[b];
       i = int'(f.mref.idx);
+      exp_rec = ERR_NONE;
+      alt_rec = ERR_NONE;
       n_fill++;
       if (cyc >= window_start && cyc < window_end) n_window_fills++;
       if (!m_busy[i] || int'(f.mref.gen) != m_gen[i]) begin
@@ -876,6 +996,7 @@ module tb_mshr;
             if (f.resp != RESP_OKAY || f.install != m_install[i] || f.data != m_fwd_data[i]
                 || f.poison != m_fwd_poison[i])
               fail($sformatf("forwarded fill of MSHR %0d", i));
+            if (m_fwd_poison[i] && f.poison) n_fill_fwd_poison++;
           end
         end
         P_DRAM: begin
@@ -887,6 +1008,7 @@ module tb_mshr;
                     m_line[i]
                 ) || f.poison != m_exp_poison[i] || f.install != m_install[i])
               fail($sformatf("fill data of MSHR %0d line %0h", i, m_line[i]));
+            if (m_exp_poison[i]) exp_rec = ERR_FILL_POISON;
           end else if (f.resp == RESP_SLVERR) begin
             int t;
             bit timeout_ok;
@@ -900,6 +1022,11 @@ module tb_mshr;
             else if (timeout_ok && error_ok) n_ambig++;
             else if (timeout_ok) n_to_model++;
             else n_err_model++;
+            if (error_ok) exp_rec = ERR_FILL_RESP;
+            if (timeout_ok) begin
+              if (error_ok) alt_rec = ERR_RD_TIMEOUT;
+              else exp_rec = ERR_RD_TIMEOUT;
+            end
             if (timeout_ok && !m_complete[i]) begin
               cur_orphan.push_back('{idx: i, gen: m_gen[i], set: 1'b1});
             end
@@ -909,6 +1036,7 @@ module tb_mshr;
         end
         default: fail($sformatf("fill of MSHR %0d in phase %0d", i, m_phase[i]));
       endcase
+      check_record(i, exp_rec, alt_rec);
       m_phase[i] = P_FILLED;
       free_q[b].push_back('{idx: i, due: cyc + longint'(range(free_min, free_max))});
     end
@@ -985,7 +1113,8 @@ module tb_mshr;
       2: r.kind = ALLOC_SECONDARY;
       3: r.kind = ALLOC_VICPEND;
       4: r.kind = ALLOC_BYPASS_RD;
-      default: r.kind = ALLOC_BYPASS_WR;
+      5: r.kind = ALLOC_BYPASS_WR;
+      default: r.kind = ALLOC_FULLW;
     endcase
     if (r.kind == ALLOC_SECONDARY || r.kind == ALLOC_VICPEND) begin
       if (chance(70)) begin
@@ -1015,6 +1144,8 @@ module tb_mshr;
       r.need_wb = 1'b0;
     end
     if (r.kind == ALLOC_BYPASS_WR) r.is_write = 1'b1;
+    // Maintenance writeback of a dirty line, charged to its owner
+    if (kind == 6) r = maint_req(b, r.addr, r.part);
     // A bank never chooses a pending way as the victim of a miss
     if (r.kind == ALLOC_MISS) begin
       bit pending;
@@ -1024,6 +1155,21 @@ module tb_mshr;
         pending = 1'b1;
       if (pending) r.kind = ALLOC_VICPEND;
     end
+    return r;
+  endfunction
+
+  // A maintenance writeback request as the bank sends it
+  function automatic alloc_req_t maint_req(int b, line_addr_t a, part_t owner);
+    alloc_req_t r;
+    r              = '0;
+    r.kind         = ALLOC_FULLW;
+    r.addr         = a;
+    r.part         = owner;
+    r.set          = line_index(a);
+    r.way          = way_t'(a[BANK_W+:WAY_W]);
+    r.need_wb      = 1'b1;
+    r.victim_addr  = a;
+    r.victim_owner = owner;
     return r;
   endfunction
 
@@ -1094,7 +1240,7 @@ module tb_mshr;
     for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= pick_fwd();
     same_fwd_en_r     <= chance(same_fwd_pct);
     same_fwd_line_r   <= random_line();
-    same_fwd_poison_r <= chance(10);
+    same_fwd_poison_r <= chance(fwd_poison_pct);
 
     begin
       int pick;
@@ -1143,7 +1289,7 @@ module tb_mshr;
         rbeat_valid  <= 1'b1;
         rbeat.id     <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
         rbeat.data   <= data[beat*M_DATA_W+:M_DATA_W];
-        rbeat.resp   <= rsp_q[k].err[beat] ? (chance(50) ? RESP_SLVERR : RESP_DECERR) : RESP_OKAY;
+        rbeat.resp   <= rsp_q[k].resp[beat];
         rbeat.last   <= beat == 1;
         rbeat.poison <= rsp_q[k].poison[beat];
       end
@@ -1187,6 +1333,8 @@ module tb_mshr;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dut.timeout_found && u_dut.beat_record) n_rec_collision++;
+      observe_err();
       apply_mshr_frees();
       check_answers();
       apply_events();
@@ -1207,7 +1355,7 @@ module tb_mshr;
   task automatic defaults();
     traffic_on = 1'b0;
     req_pct = 40;
-    kind_w = '{45, 10, 12, 10, 12, 11};
+    kind_w = '{45, 10, 12, 10, 12, 11, 4};
     lines_per_bank = 16;
     wb_pct = 30;
     part_count = 4;
@@ -1216,6 +1364,8 @@ module tb_mshr;
     fwd_w = '{70, 10, 14, 6};
     same_fwd_pct = 20;
     fwd_delay_max = 12;
+    fwd_poison_pct = 10;
+    wb_hold = 1'b0;
     wb_done_pct = 8;
     wb_free_min = 5;
     wb_free_max = 60;
@@ -1266,7 +1416,11 @@ module tb_mshr;
       m_gen[i]   = 0;
       for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
     end
-    for (int e = 0; e < NUM_WB; e++) w_busy[e] = 1'b0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      w_busy[e]  = 1'b0;
+      w_maint[e] = 1'b0;
+    end
+    for (int i = 0; i < NUM_MSHR; i++) m_rec_valid[i] = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       free_q[b].delete();
       dir_valid[b] = 1'b0;
@@ -1357,6 +1511,23 @@ module tb_mshr;
     if (k >= 0) rsp_q[k].ready_at = cyc;
   endtask
 
+  // Writeback entries held by the test
+  task automatic release_wb(int e);
+    foreach (wb_free_q[k]) if (wb_free_q[k].idx == e) wb_free_q[k].due = cyc;
+  endtask
+
+  task automatic release_wb_all();
+    wb_hold = 1'b0;
+    foreach (wb_free_q[k]) if (wb_free_q[k].due == NEVER) wb_free_q[k].due = cyc;
+  endtask
+
+  function automatic int wb_busy_count();
+    int n;
+    n = 0;
+    for (int e = 0; e < NUM_WB; e++) if (w_busy[e]) n++;
+    return n;
+  endfunction
+
   function automatic int model_busy_count();
     int n;
     n = 0;
@@ -1369,9 +1540,10 @@ module tb_mshr;
     int waited;
     bit done;
     traffic_on = 1'b0;
-    hold_new = 1'b0;
+    hold_new   = 1'b0;
+    release_wb_all();
     waited = 0;
-    done = 1'b0;
+    done   = 1'b0;
     while (!done) begin
       @(negedge clk);
       foreach (rsp_q[k]) if (!rsp_q[k].drop && rsp_q[k].ready_at == NEVER) rsp_q[k].ready_at = cyc;
@@ -1394,7 +1566,7 @@ module tb_mshr;
   endtask
 
   task automatic test_unique();
-    kind_w = '{50, 8, 20, 10, 8, 4};
+    kind_w = '{50, 8, 20, 10, 8, 4, 4};
     lines_per_bank = 4;
     req_pct = 70;
     fill_ready_pct = 50;
@@ -1405,7 +1577,7 @@ module tb_mshr;
   task automatic test_reservation();
     cfg.table_active[1].mshr_rsv = 5'd8;
     cfg.table_active[1].wb_rsv = 4'd4;
-    kind_w = '{100, 0, 0, 0, 0, 0};
+    kind_w = '{100, 0, 0, 0, 0, 0, 0};
     lines_per_bank = 0;
     req_pct = 100;
     flood_part = 2;
@@ -1506,7 +1678,7 @@ module tb_mshr;
     cfg.rd_timeout = 16'd24;
     hold_new = 1'b1;
     fwd_w = '{100, 0, 0, 0};
-    kind_w = '{70, 5, 5, 5, 15, 0};
+    kind_w = '{70, 5, 5, 5, 15, 0, 0};
     lines_per_bank = 0;
     req_pct = 60;
     err_pct = 0;
@@ -1582,7 +1754,7 @@ module tb_mshr;
   endtask
 
   task automatic test_bandwidth();
-    kind_w = '{100, 0, 0, 0, 0, 0};
+    kind_w = '{100, 0, 0, 0, 0, 0, 0};
     lines_per_bank = 0;
     req_pct = 100;
     wb_pct = 0;
@@ -1612,7 +1784,7 @@ module tb_mshr;
   task automatic test_part_block();
     cfg.table_active[0].mshr_rsv = 5'd8;
     cfg.table_active[2].mshr_rsv = 5'd8;
-    kind_w = '{100, 0, 0, 0, 0, 0};
+    kind_w = '{100, 0, 0, 0, 0, 0, 0};
     lines_per_bank = 0;
     req_pct = 60;
     part_count = 3;
@@ -1656,6 +1828,346 @@ module tb_mshr;
     run_random(40000);
   endtask
 
+  // ERROR RECORDS: DRAM RESPONSES, POISON, TIMEOUT AND TWO IN ONE CYCLE
+  task automatic set_rsp(int serial, axi_resp_e r0, axi_resp_e r1, bit p0, bit p1);
+    int k;
+    int i;
+    k = find_rsp(serial);
+    if (k < 0) begin
+      fail("no response record to set");
+      return;
+    end
+    rsp_q[k].resp[0]   = r0;
+    rsp_q[k].resp[1]   = r1;
+    rsp_q[k].err[0]    = r0 != RESP_OKAY;
+    rsp_q[k].err[1]    = r1 != RESP_OKAY;
+    rsp_q[k].poison[0] = p0;
+    rsp_q[k].poison[1] = p1;
+    i = rsp_q[k].idx;
+    m_exp_err[i]    = rsp_q[k].err[0] | rsp_q[k].err[1];
+    m_exp_poison[i] = p0 | p1;
+  endtask
+
+  // One read with a chosen response; a held response is never answered in time
+  task automatic one_read(int b, longint tag, part_t part, alloc_kind_e kind, axi_resp_e r0,
+                          axi_resp_e r1, bit p0, bit p1, bit held, output int m);
+    alloc_ans_t a;
+    alloc_req_t r;
+    int serial;
+    r = miss_req(b, tag, kind);
+    r.part = part;
+    m = -1;
+    request(b, r, a);
+    if (a.ans != ANS_GRANT) begin
+      fail($sformatf("directed %s not granted", kind.name()));
+      return;
+    end
+    m = int'(a.mref.idx);
+    wait_phase(m, P_DRAM, 50);
+    serial = rsp_of(m, int'(a.mref.gen));
+    set_rsp(serial, r0, r1, p0, p1);
+    if (!held) release_rsp(serial);
+    wait_idle(m, 1000);
+  endtask
+
+  task automatic expect_records(string what, int resp, int poison, int timeout, int base[3]);
+    int got[3];
+    got[0] = rec_count(ERR_FILL_RESP) - base[0];
+    got[1] = rec_count(ERR_FILL_POISON) - base[1];
+    got[2] = rec_count(ERR_RD_TIMEOUT) - base[2];
+    if (got[0] != resp || got[1] != poison || got[2] != timeout)
+      fail($sformatf(
+           "%s: records resp %0d poison %0d timeout %0d, want %0d %0d %0d",
+           what,
+           got[0],
+           got[1],
+           got[2],
+           resp,
+           poison,
+           timeout
+           ));
+    $display("%s: records resp %0d poison %0d timeout %0d", what, got[0], got[1], got[2]);
+  endtask
+
+  function automatic longint rec_at(err_kind_e k, longint from);
+    foreach (rec_log_kind[j])
+    if (rec_log_kind[j] == k && rec_log_at[j] >= from) return rec_log_at[j];
+    return -1;
+  endfunction
+
+  task automatic test_err_events();
+    int base[3];
+    int m;
+    int ma;
+    int mb;
+    int fwd_before;
+    longint t0;
+    longint ar_a;
+    longint target;
+    longint at_resp;
+    longint at_timeout;
+    alloc_ans_t a;
+    cfg.rd_timeout = 16'd60;
+    hold_new = 1'b1;
+    fwd_w = '{100, 0, 0, 0};
+    err_pct = 0;
+    poison_pct = 0;
+    r_pct = 100;
+    fill_ready_pct = 100;
+    free_min = 2;
+    free_max = 4;
+    repeat (4) @(negedge clk);
+
+    // One record per failed or poisoned line, with its address and partition
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    one_read(0, 3000, 3'd5, ALLOC_MISS, RESP_SLVERR, RESP_OKAY, 1'b0, 1'b0, 1'b0, m);
+    expect_records("SLVERR on the first beat", 1, 0, 0, base);
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    one_read(1, 3001, 3'd2, ALLOC_MISS, RESP_OKAY, RESP_DECERR, 1'b0, 1'b0, 1'b0, m);
+    expect_records("DECERR on the last beat", 1, 0, 0, base);
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    one_read(2, 3002, 3'd7, ALLOC_MISS, RESP_OKAY, RESP_OKAY, 1'b0, 1'b1, 1'b0, m);
+    expect_records("poison on the last beat", 0, 1, 0, base);
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    one_read(3, 3003, 3'd1, ALLOC_BYPASS_RD, RESP_OKAY, RESP_OKAY, 1'b1, 1'b0, 1'b0, m);
+    expect_records("poison on a bypass read", 0, 1, 0, base);
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    one_read(0, 3004, 3'd4, ALLOC_MISS, RESP_OKAY, RESP_SLVERR, 1'b1, 1'b0, 1'b0, m);
+    expect_records("poison and SLVERR", 1, 0, 0, base);
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    one_read(1, 3005, 3'd0, ALLOC_MISS, RESP_OKAY, RESP_OKAY, 1'b0, 1'b0, 1'b0, m);
+    expect_records("clean line", 0, 0, 0, base);
+
+    // Timeout record two cycles after the deadline
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    t0   = cyc;
+    one_read(2, 3006, 3'd6, ALLOC_MISS, RESP_OKAY, RESP_OKAY, 1'b0, 1'b0, 1'b1, m);
+    expect_records("read timeout", 0, 0, 1, base);
+    at_timeout = rec_at(ERR_RD_TIMEOUT, t0);
+    if (at_timeout != m_ar_at[m] + longint'(cfg.rd_timeout) + 2)
+      fail($sformatf("timeout record at %0d, read issued at %0d", at_timeout, m_ar_at[m]));
+
+    // Forwarded poisoned lines reach the fill op poisoned and make no record
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    fwd_before = n_fill_fwd_poison;
+    fwd_w = '{0, 100, 0, 0};
+    fwd_poison_pct = 100;
+    for (int k = 0; k < 8; k++) begin
+      request(k % NUM_BANKS, miss_req(k % NUM_BANKS, 3100 + k, ALLOC_MISS), a);
+      if (a.ans != ANS_GRANT) fail("forwarded miss not granted");
+      else wait_idle(int'(a.mref.idx), 500);
+    end
+    expect_records("forwarded poison", 0, 0, 0, base);
+    if (n_fill_fwd_poison - fwd_before != 8)
+      fail($sformatf("%0d poisoned forwarded fills, want 8", n_fill_fwd_poison - fwd_before));
+    fwd_w = '{100, 0, 0, 0};
+    fwd_poison_pct = 10;
+
+    // A line fails in the cycle another read's timeout is served: both records, the failed
+    // line first and the timeout in the next cycle
+    base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+    request(0, miss_req(0, 3200, ALLOC_MISS), a);
+    if (a.ans != ANS_GRANT) fail("collision read A not granted");
+    ma = int'(a.mref.idx);
+    wait_phase(ma, P_DRAM, 50);
+    ar_a = m_ar_at[ma];
+    repeat (6) @(negedge clk);
+    request(1, miss_req(1, 3201, ALLOC_MISS), a);
+    if (a.ans != ANS_GRANT) fail("collision read B not granted");
+    mb = int'(a.mref.idx);
+    wait_phase(mb, P_DRAM, 50);
+    set_rsp(rsp_of(mb, int'(a.mref.gen)), RESP_SLVERR, RESP_OKAY, 1'b0, 1'b0);
+    target = ar_a + longint'(cfg.rd_timeout) + 1;
+    if (cyc >= target - 2) fail("collision set up too late");
+    foreach (rsp_q[k])
+      if (rsp_q[k].idx == mb && rsp_q[k].gen == m_gen[mb]) rsp_q[k].ready_at = target - 1;
+    wait_idle(ma, 1000);
+    wait_idle(mb, 1000);
+    expect_records("failed line and timeout in one cycle", 1, 0, 1, base);
+    at_resp = rec_at(ERR_FILL_RESP, target);
+    at_timeout = rec_at(ERR_RD_TIMEOUT, target);
+    if (at_resp != target + 1 || at_timeout != target + 2)
+      fail($sformatf(
+           "collision records at %0d and %0d, want %0d and %0d",
+           at_resp,
+           at_timeout,
+           target + 1,
+           target + 2
+           ));
+    if (n_rec_collision == 0) fail("no cycle with a timeout and a failed line");
+    drain();
+
+    // Random traffic with many failed, poisoned, late and lost responses
+    hold_new = 1'b0;
+    cfg.rd_timeout = 16'd150;
+    kind_w = '{60, 5, 10, 5, 15, 0, 5};
+    req_pct = 60;
+    lines_per_bank = 0;
+    err_pct = 8;
+    poison_pct = 8;
+    late_pct = 8;
+    late_min = 20;
+    late_max = 200;
+    drop_pct = 2;
+    lat_min = 20;
+    lat_max = 160;
+    r_pct = 90;
+    run_random(20000);
+    $display("records: resp %0d poison %0d timeout %0d, collisions %0d", rec_count(ERR_FILL_RESP),
+             rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT), n_rec_collision);
+    if (rec_count(
+            ERR_FILL_RESP
+        ) < 100 || rec_count(
+            ERR_FILL_POISON
+        ) < 100 || rec_count(
+            ERR_RD_TIMEOUT
+        ) < 100)
+      fail("too few records of some kind");
+  endtask
+
+  // WRITEBACK ENTRY KEPT FOR MAINTENANCE
+  function automatic alloc_req_t port_wb_req(int b, longint tag, part_t part);
+    alloc_req_t r;
+    r          = miss_req(b, tag, ALLOC_BYPASS_WR);
+    r.part     = part;
+    r.is_write = 1'b1;
+    r.strb     = strb_t'(64'h00ff);
+    return r;
+  endfunction
+
+  task automatic request2(int b0, alloc_req_t r0, int b1, alloc_req_t r1, output alloc_ans_t a0,
+                          output alloc_ans_t a1);
+    int waited;
+    @(negedge clk);
+    dir_valid[b0] = 1'b1;
+    dir_req[b0] = r0;
+    dir_valid[b1] = 1'b1;
+    dir_req[b1] = r1;
+    last_ans_new[b0] = 1'b0;
+    last_ans_new[b1] = 1'b0;
+    waited = 0;
+    while (!(last_ans_new[b0] && last_ans_new[b1])) begin
+      @(negedge clk);
+      if (++waited > 10) begin
+        fail("no answers to a directed pair");
+        break;
+      end
+    end
+    a0 = last_ans[b0];
+    a1 = last_ans[b1];
+  endtask
+
+  task automatic wait_wb_free(int e);
+    int waited;
+    waited = 0;
+    release_wb(e);
+    while (w_busy[e]) begin
+      @(negedge clk);
+      if (++waited > 50) begin
+        fail($sformatf("writeback entry %0d not freed", e));
+        break;
+      end
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Partitions hold every entry but one
+  task automatic fill_wb(int rsv0, int rsv1, longint tag_base);
+    alloc_ans_t a;
+    cfg.table_active[0].wb_rsv = 4'(rsv0);
+    cfg.table_active[1].wb_rsv = 4'(rsv1);
+    wb_hold = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int k = 0; k < NUM_WB - 1; k++) begin
+      part_t p;
+      p = (rsv0 + rsv1 == 0) ? 3'd2 : (k < rsv0) ? 3'd0 : 3'd1;
+      request(k % NUM_BANKS, port_wb_req(k % NUM_BANKS, tag_base + k, p), a);
+      if (a.ans != ANS_GRANT || !a.wb_valid) fail($sformatf("port writeback %0d not granted", k));
+    end
+    if (wb_busy_count() != NUM_WB - 1) fail("partitions do not hold all other entries");
+  endtask
+
+  task automatic test_maint_entry();
+    alloc_ans_t a;
+    alloc_ans_t a2;
+    alloc_req_t r;
+    int e;
+    fwd_w = '{100, 0, 0, 0};
+    err_pct = 0;
+    poison_pct = 0;
+    for (int round = 0; round < 2; round++) begin
+      // Reserved partitions, then no reservations at all
+      if (round == 0) fill_wb(8, 7, 5000);
+      else fill_wb(0, 0, 6000);
+
+      // Every port request that needs a writeback entry is refused
+      request(2, port_wb_req(2, 5100, 3'd2), a);
+      if (a.ans != ANS_RETRY) fail($sformatf("bypass write of partition 2 got %s", a.ans.name()));
+      r = miss_req(3, 5101, ALLOC_FULLW);
+      r.need_wb = 1'b1;
+      request(3, r, a);
+      if (a.ans != ANS_RETRY) fail($sformatf("full write with a victim got %s", a.ans.name()));
+      r = miss_req(0, 5102, ALLOC_MISS);
+      r.part = 3'd1;
+      r.need_wb = 1'b1;
+      request(0, r, a);
+      if (a.ans != ANS_RETRY) fail($sformatf("miss with a dirty victim got %s", a.ans.name()));
+
+      // A miss without a victim still gets its MSHR
+      r = miss_req(1, 5103, ALLOC_MISS);
+      request(1, r, a);
+      if (a.ans != ANS_GRANT) fail($sformatf("miss without a victim got %s", a.ans.name()));
+
+      // The maintenance writeback gets the kept entry, and a second one finds none
+      request(1, maint_req(1, line_addr_t'({32'd5104, 2'd1}), 3'd3), a);
+      if (a.ans != ANS_GRANT || !a.wb_valid) begin
+        fail($sformatf("maintenance writeback got %s", a.ans.name()));
+      end else begin
+        request(2, maint_req(2, line_addr_t'({32'd5105, 2'd2}), 3'd0), a2);
+        if (a2.ans != ANS_RETRY) fail("second maintenance writeback not refused");
+        wait_wb_free(int'(a.wb_idx));
+      end
+
+      // A port request and a maintenance writeback in one cycle, in every bank order
+      for (int trial = 0; trial < 8; trial++) begin
+        int bp;
+        int bm;
+        bp = trial % NUM_BANKS;
+        bm = (trial + 1 + trial / NUM_BANKS) % NUM_BANKS;
+        request2(bp, port_wb_req(bp, 5200 + trial, part_t'(trial)), bm, maint_req(
+                 bm, line_addr_t'({32'(5300 + trial), 2'(bm)}), part_t'(7 - trial)), a, a2);
+        if (a.ans != ANS_RETRY)
+          fail($sformatf("trial %0d: port request got %s", trial, a.ans.name()));
+        if (a2.ans != ANS_GRANT || !a2.wb_valid) begin
+          fail($sformatf("trial %0d: maintenance writeback got %s", trial, a2.ans.name()));
+        end else begin
+          wait_wb_free(int'(a2.wb_idx));
+        end
+        repeat (trial % 3) @(negedge clk);
+      end
+      drain();
+    end
+    cfg.table_active[0].wb_rsv = '0;
+    cfg.table_active[1].wb_rsv = '0;
+    $display("maintenance grants %0d, refusals %0d, port refusals at the last entry %0d",
+             n_maint_grant, n_maint_retry, n_port_wb_refused_last);
+    if (n_port_wb_refused_last < 6) fail("too few port refusals at the last entry");
+
+    // Random traffic with maintenance writebacks and long-lived entries
+    kind_w = '{30, 20, 5, 5, 5, 20, 15};
+    wb_pct = 60;
+    wb_free_min = 100;
+    wb_free_max = 400;
+    req_pct = 50;
+    cfg.table_active[0].wb_rsv = 4'd5;
+    cfg.table_active[2].wb_rsv = 4'd6;
+    repeat (3) @(negedge clk);
+    run_random(20000);
+    $display("maintenance grants %0d, refusals %0d, port refusals at the last entry %0d",
+             n_maint_grant, n_maint_retry, n_port_wb_refused_last);
+    if (n_maint_grant < 500) fail("too few maintenance grants");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mshr_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1671,6 +2183,8 @@ module tb_mshr;
       "mshr_bandwidth": test_bandwidth();
       "mshr_part_block": test_part_block();
       "mshr_random": test_random();
+      "mshr_err_events": test_err_events();
+      "mshr_maint_entry": test_maint_entry();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_to_dut + n_err_dut != n_to_model + n_err_model + n_ambig || n_to_dut < n_to_model
@@ -1683,6 +2197,11 @@ module tb_mshr;
            n_err_model,
            n_ambig
            ));
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_rec_valid[i]) fail($sformatf("record of MSHR %0d without its fill", i));
+    end
+    $display("records: resp %0d poison %0d timeout %0d, maintenance grants %0d", rec_count(
+             ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT), n_maint_grant);
     $display("%s seed %0d: %0d cycles, grant %0d, park %0d, retry %0d, error %0d", test_name, seed,
              cyc, n_grant, n_park, n_retry, n_error_ans);
     $display(

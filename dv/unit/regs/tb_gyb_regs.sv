@@ -21,6 +21,8 @@ module tb_gyb_regs;
   localparam logic [11:0] A_STAT = 12'h200;
   localparam logic [11:0] A_IRQ_STATUS = 12'h400;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h404;
+  localparam logic [11:0] A_MAINT_CMD_T = 12'h300;
+  localparam logic [11:0] A_MAINT_WAY_T = 12'h310;
 
   localparam logic [31:0] WORD_FIELDS[4] = '{
       32'h0001_0FFF,
@@ -29,7 +31,8 @@ module tb_gyb_regs;
       32'h00FF_FFFF
   };
   localparam logic [31:0] WORD_RESET[4] = '{32'h0001_0800, 32'h0000_FFFF, 32'h0, 32'h0};
-  localparam logic [31:0] IRQ_BITS = 32'h0000_0F01;
+  localparam logic [31:0] IRQ_BITS = 32'h0000_0F03;
+  localparam logic [31:0] IRQ_UE_BITS = 32'h0000_0F02;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned RANDOM_COMMITS = 400;
@@ -38,33 +41,52 @@ module tb_gyb_regs;
   localparam longint unsigned CNT_MOD = 64'h1_0000_0000_0000;
 
   // DUT
-  logic                       clk;
-  logic                       rst_n;
-  logic                       psel;
-  logic                       penable;
-  logic                       pwrite;
-  logic      [APB_ADDR_W-1:0] paddr;
-  logic      [APB_DATA_W-1:0] pwdata;
-  logic      [           3:0] pstrb;
-  logic      [           2:0] pprot;
-  logic                       pready;
-  logic      [APB_DATA_W-1:0] prdata;
-  logic                       pslverr;
-  cfg_t                       cfg;
-  cfg_cmd_t                   cmd;
-  logic                       init_done;
-  stat_evt_t [ NUM_BANKS-1:0] stat;
-  logic      [  NUM_MSHR-1:0] mshr_busy;
-  logic      [  NUM_MSHR-1:0] mshr_unusable;
-  logic                       rd_timeout_evt;
-  logic                       rd_error_evt;
-  logic                       wr_timeout_evt;
-  logic                       wr_error_evt;
-  logic                       irq_ce;
-  logic                       irq_ue;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic          [APB_ADDR_W-1:0] paddr;
+  logic          [APB_DATA_W-1:0] pwdata;
+  logic          [           3:0] pstrb;
+  logic          [           2:0] pprot;
+  logic                           pready;
+  logic          [APB_DATA_W-1:0] prdata;
+  logic                           pslverr;
+  cfg_t                           cfg;
+  cfg_cmd_t                       cmd;
+  logic                           init_done;
+  stat_evt_t     [ NUM_BANKS-1:0] stat;
+  logic          [  NUM_MSHR-1:0] mshr_busy;
+  logic          [  NUM_MSHR-1:0] mshr_unusable;
+  logic                           rd_timeout_evt;
+  logic                           rd_error_evt;
+  logic                           wr_timeout_evt;
+  logic                           wr_error_evt;
+  logic                           irq_ce;
+  logic                           irq_ue;
   // The maintenance engine is modelled as a sweep that ends at once.
-  logic                       maint_start;
-  maint_cmd_t                 maint_cmd;
+  logic                           maint_start;
+  maint_cmd_t                     maint_cmd;
+  maint_status_t                  maint_status;
+  // Error unit stand-in: read data is a function of the address, and writes to words with
+  // address bit 2 set are refused.
+  ereg_req_t                      ereg_req;
+  ereg_rsp_t                      ereg_rsp;
+  logic                           ce_evt;
+  logic                           ue_evt;
+  logic                           retire_valid;
+  retire_req_t                    retire;
+  logic                           retire_ack;
+
+  function automatic logic [31:0] ereg_data(logic [11:0] addr);
+    return {addr, 20'hA5C3E} ^ {20'h0, addr};
+  endfunction
+
+  always_comb begin
+    ereg_rsp.rdata  = ereg_req.write ? 32'h0 : ereg_data({ereg_req.addr[11:2], 2'b00});
+    ereg_rsp.slverr = ereg_req.valid && ereg_req.write && ereg_req.addr[2];
+  end
 
   gyb_regs dut (
       .i_clk           (clk),
@@ -95,10 +117,50 @@ module tb_gyb_regs;
       .o_maint_cmd     (maint_cmd),
       .o_shadow        (),
       .o_shadow_pool   (),
-      .i_maint_status  ('0),
+      .i_maint_status  (maint_status),
       .i_maint_swap    (maint_start && maint_cmd.kind == MCMD_COMMIT),
-      .i_retired       ('0)
+      .i_retired       ('0),
+      .o_ereg          (ereg_req),
+      .i_ereg          (ereg_rsp),
+      .i_ce_evt        (ce_evt),
+      .i_ue_evt        (ue_evt),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .o_retire_ack    (retire_ack)
   );
+
+  // ERROR UNIT ACCESS MONITOR
+  // Every transfer to the error range gives exactly one request, in its access phase.
+  int unsigned ereg_pulses = 0;
+  ereg_req_t   ereg_last;
+  int unsigned retire_acks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic in_range;
+      in_range = paddr >= 12'h408 && paddr <= 12'h5FF;
+      if (ereg_req.valid !== (psel && penable && in_range))
+        fail($sformatf("error unit request %0b at 0x%03h", ereg_req.valid, paddr));
+      if (ereg_req.valid) begin
+        ereg_pulses++;
+        ereg_last = ereg_req;
+      end
+      if (retire_ack) begin
+        logic lockable;
+        retire_acks++;
+        lockable = (paddr >= A_SHADOW && paddr < A_ACTIVE) || paddr == A_POOL_ID ||
+            paddr == A_COMMIT || (paddr >= 12'h300 && paddr <= 12'h317);
+        if (!retire_valid || maint_status.busy) fail("retire ack without request or while busy");
+        if (!maint_start || maint_cmd.kind != MCMD_RETIRE || maint_cmd.way != retire.way ||
+            maint_cmd.banks != 4'(1 << retire.bank) || maint_cmd.cmo != CMO_CLEANINV)
+          fail("retire ack without its RETIRE command");
+        if (psel && !penable && lockable) fail("retire started in a locked-register setup phase");
+      end else if (retire_valid && !maint_status.busy && !psel && !maint_start) begin
+        fail("idle engine did not take the retire request");
+      end
+    end
+  end
+
 
   // CLOCK AND WATCHDOG
   int unsigned cycle = 0;
@@ -139,6 +201,7 @@ module tb_gyb_regs;
     pprot   = 3'($urandom());
     @(negedge clk);
     penable = 1'b1;
+    #1;
     if (pready !== 1'b1) fail("PREADY low");
     rdata = prdata;
     err   = pslverr;
@@ -352,6 +415,7 @@ module tb_gyb_regs;
   always @(negedge clk) begin
     stat = '0;
     {rd_timeout_evt, rd_error_evt, wr_timeout_evt, wr_error_evt} = '0;
+    {ce_evt, ue_evt} = '0;
     if (rst_n && drive_stat) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (($urandom() % 100) < stat_density) begin
@@ -374,6 +438,8 @@ module tb_gyb_regs;
       rd_error_evt   = ($urandom() % 5) == 0;
       wr_timeout_evt = ($urandom() % 6) == 0;
       wr_error_evt   = ($urandom() % 7) == 0;
+      ce_evt         = ($urandom() % 5) == 0;
+      ue_evt         = ($urandom() % 6) == 0;
     end
   end
 
@@ -402,6 +468,8 @@ module tb_gyb_regs;
         evt_m[3]++;
         irq_m[10] = 1'b1;
       end
+      if (ce_evt) irq_m[0] = 1'b1;
+      if (ue_evt) irq_m[1] = 1'b1;
       if (focus_part >= 0) focus_hist[cycle] = cnt_m[focus_part][focus_kind];
     end
   end
@@ -644,9 +712,8 @@ module tb_gyb_regs;
       expect_wr(read_only[i], $urandom(), 4'hF, 1'b1, "read-only write");
     end
     // reserved ranges read zero and refuse writes
-    for (int a = 'h300; a < 'h600; a += 4) begin
-      if (a == int'(A_IRQ_STATUS) || a == int'(A_IRQ_ENABLE)) continue;
-      if ((a % 64) == 0 || a == 'h5FC || a == 'h3FC) begin
+    for (int a = 'h300; a < 'h400; a += 4) begin
+      if ((a % 64) == 0 || a == 'h3FC || a == 'h330) begin
         expect_rd(12'(a), 32'h0, 1'b0, "reserved read");
         expect_wr(12'(a), 32'hFFFF_FFFF, 4'hF, 1'b1, "reserved write");
       end
@@ -661,6 +728,76 @@ module tb_gyb_regs;
     expect_wr(A_COMMIT, 32'h0, 4'hF, 1'b0, "COMMIT without GO");
     expect_wr(A_COMMIT, 32'h1, 4'h2, 1'b0, "COMMIT without strobe");
     check_tables("COMMIT without GO");
+  endtask
+
+  // The error unit range is passed through in the access phase, once per transfer.
+  task automatic test_ereg();
+    logic        [31:0] d;
+    logic               e;
+    int unsigned        pulses_before;
+    for (int a = 'h408; a < 'h600; a += 4) begin
+      logic [31:0] wd;
+      logic [ 3:0] st;
+      logic [11:0] pa;
+      pa = 12'(a) | 12'($urandom_range(0, 3));
+      pulses_before = ereg_pulses;
+      rd(pa, d, e);
+      if (e || d !== ereg_data(12'(a)))
+        fail($sformatf("error unit read 0x%03h = 0x%08h err %0b", a, d, e));
+      if (ereg_pulses != pulses_before + 1 || ereg_last.write || ereg_last.addr != pa)
+        fail($sformatf("error unit read request at 0x%03h", a));
+      wd = $urandom();
+      st = 4'($urandom());
+      wr(pa, wd, st, e);
+      if (e !== pa[2]) fail($sformatf("error unit write 0x%03h PSLVERR %0b", a, e));
+      if (ereg_pulses != pulses_before + 2 || !ereg_last.write || ereg_last.addr != pa ||
+          ereg_last.wdata != wd || ereg_last.strb != st)
+        fail($sformatf("error unit write request at 0x%03h", a));
+      if ((a % 64) == 8) apb_idle();
+    end
+    // neighbors stay local
+    pulses_before = ereg_pulses;
+    expect_rd(A_IRQ_ENABLE, 32'h0, 1'b0, "IRQ_ENABLE beside the error range");
+    expect_rd(12'h600, 32'h0, 1'b1, "past the error range");
+    if (ereg_pulses != pulses_before) fail("request outside the error range");
+    check_tables("after error unit accesses");
+  endtask
+
+  // An automatic retirement starts only on an idle engine and away from locked transfers.
+  task automatic test_retire();
+    logic        e;
+    int unsigned acks;
+    maint_status.busy = 1'b1;
+    retire.bank = 2'd2;
+    retire.way = 4'd7;
+    retire_valid = 1'b1;
+    repeat (6) @(negedge clk);
+    if (retire_acks != 0) fail("retire started while busy");
+    maint_status.busy = 1'b0;
+    @(posedge clk);
+    #1;
+    if (retire_acks != 1) fail("retire not started on an idle engine");
+    retire_valid = 1'b0;
+    // A request held during locked and unlocked transfers
+    for (int i = 0; i < 200; i++) begin
+      retire.bank = 2'($urandom());
+      retire.way = 4'($urandom());
+      retire_valid = $urandom_range(0, 1);
+      acks = retire_acks;
+      case ($urandom_range(
+          0, 4
+      ))
+        0: expect_wr(A_MAINT_WAY_T, 32'($urandom_range(0, 15)), 4'hF, 1'b0, "operand");
+        1: expect_wr(A_MAINT_CMD_T, 32'h2, 4'hF, 1'b0, "clean+invalidate by address");
+        2: expect_rd(A_SHADOW + 12'h4, shadow_m[0][1], 1'b0, "shadow read");
+        3: expect_rd(A_ID, 32'h4759_4C32, 1'b0, "ID");
+        default: @(negedge clk);
+      endcase
+      if (retire_valid && retire_acks == acks) fail("request never taken");
+      retire_valid = 1'b0;
+      @(negedge clk);
+    end
+    if (retire_acks < 50) fail("too few retirements started");
   endtask
 
   // One reason at a time on a clean pooled table, then a passing private layout.
@@ -859,8 +996,8 @@ module tb_gyb_regs;
     expect_wr(A_IRQ_ENABLE, 32'hFFFF_FFFF, 4'hF, 1'b0, "IRQ enable");
     expect_rd(A_IRQ_ENABLE, IRQ_BITS, 1'b0, "IRQ enable read");
     quiet(2);
-    if (irq_ue !== (|(irq_m & 32'hF00))) fail("o_irq_ue");
-    if (irq_ce !== 1'b0) fail("o_irq_ce without a source");
+    if (irq_ue !== (|(irq_m & IRQ_UE_BITS))) fail("o_irq_ue");
+    if (irq_ce !== irq_m[0]) fail("o_irq_ce");
     // clear one byte lane at a time, only written ones
     expect_wr(A_IRQ_STATUS, 32'hFFFF_FFFF, 4'h1, 1'b0, "W1C lane 0");
     irq_m &= ~32'hFF;
@@ -869,8 +1006,11 @@ module tb_gyb_regs;
     irq_m &= ~32'h500;
     expect_rd(A_IRQ_STATUS, irq_m, 1'b0, "W1C two bits");
     quiet(2);
-    if (irq_ue !== (|(irq_m & 32'hF00))) fail("o_irq_ue after partial clear");
+    if (irq_ue !== (|(irq_m & IRQ_UE_BITS))) fail("o_irq_ue after partial clear");
     expect_wr(A_IRQ_STATUS, 32'h0000_0F00, 4'h2, 1'b0, "W1C rest");
+    irq_m &= ~32'hF00;
+    expect_rd(A_IRQ_STATUS, irq_m, 1'b0, "W1C rest");
+    expect_wr(A_IRQ_STATUS, 32'h0000_0003, 4'h1, 1'b0, "W1C CE and UE");
     irq_m = '0;
     quiet(3);
     if (irq_ue !== 1'b0) fail("o_irq_ue after clear");
@@ -881,7 +1021,18 @@ module tb_gyb_regs;
       repeat (10) @(negedge clk);
       quiet(3);
       if (irq_ue !== irq_m[8+c]) fail($sformatf("o_irq_ue for cause %0d", c));
-      expect_wr(A_IRQ_STATUS, 32'hF00, 4'h2, 1'b0, "W1C");
+      if (irq_ce !== 1'b0) fail("o_irq_ce while disabled");
+      expect_wr(A_IRQ_STATUS, 32'hF03, 4'h3, 1'b0, "W1C");
+      irq_m = '0;
+    end
+    for (int c = 0; c < 2; c++) begin
+      expect_wr(A_IRQ_ENABLE, 32'h1 << c, 4'hF, 1'b0, "IRQ enable CE or UE");
+      drive_evt = 1'b1;
+      repeat (10) @(negedge clk);
+      quiet(3);
+      if (c == 0 && (irq_ce !== irq_m[0] || irq_ue !== 1'b0)) fail("o_irq_ce alone");
+      if (c == 1 && (irq_ue !== irq_m[1] || irq_ce !== 1'b0)) fail("o_irq_ue for UE");
+      expect_wr(A_IRQ_STATUS, 32'hF03, 4'h3, 1'b0, "W1C");
       irq_m = '0;
     end
     expect_wr(A_IRQ_ENABLE, 32'h0, 4'hF, 1'b0, "IRQ disable");
@@ -944,12 +1095,17 @@ module tb_gyb_regs;
     stat_density = 0;
     focus_part = -1;
     focus_kind = 0;
+    maint_status = '0;
+    retire_valid = 1'b0;
+    retire = '0;
     do_reset(4);
     first_cycle_access("first reset");
     check_reset_values("reset values");
     test_registers();
     test_commands();
     test_slverr();
+    test_ereg();
+    test_retire();
     test_commit_directed();
     test_commit_random();
     test_counters();

@@ -13,60 +13,61 @@ module tb_gyb_wbuf;
   always #1 clk = !clk;
 
   // DUT SIGNALS
-  cfg_t                             i_cfg;
-  cfg_cmd_t                         i_cmd;
-  logic        [     NUM_BANKS-1:0] wb_open_valid;
-  wb_open_t    [     NUM_BANKS-1:0] wb_open;
-  logic        [        NUM_WB-1:0] wb_free;
-  logic        [     NUM_BANKS-1:0] stage_valid;
-  stage_line_t [     NUM_BANKS-1:0] stage;
-  logic        [     NUM_BANKS-1:0] stage_ready;
-  logic        [WB_QUERY_PORTS-1:0] fwdq_valid;
-  fwd_query_t  [WB_QUERY_PORTS-1:0] fwdq;
-  fwd_ans_e    [WB_QUERY_PORTS-1:0] fwd_ans;
-  logic                             fwd_valid;
-  fwd_line_t                        fwd;
-  logic                             wb_done;
-  logic        [     NUM_PARTS-1:0] rd_valid;
-  dram_rd_t    [     NUM_PARTS-1:0] rd;
-  logic        [     NUM_PARTS-1:0] rd_ready;
-  logic                             rbeat_valid;
-  dram_rbeat_t                      rbeat;
-  logic                             wr_timeout_evt;
-  logic                             wr_error_evt;
-  logic                             m_awvalid;
-  logic                             m_awready;
-  logic        [        M_ID_W-1:0] m_awid;
-  logic        [        ADDR_W-1:0] m_awaddr;
-  logic        [               7:0] m_awlen;
-  logic        [               2:0] m_awsize;
-  logic        [               1:0] m_awburst;
-  logic        [        USER_W-1:0] m_awuser;
-  logic                             m_wvalid;
-  logic                             m_wready;
-  logic        [      M_DATA_W-1:0] m_wdata;
-  logic        [      M_STRB_W-1:0] m_wstrb;
-  logic                             m_wlast;
-  logic                             m_wuser;
-  logic                             m_bvalid;
-  logic                             m_bready;
-  logic        [        M_ID_W-1:0] m_bid;
-  logic        [               1:0] m_bresp;
-  logic                             m_arvalid;
-  logic                             m_arready;
-  logic        [        M_ID_W-1:0] m_arid;
-  logic        [        ADDR_W-1:0] m_araddr;
-  logic        [               7:0] m_arlen;
-  logic        [               2:0] m_arsize;
-  logic        [               1:0] m_arburst;
-  logic        [        USER_W-1:0] m_aruser;
-  logic                             m_rvalid;
-  logic                             m_rready;
-  logic        [        M_ID_W-1:0] m_rid;
-  logic        [      M_DATA_W-1:0] m_rdata;
-  logic        [               1:0] m_rresp;
-  logic                             m_rlast;
-  logic                             m_ruser;
+  cfg_t                               i_cfg;
+  cfg_cmd_t                           i_cmd;
+  logic          [     NUM_BANKS-1:0] wb_open_valid;
+  wb_open_t      [     NUM_BANKS-1:0] wb_open;
+  logic          [        NUM_WB-1:0] wb_free;
+  logic          [     NUM_BANKS-1:0] stage_valid;
+  stage_line_t   [     NUM_BANKS-1:0] stage;
+  logic          [     NUM_BANKS-1:0] stage_ready;
+  logic          [WB_QUERY_PORTS-1:0] fwdq_valid;
+  fwd_query_t    [WB_QUERY_PORTS-1:0] fwdq;
+  fwd_ans_e      [WB_QUERY_PORTS-1:0] fwd_ans;
+  logic                               fwd_valid;
+  fwd_line_t                          fwd;
+  logic                               wb_done;
+  logic          [     NUM_PARTS-1:0] rd_valid;
+  dram_rd_t      [     NUM_PARTS-1:0] rd;
+  logic          [     NUM_PARTS-1:0] rd_ready;
+  logic                               rbeat_valid;
+  dram_rbeat_t                        rbeat;
+  logic                               wr_timeout_evt;
+  logic                               wr_error_evt;
+  dram_err_evt_t                      err_rec;
+  logic                               m_awvalid;
+  logic                               m_awready;
+  logic          [        M_ID_W-1:0] m_awid;
+  logic          [        ADDR_W-1:0] m_awaddr;
+  logic          [               7:0] m_awlen;
+  logic          [               2:0] m_awsize;
+  logic          [               1:0] m_awburst;
+  logic          [        USER_W-1:0] m_awuser;
+  logic                               m_wvalid;
+  logic                               m_wready;
+  logic          [      M_DATA_W-1:0] m_wdata;
+  logic          [      M_STRB_W-1:0] m_wstrb;
+  logic                               m_wlast;
+  logic                               m_wuser;
+  logic                               m_bvalid;
+  logic                               m_bready;
+  logic          [        M_ID_W-1:0] m_bid;
+  logic          [               1:0] m_bresp;
+  logic                               m_arvalid;
+  logic                               m_arready;
+  logic          [        M_ID_W-1:0] m_arid;
+  logic          [        ADDR_W-1:0] m_araddr;
+  logic          [               7:0] m_arlen;
+  logic          [               2:0] m_arsize;
+  logic          [               1:0] m_arburst;
+  logic          [        USER_W-1:0] m_aruser;
+  logic                               m_rvalid;
+  logic                               m_rready;
+  logic          [        M_ID_W-1:0] m_rid;
+  logic          [      M_DATA_W-1:0] m_rdata;
+  logic          [               1:0] m_rresp;
+  logic                               m_rlast;
+  logic                               m_ruser;
 
   gyb_wbuf u_dut (
       .i_clk           (clk),
@@ -92,6 +93,7 @@ module tb_gyb_wbuf;
       .o_rbeat         (rbeat),
       .o_wr_timeout_evt(wr_timeout_evt),
       .o_wr_error_evt  (wr_error_evt),
+      .o_err           (err_rec),
       .o_m_awvalid     (m_awvalid),
       .i_m_awready     (m_awready),
       .o_m_awid        (m_awid),
@@ -164,6 +166,10 @@ module tb_gyb_wbuf;
   int unsigned n_partial = 0;
   int unsigned n_w_before_aw = 0;
   int unsigned n_reopen_next = 0;
+  int unsigned n_rec_resp = 0;
+  int unsigned n_rec_timeout = 0;
+  int unsigned n_rec_collision = 0;
+  int unsigned n_poison_beat[2] = '{0, 0};
   fwd_ans_e [WB_QUERY_PORTS-1:0] last_ans;
   longint unsigned cycle = 0;
 
@@ -312,6 +318,8 @@ module tb_gyb_wbuf;
   int b_cur_entry;
   bit exp_done_pulse;
   bit exp_err_pulse;
+  line_addr_t exp_err_addr;
+  part_t exp_err_part;
   int timeouts_seen;
 
   // TRAFFIC KNOBS
@@ -324,6 +332,9 @@ module tb_gyb_wbuf;
   int unsigned p_arready;
   int unsigned p_rvalid;
   int unsigned p_slverr;
+  int unsigned p_late;  // B withheld, delivered late_after cycles after it was due
+  int unsigned late_after;
+  bit forced_open_poison;
   int unsigned ar_period;  // nonzero: arready every ar_period cycles only
   int unsigned aw_period;
   int unsigned b_lat_min;
@@ -410,34 +421,49 @@ module tb_gyb_wbuf;
     if (wb_done != (exp_done_pulse || wr_timeout_evt))
       fail($sformatf("o_wb_done %0b, expected %0b", wb_done, exp_done_pulse));
     if (wr_error_evt != exp_err_pulse) fail("o_wr_error_evt mismatch");
+
+    // Error records: an error response, or a timeout, never both in one cycle
+    if (exp_err_pulse && wr_timeout_evt) fail("error response and timeout in one cycle");
+    if (exp_err_pulse) begin
+      if (!err_rec.valid || err_rec.kind != ERR_WR_RESP || err_rec.addr != exp_err_addr ||
+          err_rec.part != exp_err_part)
+        fail($sformatf("record for the error response of line %h", exp_err_addr));
+      else n_rec_resp++;
+    end else if (!wr_timeout_evt && err_rec.valid) begin
+      fail($sformatf("unexpected %s record for line %h", err_rec.kind.name(), err_rec.addr));
+    end
     exp_done_pulse = 0;
     exp_err_pulse  = 0;
 
-    // Timeouts: the oldest unanswered write past the limit is held
+    // Timeouts: an unanswered write past the limit is held. One timeout is served per cycle
+    // and waits while an error response takes the record, so it may come a few cycles late.
+    // The record names the line, which has one write in flight.
     if (wr_timeout_evt) begin
-      int     cand;
-      longint best;
+      int cand;
       cand = -1;
-      best = -1;
       for (int e = 0; e < NUM_WB; e++) begin
         if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].held &&
             (cycle - ent[e].aw_cycle >= longint'(i_cfg.wr_timeout)) &&
-            (cycle - ent[e].aw_cycle <= longint'(i_cfg.wr_timeout) + 3)) begin
-          if (best < 0 || ent[e].aw_cycle < best) begin
-            cand = e;
-            best = ent[e].aw_cycle;
-          end
+            (cycle - ent[e].aw_cycle <= longint'(i_cfg.wr_timeout) + 6) &&
+            err_rec.valid && (ent[e].addr == err_rec.addr)) begin
+          cand = e;
         end
       end
-      if (cand < 0) fail("unexpected write timeout event");
-      else ent[cand].held = 1;
+      if (!err_rec.valid || err_rec.kind != ERR_WR_TIMEOUT)
+        fail("write timeout without its record");
+      else if (cand < 0)
+        fail($sformatf("timeout record of line %h is no expired write", err_rec.addr));
+      else begin
+        if (err_rec.part != ent[cand].charge) fail("timeout record partition");
+        ent[cand].held = 1;
+        n_rec_timeout++;
+      end
       timeouts_seen++;
-      // A timeout also lets waiting misses ask again
     end
     if (i_cfg.wr_timeout != 0) begin
       for (int e = 0; e < NUM_WB; e++) begin
         if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].held &&
-            (cycle - ent[e].aw_cycle > longint'(i_cfg.wr_timeout) + 4))
+            (cycle - ent[e].aw_cycle > longint'(i_cfg.wr_timeout) + 7))
           fail($sformatf("entry %0d missed its write timeout", e));
       end
     end
@@ -630,6 +656,7 @@ module tb_gyb_wbuf;
           end
         end
         if (x.user != ent[e].poison) fail("W user is not the poison");
+        if (x.user && ent[e].poison) n_poison_beat[w_beat]++;
         if (x.last != (w_beat == 1)) fail("W last");
         if (w_beat == 1) begin
           b_pending_t bp;
@@ -658,6 +685,8 @@ module tb_gyb_wbuf;
         ent[e].b_done  = 1;
         exp_done_pulse = 1;
         exp_err_pulse  = (ent[e].fate == FATE_SLVERR) && !ent[e].held;
+        exp_err_addr   = ent[e].addr;
+        exp_err_part   = ent[e].charge;
         if (exp_err_pulse) n_slverr++;
       end
       b_cur_valid = 0;
@@ -725,6 +754,11 @@ module tb_gyb_wbuf;
           ent[e].strb   = o.partial ? strb_t'({rnd(), rnd()}) : '1;
           ent[e].poison = chance(5);
           ent[e].fate   = chance(p_slverr) ? FATE_SLVERR : FATE_OK;
+          if (ent[e].fate == FATE_OK && p_late != 0 && chance(p_late)) ent[e].fate = FATE_LATE;
+          if (forced_open_poison && o.addr == forced_open_line) begin
+            ent[e].poison = 1'b1;
+            forced_open_poison = 0;
+          end
           if (withhold_valid && o.addr == withhold_line) begin
             ent[e].fate = withhold_fate;
             withhold_valid = 0;
@@ -804,6 +838,16 @@ module tb_gyb_wbuf;
     m_arready <= (ar_period != 0) ? (cycle % ar_period == 0) : chance(p_arready);
     m_wready  <= chance(p_wready);
 
+    // Late B of random traffic
+    if (late_after != 0) begin
+      for (int i = 0; i < b_q.size(); i++) begin
+        if (b_q[i].withheld && ent[b_q[i].entry].fate == FATE_LATE &&
+            b_q[i].ready_cycle + late_after <= cycle) begin
+          b_q[i].withheld = 0;
+        end
+      end
+    end
+
     // B, one per cycle from the due writes
     if (!(m_bvalid && !m_bready && rst_n)) begin
       m_bvalid <= 1'b0;
@@ -876,6 +920,7 @@ module tb_gyb_wbuf;
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
     end
+    if (rst_n && u_dut.u_entries.timeout_found && u_dut.u_entries.b_error) n_rec_collision++;
     if (rst_n) begin
       sample ();
       dram_sample();
@@ -950,6 +995,9 @@ module tb_gyb_wbuf;
     p_arready = 70;
     p_rvalid = 70;
     p_slverr = 3;
+    p_late = 0;
+    late_after = 0;
+    forced_open_poison = 0;
     ar_period = 0;
     aw_period = 0;
     b_lat_min = 2;
@@ -1168,8 +1216,188 @@ module tb_gyb_wbuf;
     cfg_default();
   endtask
 
+  // ERROR RECORDS AND WUSER POISON
+  task automatic open_line(line_addr_t a, bit poison, bit hold, fate_e fate);
+    if (hold) begin
+      withhold_valid = 1;
+      withhold_line  = a;
+      withhold_fate  = fate;
+    end
+    forced_open_valid   = 1;
+    forced_open_line    = a;
+    forced_open_partial = 0;
+    forced_open_poison  = poison;
+    while (forced_open_valid) step();
+    step();
+  endtask
+
+  function automatic int b_index(int e);
+    for (int i = 0; i < b_q.size(); i++) if (b_q[i].entry == e) return i;
+    return -1;
+  endfunction
+
+  task automatic test_err_events();
+    line_addr_t a;
+    line_addr_t b;
+    int ea;
+    int eb;
+    int r0;
+    int t0;
+    int p0;
+    int p1;
+    int n;
+
+    $display("errors: error response, timeout, poisoned line");
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_awready = 100;
+    p_wready = 100;
+    b_lat_min = 2;
+    b_lat_max = 6;
+    i_cfg.wr_timeout = 16'd40;
+    run(10);
+
+    // Error response: one record with the line and the charged partition
+    r0 = n_rec_resp;
+    a  = line_addr_t'({24'h0C_0001, 8'h10, 2'd0});
+    open_line(a, 0, 1, FATE_SLVERR);
+    run(60);
+    if (n_rec_resp != r0 + 1)
+      fail($sformatf("%0d error response records, want 1", n_rec_resp - r0));
+
+    // Timeout: one record, and the late B makes none
+    t0 = n_rec_timeout;
+    r0 = n_rec_resp;
+    a  = line_addr_t'({24'h0C_0002, 8'h20, 2'd1});
+    open_line(a, 0, 1, FATE_LATE);
+    run(80);
+    ea = find_entry(a);
+    if (n_rec_timeout != t0 + 1) fail("write timeout not recorded");
+    if (ea >= 0) release_late_b(ea);
+    run(40);
+    if (n_rec_timeout != t0 + 1 || n_rec_resp != r0) fail("late B made a record");
+
+    // Poisoned line: WUSER on both beats
+    p0 = n_poison_beat[0];
+    p1 = n_poison_beat[1];
+    a  = line_addr_t'({24'h0C_0003, 8'h30, 2'd2});
+    open_line(a, 1, 0, FATE_OK);
+    run(40);
+    if (n_poison_beat[0] != p0 + 1 || n_poison_beat[1] != p1 + 1)
+      fail("poisoned line not sent with WUSER on both beats");
+
+    // An error response in the cycle a timeout is due, at several offsets around the deadline.
+    // The failing write goes out later, so its own deadline is far away.
+    b_lat_min = 200;
+    b_lat_max = 200;
+    for (int d = -3; d <= 6; d++) begin
+      int ib;
+      t0 = n_rec_timeout;
+      r0 = n_rec_resp;
+      a  = line_addr_t'({24'h0D_0000 + 24'(d + 8), 8'h40, 2'd0});
+      b  = line_addr_t'({24'h0E_0000 + 24'(d + 8), 8'h50, 2'd1});
+      open_line(a, 0, 1, FATE_LATE);
+      run(10);
+      open_line(b, 0, 1, FATE_SLVERR);
+      ea = find_entry(a);
+      eb = find_entry(b);
+      n  = 0;
+      while (!(ent[ea].w_done && ent[eb].w_done) && n < 30) begin
+        step();
+        n++;
+      end
+      ib = b_index(eb);
+      if (!ent[ea].w_done || !ent[eb].w_done || ib < 0) begin
+        fail("collision writes not sent");
+      end else begin
+        // The second write fails with an error response at the chosen cycle
+        b_q[ib].ready_cycle = ent[ea].aw_cycle + longint'(i_cfg.wr_timeout) + longint'(d);
+      end
+      run(80);
+      if (n_rec_timeout != t0 + 1 || n_rec_resp != r0 + 1)
+        fail($sformatf(
+             "offset %0d: %0d timeout and %0d response records",
+             d,
+             n_rec_timeout - t0,
+             n_rec_resp - r0
+             ));
+      release_late_b(ea);
+      run(20);
+    end
+    b_lat_min = 2;
+    b_lat_max = 6;
+    $display("errors: %0d cycles with a timeout and an error response", n_rec_collision);
+    if (n_rec_collision == 0) fail("no timeout met an error response");
+    drain(2000);
+
+    // Random traffic with error responses, late B and timeouts
+    $display("errors: random traffic");
+    knobs_default();
+    p_slverr = 15;
+    p_late = 10;
+    late_after = 120;
+    b_lat_min = 2;
+    b_lat_max = 20;
+    i_cfg.wr_timeout = 16'd60;
+    run(10000);
+    drain(8000);
+    check_memory("errors");
+    i_cfg.wr_timeout = '0;
+    $display("errors: records response %0d timeout %0d, collisions %0d, poisoned beats %0d %0d",
+             n_rec_resp, n_rec_timeout, n_rec_collision, n_poison_beat[0], n_poison_beat[1]);
+    if (n_rec_resp < 100 || n_rec_timeout < 50 || n_poison_beat[0] < 20)
+      fail("too few error records or poisoned lines");
+    if (n_poison_beat[0] != n_poison_beat[1]) fail("poison on one beat of a line only");
+  endtask
+
+  task automatic test_main();
+    // Random traffic, a reset in mid-traffic, then more traffic
+    $display("random: opens, partial writes, queries, reads, errors");
+    knobs_default();
+    run(8000);
+    do_reset(3);
+    // First cycle after reset: traffic is offered at once
+    run(8000);
+    drain(5000);
+    check_memory("random");
+
+    test_timeout();
+    test_regulator();
+
+    // Heavy same-line traffic with a small footprint and slow B
+    $display("random: slow B, many same-line writes");
+    knobs_default();
+    b_lat_min = 20;
+    b_lat_max = 60;
+    p_open = 60;
+    run(6000);
+    drain(8000);
+    check_memory("same-line");
+
+    // Every scenario the checks depend on must have happened
+    $display("coverage: answers none %0d data %0d wait %0d held %0d, forwards %0d",
+             n_ans[FWD_NONE], n_ans[FWD_DATA], n_ans[FWD_WAIT], n_ans[FWD_HELD], n_fwd);
+    $display("coverage: same-line opens %0d, open and query in one cycle %0d, SLVERR %0d",
+             n_same_line_open, n_open_query_same_cycle, n_slverr);
+    $display("coverage: partial %0d, W before AW %0d, reopen after free %0d", n_partial,
+             n_w_before_aw, n_reopen_next);
+    $display("coverage: records response %0d timeout %0d, poisoned beats %0d %0d", n_rec_resp,
+             n_rec_timeout, n_poison_beat[0], n_poison_beat[1]);
+    if (n_rec_resp != n_slverr || n_rec_timeout != timeouts_seen)
+      fail("records do not match the error responses and timeouts");
+    if (n_ans[FWD_DATA] < 100 || n_ans[FWD_WAIT] < 100 || n_ans[FWD_HELD] < 2 ||
+        n_ans[FWD_NONE] < 100 || n_fwd < 100 || n_same_line_open < 100 ||
+        n_open_query_same_cycle < 20 || n_slverr < 10 || n_partial < 100 || n_reopen_next < 50)
+      fail("a scenario was not exercised");
+  endtask
+
   // MAIN
   int unsigned seed;
+  string test_name;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1213,46 +1441,18 @@ module tb_gyb_wbuf;
     model_reset();
     do_reset(5);
 
-    // Random traffic, a reset in mid-traffic, then more traffic
-    $display("random: opens, partial writes, queries, reads, errors");
-    knobs_default();
-    run(8000);
-    do_reset(3);
-    // First cycle after reset: traffic is offered at once
-    run(8000);
-    drain(5000);
-    check_memory("random");
-
-    test_timeout();
-    test_regulator();
-
-    // Heavy same-line traffic with a small footprint and slow B
-    $display("random: slow B, many same-line writes");
-    knobs_default();
-    b_lat_min = 20;
-    b_lat_max = 60;
-    p_open = 60;
-    run(6000);
-    drain(8000);
-    check_memory("same-line");
-
-    // Every scenario the checks depend on must have happened
-    $display("coverage: answers none %0d data %0d wait %0d held %0d, forwards %0d",
-             n_ans[FWD_NONE], n_ans[FWD_DATA], n_ans[FWD_WAIT], n_ans[FWD_HELD], n_fwd);
-    $display("coverage: same-line opens %0d, open and query in one cycle %0d, SLVERR %0d",
-             n_same_line_open, n_open_query_same_cycle, n_slverr);
-    $display("coverage: partial %0d, W before AW %0d, reopen after free %0d", n_partial,
-             n_w_before_aw, n_reopen_next);
-    if (n_ans[FWD_DATA] < 100 || n_ans[FWD_WAIT] < 100 || n_ans[FWD_HELD] < 2 ||
-        n_ans[FWD_NONE] < 100 || n_fwd < 100 || n_same_line_open < 100 ||
-        n_open_query_same_cycle < 20 || n_slverr < 10 || n_partial < 100 || n_reopen_next < 50)
-      fail("a scenario was not exercised");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "wbuf_main";
+    case (test_name)
+      "wbuf_main": test_main();
+      "wbuf_err_events": test_err_events();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
 
     if (errors == 0) begin
-      $display("PASS: tb_gyb_wbuf (%0d cycles)", cycle);
+      $display("PASS: tb_gyb_wbuf %s (%0d cycles)", test_name, cycle);
       $finish(0);
     end else begin
-      $fatal(1, "FAIL: tb_gyb_wbuf with %0d errors", errors);
+      $fatal(1, "FAIL: tb_gyb_wbuf %s with %0d errors", test_name, errors);
     end
   end
 

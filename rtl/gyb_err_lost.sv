@@ -1,0 +1,138 @@
+// Lost-line records of one bank.
+module gyb_err_lost
+  import gyb_pkg::*;
+#(
+    parameter int unsigned BANK_INDEX = 0
+) (
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    // Only the table, pool, retired ways and the lost event's place are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t      i_cfg,
+    input  err_evt_t  i_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      i_clear,
+    output lost_tab_t o_tab
+);
+
+  typedef logic [REGION_SIZE_W-1:0] size_t;
+
+  // CANDIDATE DOMAINS
+  // The domains are the private entries that keep a usable way here, and the pool when some
+  // partition falls back to it. A domain qualifies when its region holds the set and its
+  // usable ways hold the way.
+  logic  [NUM_PARTS-1:0] qualify;
+  size_t [NUM_PARTS-1:0] size;
+
+  always_comb begin
+    way_mask_t [NUM_PARTS-1:0] usable;
+    logic [NUM_PARTS-1:0] private_domain;
+    logic to_pool;
+    logic is_domain;
+    set_t mask;
+    to_pool = 1'b0;
+    for (int e = 0; e < NUM_PARTS; e++) begin
+      usable[e] = i_cfg.table_active[e].way_mask & ~i_cfg.retired[BANK_INDEX];
+      private_domain[e] = !i_cfg.table_active[e].pooled && (|usable[e]);
+      to_pool = to_pool || !private_domain[e];
+    end
+    for (int e = 0; e < NUM_PARTS; e++) begin
+      is_domain = private_domain[e] || (to_pool && (i_cfg.pool_id == part_t'(e)));
+      mask = region_mask(i_cfg.table_active[e].size);
+      size[e] = i_cfg.table_active[e].size;
+      qualify[e] = is_domain && (((i_evt.set ^ i_cfg.table_active[e].base) & ~mask) == '0) &&
+          usable[e][i_evt.way];
+    end
+  end
+
+  // STAGE A
+  logic                  a_valid_r;
+  set_t                  a_set_r;
+  logic  [NUM_PARTS-1:0] a_qualify_r;
+  size_t [NUM_PARTS-1:0] a_size_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) a_valid_r <= 1'b0;
+    else a_valid_r <= i_evt.valid && (i_evt.kind == ERR_TAG_LOST);
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_set_r     <= i_evt.set;
+    a_qualify_r <= qualify;
+    a_size_r    <= size;
+  end
+
+  // STAGE B
+  // Smallest qualifying region, no qualifying domain gives the full index mask.
+  lost_rec_t rec;
+
+  always_comb begin
+    logic  found;
+    size_t best;
+    found = 1'b0;
+    best  = '0;
+    for (int e = 0; e < NUM_PARTS; e++) begin
+      if (a_qualify_r[e] && (!found || a_size_r[e] < best)) begin
+        found = 1'b1;
+        best  = a_size_r[e];
+      end
+    end
+    rec.valid = 1'b1;
+    rec.mask  = found ? region_mask(best) : '1;
+    rec.idx   = a_set_r & rec.mask;
+  end
+
+  // TABLE
+  // A clear in the cycle of a new record empties the table before the record goes in.
+  lost_tab_t tab_r;
+  lost_tab_t tab_nxt;
+
+  always_comb begin
+    logic dup;
+    logic placed;
+    tab_nxt = tab_r;
+    placed  = 1'b0;
+    if (i_clear) tab_nxt = '0;
+    dup = 1'b0;
+    for (int r = 0; r < LOST_RECS; r++) begin
+      if (tab_nxt.rec[r].valid && tab_nxt.rec[r].mask == rec.mask && tab_nxt.rec[r].idx == rec.idx)
+        dup = 1'b1;
+    end
+    if (a_valid_r && !dup) begin
+      for (int r = 0; r < LOST_RECS; r++) begin
+        if (!placed && !tab_nxt.rec[r].valid) begin
+          tab_nxt.rec[r] = rec;
+          placed = 1'b1;
+        end
+      end
+      if (!placed) tab_nxt.overflow = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tab_r <= '0;
+    else tab_r <= tab_nxt;
+  end
+
+  assign o_tab = tab_r;
+
+`ifndef SYNTHESIS
+  a_idx_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_valid_r |-> (rec.idx & ~rec.mask) == '0);
+
+  logic [LOST_RECS-1:0] rec_valid;
+
+  always_comb begin
+    for (int r = 0; r < LOST_RECS; r++) rec_valid[r] = tab_r.rec[r].valid;
+  end
+
+  a_overflow_needs_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tab_r.overflow && tab_nxt.overflow && !i_clear |-> &rec_valid);
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && !a_valid_r |=> o_tab == '0);
+`endif
+
+endmodule
