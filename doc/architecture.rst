@@ -56,10 +56,10 @@ Units
        way; the repartition sweep started by COMMIT, with the table swap at one cycle boundary
        while the arbiters hold; way retirement and restore. Probe and writeback ops go through
        the arbiters' maintenance source, and the bank side of them is in gyb_bank_maint
-   * - error unit
+   * - error unit (gyb_err)
      - 1
-     - not in this build; its op source is tied off, and a data double-bit error on a read is
-       answered SLVERR by the bank
+     - scrubbers, correction, recheck and injection ops, lost-line table, error log, CE and UE
+       counters, correction counts per (bank, way) and retirement requests
 
 Bank pipeline
 =============
@@ -77,24 +77,27 @@ victim staging when it is granted a writeback entry) is reserved at or before th
    * - stage
      - work
    * - arbitration
-     - fills first, then internal ops at most one slot in two while ports wait, then ports
-       round-robin; set hold and second-slot checks; domain, translated set, index mask and
-       allocation mask from the active table
+     - fills first, then internal ops (maintenance and error unit) at most one slot in two while
+       ports wait, then ports round-robin; set hold and second-slot checks; domain, translated
+       set, index mask and allocation mask from the active table
    * - B0
      - tag RAM read of the translated set
    * - B1
      - SECDED syndromes of the 16 tag codewords, raw tag compare, PLRU read from flops
    * - B2
-     - tag decision, tag forwarding from ops in B3 to B6 and PLRU forwarding from B3 to B5,
-       hit / pending hit / miss, masked victim choice, allocation request (registered)
+     - tag error decision, tag forwarding from ops in B3 to B6 and PLRU forwarding from B3 to B5,
+       hit / pending hit / miss, lost-line check, masked victim choice, allocation request
+       (registered)
    * - B3
      - allocation decided in the MSHR unit; data array read (hit or victim) or write (fill of a
        read primary)
    * - B4
      - allocation answer registered; data SECDED decode and correction; tag and PLRU write
+       (corrected and invalidated entries included)
    * - B5
-     - second data slot (partial or full write, write-primary fill merge); result record to the
-       crossbar; victim line into staging; statistics event
+     - second data slot (partial or full write, write-primary fill merge, correction, recheck and
+       injection writes); result record to the crossbar; victim line into staging; statistics
+       and error events
 
 The tag RAM returns old contents when it is read and written in the same cycle. An op's B0 read
 therefore misses the tag write of the op four places ahead, which is then in B4. By the time the
@@ -144,6 +147,116 @@ dropped or firmware releases it, and an MSHR whose eight IDs are all orphaned le
 A granted partial write miss writes its bytes into the allocated way in its second slot, and the
 MSHR keeps only the strobes. The fill of a write primary reads the row at B3 and writes the merge
 at B5. A fill frees its MSHR, its ID and its CAM entry at B3.
+
+Error unit
+==========
+
+The error unit (gyb_err) takes error events from the banks (at most one per bank per cycle), the
+MSHR unit and the writeback buffer. It keeps the log, the counters and the lost-line table, and it
+sends its own ops to each bank arbiter through the arbiter's error source. The registers unit
+forwards APB accesses at 0x408 to 0x5FF to it in the access phase and returns its read data and
+response in the same cycle. It also sets IRQ_STATUS bits 0 and 1 from the unit's CE and UE pulses
+and starts the retirements the unit asks for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - part
+     - job
+   * - scrubber
+     - one per bank; counts SCRUB_INTERVAL cycles and issues OP_SCRUB for the next (set, way) of
+       the bank, skipping retired ways
+   * - op queue
+     - one per bank; holds OP_CORRECT (set, way, word) for each event with a correction request,
+       OP_RECHECK (set, way, line address) for each event with a recheck request, the scrub probe
+       and the injection op, and offers them to the bank arbiter one at a time
+   * - lost-line table
+     - four records and an overflow flag per bank; on an ERR_TAG_LOST event it computes the mask
+       of the smallest domain holding the failing (set, way) under the active table and drives
+       the records to the bank; LOST_CLEAR empties a bank's table
+   * - log and counters
+     - eight-entry FIFO with an overflow count, CE_COUNT and UE_COUNT, and one CE or UE pulse per
+       event to the registers unit
+   * - injection
+     - the INJ registers and one OP_INJECT at a time, busy until the bank arbiter accepts it
+   * - correction counts
+     - a saturating 16-bit count per (bank, way) of corrected events; the count that reaches
+       RETIRE_THRESH raises a retirement request, held until the registers unit starts a RETIRE
+       of that way in that bank, which it does when the maintenance engine is idle and no
+       firmware command starts in the same cycle
+
+OP_CORRECT, OP_RECHECK and OP_INJECT hold their set and take the second data slot. OP_SCRUB holds
+nothing and uses the data array only at B3. All of them share the internal ops' limit of one
+arbitration slot in two while port requests wait.
+
+Error handling in the bank
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - B1
+     - SECDED syndromes of the 16 tag codewords
+   * - B2
+     - Tag error decision, ignoring retired ways and ways whose entry is forwarded from an older
+       op. A single-bit error prepares the corrected codeword of every single-bit way for the B4
+       tag write and answers a port op RETRY, with no PLRU touch and no statistic. A maintenance
+       probe sees the retry and repeats. A double-bit error with the pending shadow set leaves the
+       way pending and matching nothing. With the dirty shadow set the way is written invalid at
+       B4, the event is ERR_TAG_LOST, and the set enters a short local list of lost sets. Without
+       either shadow the way is written invalid. A primary or bypass miss that matches a record
+       of the error unit's table, the local list, or a bank in overflow gets SLVERR and sends no
+       allocation request. Tag events leave the bank from this decision, registered.
+   * - B3
+     - data row read for read hits, partial write hits, dirty victims, maintenance writebacks, scrub
+       probes of valid ways, write-primary fill merges, correction and recheck ops and data
+       injection
+   * - B4
+     - Data decode. Single-bit words are corrected on the way out, with a correction request for
+       a valid line. A double-bit error in a read hit or a partial write hit of a line that is not
+       poisoned answers the op RETRY with a recheck request. The write is dropped with its tag
+       update, which no younger op can have seen because the write holds its set. In a dirty
+       victim or maintenance writeback it sets the staging line's poison (ERR_WB_POISON). In a
+       scrub probe of a valid line it raises a recheck request. A poisoned line answers reads
+       SLVERR and takes writes whatever its data errors.
+   * - B5
+     - OP_CORRECT writes back the word it re-read at B3, corrected, unless the re-read shows a
+       double-bit error. OP_INJECT writes a data word XOR its mask (a tag entry is written at B4).
+
+OP_RECHECK re-reads the tag entry and the data row. When the tag still holds its line and a
+double-bit error remains, it writes the tag invalid for a clean line or poisoned for a dirty one.
+Otherwise it writes nothing.
+
+The lost-line record reaches the bank at most three cycles after the ERR_TAG_LOST event leaves it.
+The local list covers the failing set until then, so the bank answers every primary or bypass miss
+in that set SLVERR in the meantime.
+
+Changes from the reviewed plan
+------------------------------
+
+The error handling was planned in outline before design began and reviewed with the rest of the
+plan (see Design review). It is built with these differences.
+
+* A data double-bit error no longer invalidates or poisons the line in the read's own pass. The
+  read is turned back, and a set-holding recheck op re-reads tag and data and decides, so a write
+  that raced the read is never lost (second review, case 4). Partial write hits are handled in the
+  same way, so a clean line is refetched under a write as well.
+* The lost-line mask comes from the smallest domain holding the failing set and way, not from the
+  request that found the error (second review, case 2). The bank covers the cycles until the
+  record arrives with its own list.
+* A poisoned line ignores data errors. Otherwise a dirty line with a double-bit error would turn
+  its reads back forever, because each read would find the error and ask for another recheck.
+* A tag single-bit error replays the op by answering it RETRY, and the port re-issues it.
+* An op reports one event, the worst error it finds. Further uncorrectable ways of the same set are
+  reported by later lookups of the set.
+* Injection takes any bit mask, not only one or two bits.
+* A retirement asked for by the error unit runs as the RETIRE command that firmware also uses,
+  started by the registers unit when the maintenance engine is free.
+* Scrub probes return no result, hold no set and check the data of valid ways only.
 
 RAMs and macros
 ===============
@@ -215,6 +328,9 @@ Budgets
        misses
    * - dirty evictions
      - 15 usable writeback entries at about 64 cycles give about 0.23 line per cycle
+   * - scrub
+     - one probe per 64 cycles per bank, 1.6% of bank cycles, plus two data array cycles for each
+       correction or recheck it triggers
    * - clock
      - tag check split over B1 and B2, allocation registered on both sides, data SECDED in B4,
        no path from B2 back to the arbiter
@@ -223,11 +339,11 @@ Protocol models
 ===============
 
 Two Murphi models (``make -C model``) check the miss protocol and the bank pipeline against the
-interface specification and the unit interfaces described here. They were written alongside the RTL, not before
-it, and they model the plan rather than the RTL source. Each checks ownership (one MSHR per line,
-one copy of a line per set, every pending way owned by exactly one MSHR), data (every read returns
-the value of the last write that took effect), same-port order, and deadlock (a request that can
-never be answered leaves a state with no enabled rule).
+interface specification and the unit interfaces described here. They were written alongside the RTL,
+not before it, and they model the plan rather than the RTL source. Each checks ownership (one MSHR
+per line, one copy of a line per set, every pending way owned by exactly one MSHR), data (every read
+returns the value of the last write that took effect), same-port order, and deadlock (a request that
+can never be answered leaves a state with no enabled rule).
 
 .. list-table::
    :header-rows: 1

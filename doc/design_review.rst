@@ -4,9 +4,9 @@ Design review
 
 The plan was reviewed against the requirements before design work began. Each fault below was
 shown with a concrete case worked through the plan, and the plan was fixed before the RTL was
-written. Test names refer to the top-level tests of the testbench, and bank_* and mshr_* to the
-unit tests of the bank pipeline and the MSHR unit. This table records which test covers each case.
-Results are kept with the test runs, not here.
+written. Test names refer to the top-level tests of the testbench, and bank_*, mshr_* and err_* to
+the unit tests of the bank pipeline, the MSHR unit and the error unit. The tables record which test
+covers each case. A test that has been written but whose result is not yet recorded says so.
 
 First review
 ============
@@ -81,8 +81,9 @@ First review
      - A double-bit error in the tag of a pending way makes it look clean and invalid. Another miss
        takes the way and a second MSHR, and its fill overwrites the first line's dirty bytes.
      - high
-     - A pending shadow bit outside the codeword keeps the way pending and out of victim choice.
-     - not built yet (error unit); planned directed test
+     - A pending shadow bit outside the codeword keeps the way pending, so it matches nothing, is
+       never taken as an invalid way, and its fill rewrites the whole entry.
+     - test_tag_dbe_pending (passes)
    * - 9
      - A dirty line's tag takes a double-bit error and its set is recorded as lost. The way is then
        retired, the partition falls back to the pool, and the lost address maps to another set and
@@ -90,7 +91,7 @@ First review
      - high
      - Lost-line records hold the bank, the index mask and the masked index bits, and match misses
        by address under any table.
-     - not built yet (error unit); planned directed test
+     - test_lost_dirty_retire (passes)
    * - 10
      - A writeback times out and its entry is freed. The line is rewritten and evicted again, and
        the late first write lands after the second. DRAM keeps old data and the loss is not logged.
@@ -115,7 +116,7 @@ First review
      - test_repartition_inflight, test_retire_last_way
 
 The data single-bit correction racing a partial write was not reported as a fault, because the
-correction op re-reads the word before it rewrites it.
+correction op re-reads the word before it rewrites it. test_scrub_partial_write covers it, and it passes.
 
 Second review
 =============
@@ -145,9 +146,9 @@ settle them are in the interface specification.
        region is smaller than the pool's. The lost-line record takes the pool's mask, so the
        owner's later read of the line does not match it and returns stale data with OKAY.
      - high
-     - rule put in the specification (the mask comes from the smallest domain that contains the
-       failing set and way); error unit not built yet
-     - planned
+     - fixed: the mask comes from the smallest domain whose region and way mask hold the failing
+       set and way
+     - test_lost_line_domain (passes)
    * - 3
      - A private partition's hit and victim outcomes depend on whether an earlier fill has landed,
        which depends on DRAM load from other ports. A pending line could not be a victim, and a
@@ -162,9 +163,11 @@ settle them are in the interface specification.
        already past its lookup. Invalidating the line after the write has been acknowledged loses
        the write, or revalidates the bad word.
      - high
-     - rule put in the specification (the read is retried and a set-holding op re-reads the line,
-       invalidating it if still clean and poisoning it if now dirty); error unit not built yet
-     - planned
+     - fixed: the read is retried and a set-holding recheck op re-reads the line, invalidating it
+       if still clean and poisoning it if dirty; a partial write that meets the error is retried
+       too, so it never lands on the damaged line
+     - test_dbe_clean_write_race (fails: the write is
+       applied instead of turned back; a known issue)
    * - 5
      - A region is enlarged without moving its ways. A dirty line stays in a set that its address
        no longer translates to, so later reads miss and return stale DRAM data, and the old copy
@@ -180,3 +183,36 @@ settle them are in the interface specification.
      - fixed: an MSHR with no usable ID leaves allocation, misses answer SLVERR when none is usable,
        and firmware can release orphaned read IDs
      - test_orphan_ids
+
+Error handling tests
+====================
+
+The requirements' error targets and corner cases that no review row names are covered by these
+tests. test_err_poison, test_scrub_rate and test_err_rate_s4 fail and are listed as known
+issues; the others pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - case
+     - covering test
+   * - a double-bit error in a dirty victim is written back with WUSER poison and logged
+     - test_dbe_dirty_victim
+   * - a scrub racing a partial write keeps the write
+     - test_scrub_partial_write
+   * - injection registers flip the chosen tag or data bits, and busy refuses a second start
+     - test_err_inject_regs
+   * - a poisoned line answers reads SLVERR, keeps partial writes and is cleared by a full write
+     - test_err_poison
+   * - a line read returned with RUSER poison is installed poisoned and answers its read SLVERR
+     - test_err_fill_poison
+   * - single-bit flips at one per 1,000 words and double-bit flips at one per 100,000: no wrong
+       data returned and every double-bit error logged
+     - test_err_rate_s1 to test_err_rate_s4
+   * - scrubbing at the default interval uses at most 2% of bank cycles
+     - test_scrub_rate
+   * - bank error decisions per stage, correction and recheck ops, lost-line matching
+     - bank_err_* unit tests
+   * - scrubber, op queue, lost-line masks, log, counters, injection and retirement requests
+     - err_* unit tests

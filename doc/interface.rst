@@ -10,9 +10,7 @@ bits.
 
 This document states what is seen at the ports and registers. The reference model and the tests
 are written from it, and where the RTL and this document disagree, this document decides which of
-the two is fixed. Rules marked *with the error unit* apply once that unit is part of the build.
-Until then the behaviour listed for the present build holds, and each gap is in the known-issues
-list.
+the two is fixed.
 
 Address map
 -----------
@@ -213,8 +211,8 @@ Write responses
 A write burst gets one B after every one of its line requests has been answered. BRESP is SLVERR
 when any line request was answered SLVERR and OKAY otherwise. BUSER[0] is 1 when every line request
 of the burst hit. Bursts with one ID get their B in AW order. A write line request answered SLVERR
-was not applied. Once B is sent, every byte of the burst that was applied is seen by any later
-read (see Ordering).
+was not applied, except for a write whose fill finds its bytes damaged (see Errors). Once B is
+sent, every byte of the burst that was applied is seen by any later read (see Ordering).
 
 The slaves return only OKAY and SLVERR, never EXOKAY or DECERR.
 
@@ -229,13 +227,15 @@ miss:
 * a line found only in an MSHR, which happens for a bypass MSHR or a line held under another set
   mapping;
 * a bypass (the request's allocation mask is empty);
-* a miss answered SLVERR because no MSHR has a usable read ID.
+* a miss answered SLVERR because no MSHR has a usable read ID;
+* a miss answered SLVERR because it matches a lost-line record (see Errors).
 
 A lookup is not conclusive when the request is turned back (RETRY) for lack of an MSHR, a writeback
-entry or a staging place, or because an older miss of the same set is still waiting for its
-allocation answer. It is not conclusive either when its chosen victim way is pending. The request
-then waits for that fill and looks up again as a new request. Waits and re-issues are not visible
-at the port except as latency.
+entry or a staging place, because an older miss of the same set is still waiting for its allocation
+answer, or because the lookup met a tag single-bit error or a data double-bit error in a line that
+is not poisoned (see Errors). It is not conclusive either when its chosen victim way is pending. The
+request then waits for that fill and looks up again as a new request. Waits and re-issues are not
+visible at the port except as latency.
 
 A request that parked on a pending line, or on an MSHR found by its line address, looks up again
 after the fill. That second lookup changes neither the outcome nor any counter, and it does not
@@ -465,6 +465,8 @@ Where requests meet
      - SLVERR until the hold ends (see Downstream master)
    * - requests against a commit
      - each request uses the table active at its arbitration
+   * - requests against error handling
+     - see Errors
 
 Downstream master
 -----------------
@@ -494,7 +496,7 @@ address. AxUSER[2:0] is the partition charged for the transfer.
    * - WSTRB
      - all ones for a line writeback, the write's strobes for a bypass write
    * - WUSER
-     - 1 on both beats when the line is poisoned
+     - 1 on both beats when the line is poisoned or holds a double-bit error
    * - RUSER
      - 1 on either beat marks the line poisoned
 
@@ -508,8 +510,7 @@ DRAM.
 
 A fill installs the line clean for a read primary. For a write primary it merges the write's bytes
 over the DRAM data and installs the line dirty. A line returned with RUSER set is installed
-poisoned. Reads of a poisoned line answer SLVERR until a write covers all 64 bytes, and a poisoned
-dirty line is written back with WUSER set.
+poisoned (see Errors).
 
 Regulator
 ~~~~~~~~~
@@ -534,8 +535,9 @@ late response to an orphaned ID is dropped and ends the orphaning. Firmware can 
 orphaned read ID at once through a register. It must do so only for responses known to be lost,
 because a response that arrives after the release is taken as the answer to the ID's next use.
 
-An MSHR whose eight IDs are all orphaned is taken out of allocation and shown in MSHR_UNUSABLE. When no MSHR is usable, every miss that needs a DRAM read is
-answered SLVERR. Full-line write misses and bypass writes need no read ID and go on.
+An MSHR whose eight IDs are all orphaned is taken out of allocation and shown in MSHR_UNUSABLE. When
+no MSHR is usable, every miss that needs a DRAM read is answered SLVERR. Full-line write misses and
+bypass writes need no read ID and go on.
 
 A write that has no B wr_timeout cycles after its AW handshake times out (0 disables). Its data is
 dropped and the event is logged as lost data, but its line address and ID stay held until the late
@@ -546,68 +548,6 @@ entry.
 
 A fill answered SLVERR or DECERR on either beat installs nothing, and every request waiting on it is
 answered SLVERR.
-
-Errors
-------
-
-Tag entries (tag, owner, valid, dirty, pending, poison) and 32-bit data words each carry seven
-SECDED check bits. The pending and dirty bits also have shadow copies outside the codeword.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 48 20
-
-   * - event
-     - visible result
-     - build
-   * - data single-bit error on a read
-     - corrected data, OKAY
-     - present
-   * - data double-bit error on a read
-     - SLVERR, never the bad data
-     - present
-   * - data single-bit error
-     - the word is rewritten corrected, CE logged and counted
-     - with the error unit
-   * - data double-bit error, clean line
-     - the read is retried and the line is re-read by a set-holding correction op. If the error
-       remains and the line is still clean it is invalidated and the read misses and returns DRAM
-       data with OKAY. If the line has become dirty it is poisoned and the read answers SLVERR. UE
-       logged
-     - with the error unit
-   * - data double-bit error, dirty line
-     - line poisoned, reads answer SLVERR until a write covers all 64 bytes, UE logged
-     - with the error unit
-   * - tag single-bit error in the looked-up set
-     - entry corrected and the lookup replayed, invisible except latency, CE logged
-     - with the error unit
-   * - tag double-bit error, pending shadow set
-     - the way stays pending and is no victim; the fill rewrites the entry
-     - with the error unit
-   * - tag double-bit error, dirty shadow clear
-     - entry invalidated, the request proceeds as a miss, UE logged
-     - with the error unit
-   * - tag double-bit error, dirty shadow set
-     - entry invalidated and a lost-line record made, UE logged
-     - with the error unit
-   * - poisoned or double-bit dirty line written back
-     - WUSER set
-     - present for poison
-   * - DRAM error or timeout on a fill
-     - SLVERR to every request on the MSHR
-     - present
-
-A lost-line record holds the bank, an index mask m and addr[15:8] & m of the lost line. The mask
-is not taken from the request that found the error. It is the m of the domain whose region contains
-the failing set and whose way mask contains the failing way, and when several domains qualify, the
-smallest m. Every miss in that bank whose addr[15:8] & m matches a record answers SLVERR until
-firmware clears the record, whatever table is active by then. When the record table overflows,
-every miss in that bank answers SLVERR until firmware clears it.
-
-With the error unit, the scrubber reads one (set, way) per bank every scrub interval (default 64
-cycles, 0 disables). The error log keeps eight entries (type, bank, set, way, word, address,
-syndrome, partition) and an overflow count. Injection flips one or two chosen bits of a chosen tag
-or data codeword. A way whose correction count reaches the programmed threshold is retired.
 
 Maintenance
 -----------
@@ -643,11 +583,11 @@ while port requests wait they get at most one slot in two. The lines a command a
 Clean writes an affected dirty line back and leaves it valid and clean. Invalidate drops every
 affected line, and the data of a dirty one is lost. Clean+invalidate writes an affected dirty line
 back and then drops it. A sweep always cleans and invalidates. A written-back line goes to DRAM
-through the writeback buffer with AWUSER set to its owner and WUSER set when it is poisoned, and a
-later miss to it finds it there as it would find a victim. A command ends when every affected line
-it has found is dealt with and its writebacks have been accepted by the writeback buffer, not when
-DRAM has answered them. A line that is pending (its fill still to come) when the probe reaches it
-makes the engine probe that set again, until the fill has been written.
+through the writeback buffer with AWUSER set to its owner and WUSER set when it is poisoned (see
+Errors), and a later miss to it finds it there as it would find a victim. A command ends when every
+affected line it has found is dealt with and its writebacks have been accepted by the writeback
+buffer, not when DRAM has answered them. A line that is pending (its fill still to come) when the
+probe reaches it makes the engine probe that set again, until the fill has been written.
 
 The command is not atomic with respect to traffic. A line that a request allocates, or writes,
 after the probe of its set has passed is not affected by a clean or invalidate command. Firmware
@@ -662,12 +602,13 @@ is cleaned and invalidated, and every other pending line is revisited after its 
 runs as follows.
 
 1. Allocation is limited for every request granted from the second cycle after the access cycle
-   of the COMMIT or MAINT_CMD write. For partition p in bank b, when the region of p's domain (its base above the index
-   mask and its index mask) differs between the two configurations, p's misses there are bypass.
+   of the COMMIT or MAINT_CMD write. For partition p in bank b, when the region of p's domain (its
+   base above the index mask and its index mask) differs between the two configurations, p's
+   misses there are bypass.
    Otherwise p's allocation mask is the active one intersected with the new domain's way mask
    less the new retired ways. Requests that are re-issued are translated and limited again.
-2. The first probe is granted at least eight cycles after that, so every allocation made under the old limits is already
-   visible to them.
+2. The first probe is granted at least eight cycles after that, so every allocation made under
+   the old limits is already visible to them.
 3. When every affected line is gone, the engine holds all four bank arbiters for one cycle, in
    which no request is granted. At the end of that cycle the new table and POOL_ID become active
    (COMMIT) or the retired ways are updated (RETIRE), in all banks at once, and the limits end.
@@ -677,11 +618,316 @@ Requests granted before the swap finish under the old table and the old limits. 
 under the limits are always kept by the new configuration, so no line of the new configuration
 is ever out of place.
 
-Way retirement removes one way in the banks of MAINT_BANKS. A partition that loses its last usable
+Way retirement removes one way in the banks of MAINT_BANKS. The error unit can also start it
+for one way of one bank (see Errors). A partition that loses its last usable
 way in a bank falls back to the pool there, and when the pool has none its misses in that bank
 are bypass. A retired way is never allocated, lookups ignore it, and tag errors in it are ignored.
 RESTORE writes every tag entry of the way invalid in the selected banks, 256 sets per bank, and
 then clears the way's retired bit there. It does not sweep, because a retired way holds no line.
+
+Errors
+------
+
+Every tag entry and every 32-bit data word is stored as a SECDED codeword. One flipped bit in a
+codeword is corrected and two are detected. Three or more flipped bits in one codeword are outside
+what the block guarantees, because SECDED may then correct the wrong bit. Each tag entry also keeps
+copies of its dirty and pending bits outside the codeword (the dirty and pending shadows), so the
+block can tell what an unreadable entry held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - codeword
+     - bits
+     - contents
+   * - tag entry
+     - [31:0]
+     - tag, addr[39:8] of the line
+   * -
+     - [34:32]
+     - owner partition
+   * -
+     - [35], [36], [37], [38]
+     - valid, dirty, pending, poison
+   * -
+     - [45:39]
+     - check bits
+   * - data word w
+     - [31:0]
+     - bytes 4w to 4w + 3 of the line, byte 4w in [7:0]
+   * -
+     - [38:32]
+     - check bits
+
+Where errors are found
+~~~~~~~~~~~~~~~~~~~~~~
+
+A codeword is checked whenever the block reads it.
+
+* Every lookup checks the tag entries of all 16 ways of its set. Lookups are made by line
+  requests, maintenance probes and scrub probes. A retired way is not checked. Neither is a way
+  whose entry an older op still in the pipeline is rewriting, because the lookup uses that op's
+  new entry.
+* A read hit and a partial write hit check all 16 words of the line. So do a dirty victim and a
+  dirty line that a maintenance command writes back. The fill of a write primary checks the words
+  that hold the primary's bytes. A scrub probe checks the 16 words of its way when the way holds a
+  valid line.
+* Full-line writes, fills of read primaries and tag writes replace codewords without reading them.
+  Clean victims and the data of invalid or pending ways are not read.
+
+An error in a codeword that is replaced before anything reads it is gone and is never reported.
+
+One op reports at most one event, the worst error it finds (a lost line before an uncorrectable
+error before a corrected one), in the lowest way and then the lowest word. Further single-bit
+errors found by the same op are corrected in what it uses, and tag entries are rewritten, but they
+raise no event. A data word left with a single-bit error is reported by a later read or probe. A
+set that holds uncorrectable tag entries in several ways still gets one event per way, over as
+many lookups of the set as that takes.
+
+What requests see
+~~~~~~~~~~~~~~~~~
+
+The table gives the outcome of each error for the line request that meets it. The hit flag
+(RUSER[0], and the line's share of BUSER[0]) always comes from the request's first conclusive
+lookup, as defined under Hits and statistics. A lookup that an error turns back is not conclusive,
+counts nothing and touches no PLRU bit. The request is then re-issued like any retried request,
+and the error costs it latency only. The last column is the event logged (see Log and counters).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 22 12
+
+   * - error found
+     - line request
+     - block
+     - event
+   * - tag single-bit, in any way of the set
+     - Turned back. The re-issued lookup decides the response, data, hit flag and counters, and
+       the error leaves no other trace.
+     - every way of the set with a single-bit error is rewritten corrected
+     - TAG_CE
+   * - tag double-bit, pending shadow set
+     - The way matches no request. A request for the line being filled there misses, finds the
+       MSHR by its line address and is answered from the fill, hit flag 0. For victim choice the
+       way is still pending, so a request whose PLRU victim it is waits for its fill.
+     - Entry kept until its fill rewrites it. Every lookup of the set reports it until then.
+     - TAG_UE
+   * - tag double-bit, both shadows clear
+     - The way counts as invalid. A request for the clean line that was there misses and gets
+       DRAM's data with OKAY, hit flag 0.
+     - entry written invalid
+     - TAG_UE
+   * - tag double-bit, dirty shadow set, pending shadow clear
+     - The way counts as invalid and its dirty data is lost. Misses answer SLVERR as given under
+       Lost lines, hit flag 0.
+     - entry written invalid, lost-line record made
+     - TAG_LOST
+   * - data single-bit
+     - Corrected data with OKAY. A partial write merges its bytes with the corrected word.
+     - A correction op re-reads the word and rewrites it corrected. A dirty victim is written
+       back corrected.
+     - DATA_CE
+   * - data double-bit in a clean line, found by a read hit or a partial write hit
+     - Turned back. A recheck op invalidates the line, and the re-issued request misses. A read
+       gets DRAM's data with OKAY. A write is merged over DRAM's data and answered OKAY. Hit
+       flag 0.
+     - recheck op, then the line is invalid
+     - DATA_UE, then DATA_INVAL
+   * - data double-bit in a dirty line, found by a read hit or a partial write hit
+     - Turned back. A recheck op poisons the line. The re-issued read answers SLVERR with hit flag
+       1. The re-issued partial write is applied and answered OKAY with hit flag 1, and the line
+       stays poisoned.
+     - recheck op, then the line is poisoned
+     - DATA_UE, then DATA_POISON
+   * - data double-bit in a word holding a write primary's bytes, found by its fill
+     - The write is answered SLVERR and its bytes in that word are lost. Its other bytes and the
+       DRAM data are installed. Reads of the line answer SLVERR until a write of all 64 bytes.
+     - Line installed dirty. The damaged word is left as it is.
+     - DATA_UE
+   * - poison or data double-bit in a dirty victim or a line written back by a maintenance
+       command
+     - the request that evicts the line is not affected
+     - Written back with WUSER = 1 on both beats. A command also sets MAINT_STATUS.ERROR.
+     - WB_POISON
+   * - RUSER = 1 on either beat of a line read
+     - A read primary answers SLVERR, hit flag 0. A write primary is applied and answered OKAY,
+       hit flag 0. Requests waiting on the fill re-issue and find the poisoned line.
+     - Line installed poisoned, clean for a read primary and dirty for a write primary. A bypass
+       MSHR installs nothing.
+     - FILL_POISON
+   * - SLVERR or DECERR on either beat of a line read
+     - Every request waiting on the MSHR answers SLVERR. The primary's hit flag is 0.
+     - nothing installed, the way freed, RD_ERROR_CNT counts
+     - FILL_RESP
+   * - read timeout
+     - as for an error response (see Timeouts and orphaned IDs)
+     - ID orphaned, RD_TIMEOUT_CNT counts
+     - RD_TIMEOUT
+   * - SLVERR or DECERR on a write
+     - No request sees it, because the line's B was given long before. The written data is lost,
+       and later reads of the line return what DRAM holds.
+     - entry freed, WR_ERROR_CNT counts
+     - WR_RESP
+   * - write timeout
+     - Read misses of the line answer SLVERR while it is held (see Timeouts and orphaned IDs).
+       The written data is lost.
+     - WR_TIMEOUT_CNT counts
+     - WR_TIMEOUT
+
+A data double-bit error found by a scrub probe is handled as in the two rows for read hits, with
+no request involved. A maintenance probe turned back by a tag single-bit error is repeated by the
+engine, and fills never depend on reading a tag, so they are not turned back.
+
+Single-bit errors, scrubbing and correction ops touch no PLRU bit and remove no line, so they
+change no hit or miss outcome of an isolated partition. A double-bit error that invalidates a line
+changes the later outcomes in its set as an eviction would.
+
+Poison
+~~~~~~
+
+A line becomes poisoned when a recheck finds a double-bit error in it while it is dirty, or when
+it is filled from a line read with RUSER set (or forwarded poisoned from the writeback buffer or
+victim staging). While a line is poisoned the following hold.
+
+* A read hit answers SLVERR with hit flag 1 and meaningless data.
+* A partial write hit is applied and answered OKAY. The line stays poisoned, and the bytes
+  written are kept and written back with it.
+* A write line request with all 64 strobes set clears the poison and installs its data. Several
+  partial writes that together cover the line do not.
+* Data errors in a poisoned line never turn a request back. Reads answer SLVERR and writes are
+  applied, so a poisoned line with a double-bit error cannot hold a request in a loop.
+* A dirty poisoned line is written back with WUSER = 1 on both beats, and a clean one is dropped
+  without a write. Either way the downstream controller keeps the poison, so a later refill returns
+  RUSER = 1 and the line is poisoned again.
+
+WUSER is 0 for a bypass write and for every line written back without poison or a double-bit
+error.
+
+Lost lines
+~~~~~~~~~~
+
+A lost-line record stands for a dirty line whose tag entry became unreadable. It holds the bank, an
+index mask m and the index bits idx = set & m. The block picks m when it makes the record, as the
+index mask of the smallest domain whose region contains the failing set and whose way mask, less
+the bank's retired ways, contains the failing way (the exact rule is under Registers, Lost-line
+records). A record does not depend on the partition table after it is made.
+
+* A line request in the record's bank whose lookup ends as a primary or bypass miss (read or
+  write, full-line writes included) answers SLVERR when addr[15:8] & m equals idx for any valid
+  record of the bank. It allocates nothing, is counted as a miss and has hit flag 0, unless an
+  earlier conclusive lookup of the same request was a pending hit. A write answered this way is
+  not applied.
+* A request that waits on an MSHR found by its line address is answered from that MSHR's fill.
+  Hits are answered as usual.
+* The record is in force at most eight cycles after the lookup that found the error. The request
+  that found the error answers SLVERR if it misses. In those eight cycles a primary or bypass miss
+  in the failing set may answer SLVERR even when it does not match the record, and a matching miss
+  in the failing set always does.
+* Each bank holds four records. When a loss finds them full, the bank's overflow flag is set, and
+  then every primary or bypass miss in that bank answers SLVERR.
+* Records and the overflow flag stay until firmware clears them with LOST_CLEAR. LOST_STATUS and
+  LOST_REC show them.
+
+As an example, let the pool (entry 0) cover all 256 sets with ways 8 to 15, and partition 3 be
+private with base 40 hex, size 4 (m = 0F hex) and ways 0 to 7. A pool request looks up set 45 hex
+of bank 1 and finds an unreadable dirty entry in way 2. The pool's way mask does not hold way 2,
+so partition 3 is the only domain that qualifies, and the record is bank 1, m = 0F hex,
+idx = 05 hex. Every later miss in bank 1 whose addr[15:8] ends in hex digit 5 answers SLVERR,
+whatever table is active by then, including after way 2 is retired and partition 3 falls back to
+the pool.
+
+Scrubbing
+~~~~~~~~~
+
+Each bank has its own scrubber, which probes one (set, way) every SCRUB_INTERVAL cycles (the walk
+and its timing are under Registers, Scrubbing). A probe checks the set's tag entries and, when the
+way holds a valid line, its 16 data words, and it handles what it finds as the table above says.
+A probe is answered to no port, holds no set, touches no PLRU bit and counts no statistic. Retired
+ways are never probed. At the reset interval every other (set, way) of a bank is probed at least
+once in 262,144 cycles plus arbitration delays.
+
+A probe takes one bank cycle, so the scrubber uses at most 1/SCRUB_INTERVAL of a bank's cycles
+(1.6% at 64). Each correction or recheck op that a probe triggers takes two more cycles of the
+data array. Probes, like other internal ops, take at most one arbitration slot in two while port
+requests wait.
+
+Injection
+~~~~~~~~~
+
+Firmware can flip chosen bits of one tag entry or data word through INJ_LOC, INJ_FLIP_LO,
+INJ_FLIP_HI and INJ_CMD (see Registers, Injection). The injection op reads the raw codeword and
+writes back the codeword XOR the mask, with the set held, so it takes effect at one point in the
+line's order and no write to the line is lost. The mask bits follow the codeword layout at the top
+of this section, and the shadows are never flipped. An injection reports no event and changes no
+counter. The error shows when the codeword is next read. An injection started during tag init
+waits for it to finish.
+
+Log and counters
+~~~~~~~~~~~~~~~~
+
+Every event enters the eight-entry error log, or raises its overflow count when the log is full,
+and it raises CE_COUNT (TAG_CE and DATA_CE) or UE_COUNT (every other kind). The kind codes, the
+entry fields and the counter timing are under Registers, Error unit. DRAM events also raise their
+own counters at 0x040 to 0x04C.
+
+We read the requirement that every double-bit error is logged as follows. Every double-bit error
+that the block reads before the codeword is replaced produces at least one UE event naming its
+bank, set and way, and data events also name the lowest failing word of the line. The event is in
+the log unless the log was full, in which case the overflow count shows it. One error can produce
+several events, for example DATA_UE and then DATA_INVAL, a DATA_UE from each read that meets it
+before its recheck runs, a TAG_UE from each lookup of a pending way, or one from each scrub pass
+over a poisoned line that keeps it. Single-bit errors are counted the same way, so one flipped bit
+read again before its correction op has run is counted again.
+
+Correction counts and way retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every TAG_CE and DATA_CE event raises CORR_COUNT of its (bank, way). When a count reaches
+RETIRE_THRESH, the block retires that way in that bank by itself, through the RETIRE command
+described under Maintenance, started when the maintenance engine is free (see Registers,
+Correction counters and retirement). While it runs, firmware writes that the busy engine refuses
+answer PSLVERR as usual.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS bit 0 (CE) is set by every CE event and bit 1 (UE) by every other event, DRAM events
+included, which also set their own bits 8 to 11. o_irq_ce and o_irq_ue follow these bits as given
+under Registers, Interrupts.
+
+Where errors meet requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - meeting
+     - outcome
+   * - a read finds a double-bit error in a clean line while a write to the line is in flight
+     - The write is never lost. A partial write finds the same error and is turned back too. If a
+       full-line write takes effect before the recheck, the error is gone and the read returns the
+       written line with OKAY. Otherwise the line is invalidated, both requests miss, and which
+       takes effect first is free. The read returns DRAM's data, or that data with the write's
+       bytes, with OKAY.
+   * - a scrub probe or a read finds a single-bit error and a partial write to the line follows
+     - The write is kept. The correction op re-reads the word with the set held and rewrites what
+       it finds, so a write that got there first stays.
+   * - a recheck or correction op against an eviction or refill of its way
+     - A recheck acts only while its way still holds the same line. A correction rewrites its word
+       only when the re-read finds no double-bit error, so it never changes data, whatever line
+       the way holds by then.
+   * - a lost-line record against misses already past their lookup
+     - They finish normally. Only lookups after the error are affected, as given under Lost
+       lines.
+   * - LOST_CLEAR against misses in flight
+     - a miss looked up after the clear takes effect is served normally
+   * - an injection against requests to the same line
+     - the flip takes effect at one point in the line's order, and the next reader finds it
+   * - an automatic retirement against a firmware command
+     - whichever starts first runs, and the other waits (retirement) or is refused with PSLVERR
+       (firmware)
 
 Performance
 -----------
@@ -710,9 +956,9 @@ Protocol checks
 
 The miss, wait, retry, fill, eviction and timeout protocol, and the bank pipeline with its
 forwarding, set hold and second data slot, were checked with two Murphi models at small sizes
-against this document and the unit interfaces of the architecture notes. The models were written alongside the RTL, not
-before it, and they model the plan, not the RTL source. Their sizes and what they leave out are
-given in the architecture notes. These rules come from them.
+against this document and the unit interfaces of the architecture notes. The models were written
+alongside the RTL, not before it, and they model the plan, not the RTL source. Their sizes and what
+they leave out are given in the architecture notes. These rules come from them.
 
 * The tag entries that an op in B2 uses must include the update of every older op whose tag write
   the op's own B0 read could not see, which reaches back to the op that has just left B5.

@@ -27,6 +27,7 @@ class gyb_axi_txn;
   bit expect_err;
   bit pred_valid;
   bit pred_hit[$];  // per line, first-beat order
+  bit [1:0] pred_err[$];  // per line: OKAY or SLVERR
   bit [LINE_ADDR_W-1:0] lines[$];
   int unsigned beat_line[$];
   bit rd_stable[bit [ADDR_W-1:0]];  // byte checkable, captured at AR

@@ -271,6 +271,7 @@ module gyb_core_agent
   always @(posedge i_clk) begin
     gyb_axi_txn t;
     bit want;
+    string msg;
     if (!i_rst_n) begin
       o_bready <= 1'b0;
       rng_b = new(port_seed[PORT] ^ 64'h44);
@@ -285,9 +286,9 @@ module gyb_core_agent
             if (i_bresp != 2'b10)
               tb_error($sformatf("%s: BRESP %0d, expected SLVERR", t.describe(), i_bresp));
             if (i_buser) tb_error({t.describe(), ": BUSER set on a rejected burst"});
-          end else if (i_bresp != 2'b00) begin
-            if (!(i_bresp == 2'b10 && ref_model.any_line_err(t)))
-              tb_error($sformatf("%s: BRESP %0d, expected OKAY", t.describe(), i_bresp));
+          end else begin
+            msg = ref_model.check_write_resp(t, i_bresp);
+            if (msg != "") tb_error({t.describe(), ": ", msg});
           end
           if (t.pred_valid && !t.expect_err) begin
             want = 1'b1;

@@ -23,6 +23,18 @@ class gyb_ref_model;
   bit way_valid[NUM_BANKS][NUM_SETS][NUM_WAYS];
   bit [PLRU_W-1:0] plru[NUM_BANKS][NUM_SETS];
 
+  // ERROR STATE OF PREDICTED REGIONS
+  localparam bit [1:0] RSP_OKAY = 2'd0;
+  localparam bit [1:0] RSP_SLVERR = 2'd1;  // must answer SLVERR
+  bit way_dirty[NUM_BANKS][NUM_SETS][NUM_WAYS];
+  bit way_poison[NUM_BANKS][NUM_SETS][NUM_WAYS];
+  bit line_poison[bit [LINE_ADDR_W-1:0]];  // poisoned in DRAM or on its way there
+  bit [SET_W-1:0] lost_idx[NUM_BANKS][$];
+  bit [SET_W-1:0] lost_mask[NUM_BANKS][$];
+  bit lost_overflow[NUM_BANKS];
+  bit [1:0] last_rsp;  // response predicted by the last lookup
+  longint unsigned lines_accessed;
+
   // STATISTICS
   longint unsigned bytes_checked;
   longint unsigned bytes_skipped;
@@ -37,6 +49,9 @@ class gyb_ref_model;
   function void clear_cache();
     foreach (way_valid[b, s, w]) way_valid[b][s][w] = 1'b0;
     foreach (plru[b, s]) plru[b][s] = '0;
+    foreach (way_dirty[b, s, w]) way_dirty[b][s][w] = 1'b0;
+    foreach (way_poison[b, s, w]) way_poison[b][s][w] = 1'b0;
+    foreach (lost_idx[b]) lost_clear(b);
   endfunction
 
   // Cache contents are discarded, so DRAM becomes the reference
@@ -56,6 +71,8 @@ class gyb_ref_model;
       end
     end
     clear_cache();
+    line_poison.delete();
+    foreach (dram_poison[k]) if (dram_poison[k]) line_poison[k[DRAM_WORD_W-1:1]] = 1'b1;
   endfunction
 
   function bit [7:0] expect_byte(bit [ADDR_W-1:0] a);
@@ -79,11 +96,23 @@ class gyb_ref_model;
     return 1'b0;
   endfunction
 
+  // Returns an empty string when BRESP is as predicted
+  function string check_write_resp(gyb_axi_txn t, bit [1:0] resp);
+    bit must_any;
+    must_any = 1'b0;
+    if (t.pred_valid) foreach (t.pred_err[k]) must_any |= (t.pred_err[k] == RSP_SLVERR);
+    if (resp == 2'b00 && must_any) return "BRESP OKAY, expected SLVERR (lost line)";
+    if (resp == 2'b00) return "";
+    if (resp == 2'b10 && (must_any || any_line_err(t))) return "";
+    return $sformatf("BRESP %0d, expected OKAY", resp);
+  endfunction
+
   // WRITES
   function void write_begin(gyb_axi_txn t);
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
     if (t.expect_err) return;
+    lines_accessed += t.lines.size();
     audit_slave_write(t);
     for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
@@ -108,9 +137,14 @@ class gyb_ref_model;
   function void write_end(gyb_axi_txn t, bit [1:0] resp, int unsigned now);
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
+    bit [1:0] line_rsp;
+    bit must_any;
     if (t.expect_err) return;
+    must_any = 1'b0;
+    if (t.pred_valid) foreach (t.pred_err[k]) must_any |= (t.pred_err[k] == RSP_SLVERR);
     for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
+      line_rsp = t.pred_valid ? t.pred_err[t.beat_line[i]] : RSP_OKAY;
       for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
         if (t.wstrb[i][a[3:0]]) begin
           if (busy.exists(a) && busy[a] > 0) busy[a] = busy[a] - 1;
@@ -118,7 +152,10 @@ class gyb_ref_model;
             busy_port[{2'(t.port), a}] = busy_port[{2'(t.port), a}] - 1;
           epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
           changed_at[a] = now;
-          if (resp != 2'b00 || contended.exists(a)) begin
+          if (resp == 2'b10 && line_rsp == RSP_SLVERR) begin
+            // A line request answered SLVERR was not applied
+          end else if ((resp != 2'b00 && !(must_any && line_rsp == RSP_OKAY)) ||
+                       contended.exists(a)) begin
             unknown[a] = 1'b1;
           end else if (!last_seq.exists(
                   {2'(t.port), a}
@@ -140,6 +177,7 @@ class gyb_ref_model;
     bit [ADDR_W-1:0] hi;
     bit stable;
     if (t.expect_err) return;
+    lines_accessed += t.lines.size();
     for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
       for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
@@ -157,15 +195,20 @@ class gyb_ref_model;
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
     bit [7:0] want;
+    bit [1:0] line_rsp;
     t.beat_bytes(i, lo, hi);
     if (t.expect_err) begin
       if (resp != 2'b10) return $sformatf("beat %0d resp %0d, expected SLVERR", i, resp);
       return "";
     end
+    line_rsp = t.pred_valid ? t.pred_err[t.beat_line[i]] : RSP_OKAY;
     if (resp != 2'b00) begin
-      if (resp == 2'b10 && err_line.exists(lo[ADDR_W-1:OFFSET_W])) return "";
+      if (resp == 2'b10 && (err_line.exists(lo[ADDR_W-1:OFFSET_W]) || line_rsp != RSP_OKAY))
+        return "";
       return $sformatf("beat %0d resp %0d, expected OKAY", i, resp);
     end
+    if (line_rsp == RSP_SLVERR)
+      return $sformatf("beat %0d answered OKAY, expected SLVERR (poisoned or lost line)", i);
     for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
       if (t.rd_stable[a] && epoch_now(a) == t.rd_epoch[a] && !unknown.exists(a)) begin
         want = expect_byte(a);
@@ -244,36 +287,162 @@ class gyb_ref_model;
   endfunction
 
   // One conclusive lookup of a predicted partition; pending counts as present
-  function bit lookup(int unsigned p, bit [LINE_ADDR_W-1:0] line);
+  function bit lookup(int unsigned p, bit [LINE_ADDR_W-1:0] line, bit wr = 1'b0, bit full = 1'b0);
     int unsigned bank;
     int unsigned set;
     int victim;
     bank = int'(line[BANK_W-1:0]);
     set  = translate(p, line);
+    last_rsp = RSP_OKAY;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       if (way_valid[bank][set][w] && way_line[bank][set][w] == line) begin
+        // A write covering all 64 bytes clears poison, a partial write keeps it
+        if (wr) begin
+          way_dirty[bank][set][w] = 1'b1;
+          if (full) way_poison[bank][set][w] = 1'b0;
+        end else if (way_poison[bank][set][w]) begin
+          last_rsp = RSP_SLVERR;
+        end
         plru_touch(bank, set, w);
         predicted_hits++;
         return 1'b1;
       end
+    end
+    // A miss matching a lost-line record is answered SLVERR and allocates nothing
+    if (lost_match(bank, line)) begin
+      last_rsp = RSP_SLVERR;
+      predicted_misses++;
+      return 1'b0;
     end
     victim = -1;
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (way_mask[p][w] && !way_valid[bank][set][w]) victim = w;
     end
     if (victim < 0) victim = plru_victim(bank, set, way_mask[p]);
+    if (way_valid[bank][set][victim] && way_dirty[bank][set][victim]) begin
+      if (way_poison[bank][set][victim]) line_poison[way_line[bank][set][victim]] = 1'b1;
+      else if (line_poison.exists(way_line[bank][set][victim]))
+        line_poison.delete(way_line[bank][set][victim]);
+    end
     way_valid[bank][set][victim] = 1'b1;
-    way_line[bank][set][victim]  = line;
+    way_line[bank][set][victim] = line;
+    way_dirty[bank][set][victim] = wr;
+    // A full-line write miss reads nothing from DRAM
+    way_poison[bank][set][victim] = line_poison.exists(line) && !(wr && full);
+    if (way_poison[bank][set][victim] && !wr) last_rsp = RSP_SLVERR;
     plru_touch(bank, set, victim);
     predicted_misses++;
     return 1'b0;
   endfunction
 
+  // All 64 bytes of line request k carry a strobe
+  function bit line_full(gyb_axi_txn t, int unsigned k);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    bit [LINE_BYTES-1:0] covered;
+    covered = '0;
+    for (int unsigned i = 0; i < t.beats(); i++) begin
+      if (t.beat_line[i] != k) continue;
+      t.beat_bytes(i, lo, hi);
+      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++)
+      if (t.wstrb[i][a[3:0]]) covered[a[OFFSET_W-1:0]] = 1'b1;
+    end
+    return &covered;
+  endfunction
+
   function void predict_txn(gyb_axi_txn t);
     t.pred_valid = 1'b0;
     t.pred_hit.delete();
+    t.pred_err.delete();
     if (t.expect_err || !predict[t.part]) return;
     t.pred_valid = 1'b1;
-    foreach (t.lines[k]) t.pred_hit.push_back(lookup(int'(t.part), t.lines[k]));
+    foreach (t.lines[k]) begin
+      t.pred_hit.push_back(lookup(int'(t.part), t.lines[k], t.is_write,
+                                  t.is_write && line_full(t, k)));
+      t.pred_err.push_back(last_rsp);
+    end
+  endfunction
+
+  // ERRORS
+  function bit lost_match(int unsigned bank, bit [LINE_ADDR_W-1:0] line);
+    bit [SET_W-1:0] index;
+    index = line[BANK_W+:SET_W];
+    if (lost_overflow[bank]) return 1'b1;
+    foreach (lost_idx[bank][r]) if ((index & lost_mask[bank][r]) == lost_idx[bank][r]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void lost_clear(int unsigned bank);
+    lost_idx[bank].delete();
+    lost_mask[bank].delete();
+    lost_overflow[bank] = 1'b0;
+  endfunction
+
+  // Index mask of the smallest predicted domain holding (set, way); the pool when none
+  function bit [SET_W-1:0] lost_mask_of(int unsigned set, int unsigned way);
+    int unsigned best;
+    bit [SET_W-1:0] m;
+    bit [SET_W-1:0] result;
+    best = SET_W + 1;
+    result = '1;
+    foreach (predict[p]) begin
+      if (!predict[p] || !way_mask[p][way]) continue;
+      m = SET_W'((1 << region_size[p]) - 1);
+      if (((SET_W'(set) ^ region_base[p]) & ~m) != '0) continue;
+      if (region_size[p] < best) begin
+        best   = region_size[p];
+        result = m;
+      end
+    end
+    return result;
+  endfunction
+
+  // Two bits flipped in a data word of (bank, set, way), found by a read or a scrub: a clean
+  // line is invalidated, a dirty one poisoned
+  function void flip_data_double(int unsigned bank, int unsigned set, int unsigned way);
+    if (!way_valid[bank][set][way]) return;
+    if (way_dirty[bank][set][way]) way_poison[bank][set][way] = 1'b1;
+    else way_valid[bank][set][way] = 1'b0;
+  endfunction
+
+  // Two bits flipped in a tag entry: the way becomes invalid; a dirty line is lost and leaves a
+  // record. Returns 1 when a record was made.
+  function bit flip_tag_double(int unsigned bank, int unsigned set, int unsigned way);
+    bit [SET_W-1:0] m;
+    bit [LINE_ADDR_W-1:0] line;
+    if (!way_valid[bank][set][way]) return 1'b0;
+    way_valid[bank][set][way] = 1'b0;
+    if (!way_dirty[bank][set][way]) return 1'b0;
+    line = way_line[bank][set][way];
+    for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
+    m = lost_mask_of(set, way);
+    if (lost_idx[bank].size() == LOST_RECS) begin
+      lost_overflow[bank] = 1'b1;
+    end else begin
+      lost_idx[bank].push_back(SET_W'(set) & m);
+      lost_mask[bank].push_back(m);
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected contents of a line become what DRAM holds now
+  function void line_from_dram(bit [LINE_ADDR_W-1:0] line);
+    bit [DRAM_WORD_W-1:0] w;
+    bit [ADDR_W-1:0] a;
+    for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+      a = {line, 6'(i)};
+      w = a[ADDR_W-1:5];
+      mem[a] = dram_mem.exists(w) ? dram_mem[w][8*a[4:0]+:8] : dram_init_byte(a);
+      if (unknown.exists(a)) unknown.delete(a);
+    end
+  endfunction
+
+  // Way of a line in the predicted cache state, -1 when absent
+  function int find_way(bit [LINE_ADDR_W-1:0] line, int unsigned set);
+    int unsigned bank;
+    bank = int'(line[BANK_W-1:0]);
+    for (int unsigned w = 0; w < NUM_WAYS; w++)
+    if (way_valid[bank][set][w] && way_line[bank][set][w] == line) return int'(w);
+    return -1;
   endfunction
 endclass

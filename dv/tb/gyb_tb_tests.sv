@@ -771,6 +771,8 @@ module gyb_tb_tests
   endfunction
 
   `include "gyb_tb_maint_tests.svh"
+  `include "gyb_tb_err_tests.svh"
+  `include "gyb_tb_cex_tests.svh"
 
   task automatic run_test();
     bit found;
@@ -798,6 +800,8 @@ module gyb_tb_tests
       "test_random": test_random();
       default: begin
         run_maint_test(test_name, found);
+        if (!found) run_err_test(test_name, found);
+        if (!found) run_cex_test(test_name, found);
         if (!found) tb_error({"unknown test ", test_name});
       end
     endcase

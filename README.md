@@ -47,6 +47,13 @@ and an APB4 register port. It targets 384 MHz on ASAP7.
   runs a repartition sweep under traffic that writes back and invalidates every line the new
   table no longer places where it is, then swaps the tables at one cycle boundary; way retirement
   with fallback to the pool and to bypass, and restore of a retired way.
+- Error unit: a scrubber per bank (interval programmable, 64 cycles after reset), tag
+  correct-and-replay, correction ops that rewrite a corrected data word, a recheck after a data
+  double-bit error that invalidates a clean line (refetched) or poisons a dirty one, poison
+  carried to DRAM in WUSER and taken from RUSER, a lost-line table for dirty lines whose tag is
+  unreadable, an eight-entry error log with CE and UE counters, register-driven injection into
+  any tag or data codeword, and per-way correction counters that retire a way at a programmed
+  threshold. See the Errors section of doc/interface.rst.
 - APB4 registers: shadow and active partition tables with checked atomic commit, 48-bit hit,
   miss and eviction counters per partition, event counters and interrupts. The C header is
   include/gyb_l2_regs.h.
@@ -62,6 +69,8 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
 | miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.462 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
+| error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 3 (about 600,000 words and 600 single-bit flips each); seed 4 fails (known issue) | `make test T=test_err_rate` |
+| scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic (the same test's detection check fails, see known issues) | `make test T=test_scrub_rate` |
 
 ## Known issues
 
@@ -71,14 +80,21 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   to free, and one before a freed MSHR is granted again), so 32 MSHRs keep about 30 reads in
   flight, not 32. Two attempts were made (0.434, then 0.468 before the allocation path was
   retimed).
-- The error unit is not built: no scrubber, no correction op that rewrites a corrected data word,
-  no clean-line refetch or poison on a data double-bit error (the read answers SLVERR instead), no
-  lost-line table (a tag double-bit error on a dirty line answers SLVERR once and later reads
-  return the DRAM copy, which can be stale), no error log, no injection, no automatic way
-  retirement and no CE interrupt source.
-- The writeback entry kept for maintenance is not enforced: a sweep writeback competes for
-  writeback entries like a miss of the line's owner and is retried when refused, so heavy reserved
-  traffic can delay a sweep. The maintenance engine has one writeback in flight per bank.
+- Four top-level error tests fail and are listed as known failures in dv/tests.list:
+  test_err_poison (a 16-byte write to a poisoned line answers SLVERR instead of being applied
+  with OKAY), test_scrub_rate (a double-bit error injected into word 4 of a clean line is not
+  reported by the scrubber, and the next read hits with OKAY), test_dbe_clean_write_race (a
+  partial write that meets a clean line with a double-bit error is applied as a hit instead of
+  being turned back, so the line is poisoned and both reads answer SLVERR instead of refetching)
+  and test_err_rate_s4 (a read hits where the reference model predicts a miss; not yet traced).
+- A DRAM error response on a write loses the written data: the error is logged and counted, but
+  later reads of the line return what DRAM holds, with OKAY. The architecture accepts this.
+- Error handling details that the tests do not reach: a single-bit error found by the same op as
+  a worse tag error raises no event of its own; tag double-bit events carry address 0; when a set
+  holds unreadable tags in several ways, port ops to it are refused until each has been handled
+  one per lookup. The error unit's register read path to PRDATA and the new bank logic have not
+  been synthesized or timed.
+- The maintenance engine has one writeback in flight per bank.
 - No SymbiYosys proof is run yet (MSHR uniqueness, no dirty line lost through a sweep); those
   properties are checked as concurrent assertions in simulation only. No coverage is collected.
 - Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with
@@ -91,9 +107,11 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   were added to them. Unit cell counts add up to about 1.1
   million cells, of which the result crossbar is about 200,000 (35,000 flops for 16 queues of
   full lines).
-- The Murphi pipeline model's counterexamples (tag forwarding must reach the op four cycles
-  ahead of B2's read; a retried pending hit must not touch the PLRU) have no directed test of
-  their own; the bank's random test and the top-level tests are the only cover.
+- The Murphi pipeline model's forwarding counterexample has a directed test
+  (test_cex_fwd_gap) that sweeps the second port's start over ten offsets; that one of them
+  lands the second lookup four cycles behind the first is inferred from the pipeline, as the
+  ports cannot show it.
+- The MSHR unit's top file, rtl/gyb_mshr.sv, is about 940 lines, past the 600-line split rule.
 - The Murphi models were written alongside the RTL, not before it. They check safety and
   deadlock but not livelock.
 - CI takes far longer than its ten-minute aim on two cores: lint and tests took 27 minutes on
