@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -120,13 +121,17 @@ def run_one(row, build, jobs):
         idx = min(found, key=lambda i: abs(i - idx))
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
+    # The first failing test kills the mutant; a hang fails at the time-out
     env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"),
-               CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
+               CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), STOP_AT_FAIL="1",
+               TEST_TIMEOUT="300")
     res = subprocess.run([os.path.join(work, "dv", "run_tests.sh"), row["test"]],
                          capture_output=True, text=True, env=env)
     out = res.stdout
     if "FAIL build-" in out:
         return "FAIL", "mutant does not build"
+    if "wall-clock time-out" in out:
+        return "FAIL", "test hit the wall-clock time-out, which is no kill"
     if re.search(r"^FAIL ", out, re.M):
         shutil.rmtree(work, ignore_errors=True)
         return "PASS", "killed"
@@ -144,10 +149,12 @@ def run(args):
     if not rows:
         print("FAIL mutants (no enabled rows)")
         return
-    for row in rows:
-        verdict, why = run_one(row, args.build, args.jobs)
-        print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
-        sys.stdout.flush()
+    # One mutant per job, each building and testing on one thread
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = pool.map(lambda row: run_one(row, args.build, 1), rows)
+        for row, (verdict, why) in zip(rows, verdicts):
+            print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
+            sys.stdout.flush()
 
 
 def main():

@@ -6,6 +6,8 @@ module tb_maint;
   localparam int unsigned CMD_TIMEOUT = 400_000;
   localparam int unsigned FILL_MIN = 20;
   localparam int unsigned FILL_SPAN = 900;
+  // Not a power of two, so a settle count that runs the wrong way ends early
+  localparam int unsigned START_DELAY = 6;
 
   // DEVICE
   logic clk = 1'b0;
@@ -39,7 +41,9 @@ module tb_maint;
     cfg.retired      = retired;
   end
 
-  gyb_maint u_dut (
+  gyb_maint #(
+      .START_DELAY(START_DELAY)
+  ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_cfg        (cfg),
@@ -106,6 +110,8 @@ module tb_maint;
   endfunction
 
   // MODELLED BANKS
+  // Loops marked unroll_disable stay loops, because unrolled in every caller they make the
+  // simulator take minutes to compile.
   typedef struct {
     bit valid;
     bit dirty;
@@ -159,7 +165,7 @@ module tb_maint;
     r.way = op.way;
     unique case (op.op)
       OP_PROBE: begin
-        for (int w = 0; w < NUM_WAYS; w++) begin
+        /*verilator unroll_disable*/ for (int w = 0; w < NUM_WAYS; w++) begin
           mline_t l;
           l = lines[b][op.set][w];
           if (!(l.valid || l.pending) || !in_scope(b, op.set, w, l)) continue;
@@ -248,9 +254,9 @@ module tb_maint;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
+      /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
         for (int s = 0; s < NUM_SETS; s++) begin
-          for (int w = 0; w < NUM_WAYS; w++) begin
+          /*verilator unroll_disable*/ for (int w = 0; w < NUM_WAYS; w++) begin
             if (lines[b][s][w].pending && lines[b][s][w].fill_at <= int'(cycle)) begin
               lines[b][s][w].pending = 0;
               lines[b][s][w].valid   = 1;
@@ -269,18 +275,31 @@ module tb_maint;
         s = rnd(NUM_SETS);
         w = rnd(NUM_WAYS);
         o = rnd(NUM_PARTS);
-        if (lines[b][s][w].valid && keep(table_new, pool_new, retired_new[b],
-                                         lines[b][s][w].owner, lines[b][s][w].tag, s, w)) begin
+        if (lines[b][s][w].valid && keep(
+                table_new, pool_new, retired_new[b], lines[b][s][w].owner, lines[b][s][w].tag, s, w
+            )) begin
           lines[b][s][w].dirty = 1;
           lines[b][s][w].ver   = ++versions;
         end else if (!lines[b][s][w].valid && !lines[b][s][w].pending) begin
           bit [31:0] tag;
           tag = {rnd(32'hFFFF_FFFF)} & 32'hFFFF_FF00;
           tag[7:0] = 8'(s);
-          if (keep(table_new, pool_new, retired_new[b], o, tag, s, w) &&
-              keep(table_active, pool_active, retired[b], o, tag, s, w)) begin
-            lines[b][s][w] = '{valid: 1, dirty: 1, pending: 0, poison: 0, owner: 3'(o),
-                               tag: tag, ver: ++versions, fill_at: 0, fill_dirty: 0};
+          if (keep(
+                  table_new, pool_new, retired_new[b], o, tag, s, w
+              ) && keep(
+                  table_active, pool_active, retired[b], o, tag, s, w
+              )) begin
+            lines[b][s][w] = '{
+                valid: 1,
+                dirty: 1,
+                pending: 0,
+                poison: 0,
+                owner: 3'(o),
+                tag: tag,
+                ver: ++versions,
+                fill_at: 0,
+                fill_dirty: 0
+            };
           end
         end
       end
@@ -289,9 +308,9 @@ module tb_maint;
 
   // CONTENTS
   function automatic void fill_random(int valid_pct, int dirty_pct, int pend_pct);
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       for (int s = 0; s < NUM_SETS; s++) begin
-        for (int w = 0; w < NUM_WAYS; w++) begin
+        /*verilator unroll_disable*/ for (int w = 0; w < NUM_WAYS; w++) begin
           mline_t l;
           int r;
           l = '{default: 0};
@@ -332,11 +351,11 @@ module tb_maint;
 
   // Places of the running command that hold nothing after it, checked in every bank it covered.
   task automatic check_end(maint_cmd_t c, logic [NUM_BANKS-1:0] banks, int addr_set, string what);
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       if (!banks[b]) continue;
       for (int s = 0; s < NUM_SETS; s++) begin
         if (c.kind == MCMD_CMO_ADDR && s != addr_set) continue;
-        for (int w = 0; w < NUM_WAYS; w++) begin
+        /*verilator unroll_disable*/ for (int w = 0; w < NUM_WAYS; w++) begin
           mline_t l;
           bit scope;
           bit bad;
@@ -345,17 +364,24 @@ module tb_maint;
           unique case (c.kind)
             MCMD_CMO_ADDR: scope = (l.tag == line_tag(c.addr));
             MCMD_CMO_PART: scope = (l.owner == c.part);
-            MCMD_CMO_WAY:  scope = (w == int'(c.way));
-            MCMD_RESTORE:  scope = 0;
-            default:
-            scope = !keep(table_new, pool_new, retired_new[b], l.owner, l.tag, s, w);
+            MCMD_CMO_WAY: scope = (w == int'(c.way));
+            MCMD_RESTORE: scope = 0;
+            default: scope = !keep(table_new, pool_new, retired_new[b], l.owner, l.tag, s, w);
           endcase
           bad = scope && ((c.kind inside {MCMD_CMO_ADDR, MCMD_CMO_PART, MCMD_CMO_WAY} &&
                            c.cmo == CMO_CLEAN) ? (l.valid && l.dirty) : 1'b1);
           if (bad) begin
-            fail($sformatf("%s: bank %0d set %0d way %0d left %s%s owner %0d tag %h", what, b, s,
-                           w, l.valid ? "valid" : "pending", l.dirty ? " dirty" : "", l.owner,
-                           l.tag));
+            fail($sformatf(
+                 "%s: bank %0d set %0d way %0d left %s%s owner %0d tag %h",
+                 what,
+                 b,
+                 s,
+                 w,
+                 l.valid ? "valid" : "pending",
+                 l.dirty ? " dirty" : "",
+                 l.owner,
+                 l.tag
+                 ));
             return;
           end
         end
@@ -385,11 +411,12 @@ module tb_maint;
     int waited;
     bit sweep;
     bit restrict_seen;
+    int unsigned limited[NUM_BANKS];
     bit [NUM_BANKS-1:0][NUM_WAYS-1:0] retired_before;
 
     sweep = c.kind inside {MCMD_COMMIT, MCMD_RETIRE};
-    banks = (c.kind == MCMD_COMMIT) ? '1 :
-        (c.kind == MCMD_CMO_ADDR) ? NUM_BANKS'(1) << line_bank(c.addr) : c.banks;
+    banks = (c.kind == MCMD_COMMIT) ?
+        '1 : (c.kind == MCMD_CMO_ADDR) ? NUM_BANKS'(1) << line_bank(c.addr) : c.banks;
     d = dom(table_active, pool_active, retired[line_bank(c.addr)], int'(c.part));
     addr_set = int'(xlate(table_active, d, line_index(c.addr)));
     retired_before = retired;
@@ -417,11 +444,12 @@ module tb_maint;
     if (status.done) fail({what, ": done not cleared"});
 
     restrict_seen = 0;
+    limited = '{default: 0};
     waited = 0;
     while (status.busy) begin
       @(negedge clk);
       waited++;
-      for (int b = 0; b < NUM_BANKS; b++) begin
+      /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
         if (iop_valid[b]) begin
           if (!banks[b]) fail($sformatf("%s: op in unselected bank %0d", what, b));
           if (c.kind == MCMD_CMO_ADDR && int'(iop[b].set) != addr_set)
@@ -429,14 +457,19 @@ module tb_maint;
           if ((c.kind == MCMD_RESTORE) != (iop[b].op == OP_TINIT))
             fail($sformatf("%s: op %s", what, iop[b].op.name()));
           if (sweep && !restrict_out[b].active) fail({what, ": sweep op before allocation limits"});
+          if (sweep && limited[b] < START_DELAY)
+            fail($sformatf(
+                 "%s: bank %0d sweep op after %0d cycles of allocation limits", what, b, limited[b]
+                 ));
           if (sweep && iop[b].cmo != CMO_CLEANINV) fail({what, ": sweep op not clean+invalidate"});
           if (!sweep && c.kind != MCMD_RESTORE && iop[b].cmo != c.cmo)
             fail({what, ": op kind differs from the command"});
         end
         if (restrict_out[b].active) begin
           restrict_seen = 1;
+          limited[b]++;
           if (!sweep) fail({what, ": allocation limited outside a sweep"});
-          for (int p = 0; p < NUM_PARTS; p++) begin
+          /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
             int dold;
             int dnew;
             bit byp;
@@ -448,8 +481,16 @@ module tb_maint;
                  (table_new[dnew].base & ~mask_of(table_new[dnew].size)));
             ways = table_new[dnew].way_mask & ~retired_new[b];
             if (restrict_out[b].bypass[p] != byp || restrict_out[b].ways[p] != ways)
-              fail($sformatf("%s: bank %0d partition %0d limits %b %h, expected %b %h", what, b, p,
-                             restrict_out[b].bypass[p], restrict_out[b].ways[p], byp, ways));
+              fail($sformatf(
+                   "%s: bank %0d partition %0d limits %b %h, expected %b %h",
+                   what,
+                   b,
+                   p,
+                   restrict_out[b].bypass[p],
+                   restrict_out[b].ways[p],
+                   byp,
+                   ways
+                   ));
           end
         end
       end
@@ -486,7 +527,8 @@ module tb_maint;
               fail($sformatf("%s: bank %0d set %0d way not initialized", what, b, s));
           end
         end
-        if (retired[b] != expect_ret) fail($sformatf("%s: bank %0d retired %h", what, b, retired[b]));
+        if (retired[b] != expect_ret)
+          fail($sformatf("%s: bank %0d retired %h", what, b, retired[b]));
       end
     end
     if (!(c.kind inside {MCMD_RETIRE, MCMD_RESTORE}) && retired != retired_before)
@@ -514,7 +556,7 @@ module tb_maint;
   endfunction
 
   initial begin
-    maint_cmd_t c;
+    maint_cmd_t  c;
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     rng_state = rng_state ^ {32'(seed), 32'(seed * 7919)};
@@ -605,7 +647,7 @@ module tb_maint;
 
     // writebacks never refused, banks always ready
     refuse_pct = 0;
-    ready_pct = 100;
+    ready_pct  = 100;
     fill_random(70, 70, 0);
     c = '0;
     c.kind = MCMD_CMO_WAY;
