@@ -8,7 +8,7 @@ MACRO_F    := rtl/macros/macros.f
 TOP        := gyb_l2_top
 JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants model synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants model formal synth clean
 
 # One PASS or FAIL line per check, then the tally
 ci:
@@ -51,6 +51,19 @@ mutants:
 
 model:
 	@$(MAKE) --no-print-directory -C model
+
+# SymbiYosys proofs of the maintenance sweep, one PASS or FAIL line per .sby task
+FORMAL_RUNS := gyb_fv_sweep:bmc gyb_fv_sweep:cover gyb_fv_engine:prove gyb_fv_engine:cover gyb_fv_plan:
+formal:
+	@mkdir -p $(BUILD)/formal
+	@f=0; for run in $(FORMAL_RUNS); do sby_file=$${run%%:*}; task=$${run#*:}; \
+	  name=$$sby_file$${task:+_$$task}; \
+	  if (cd formal && timeout 300 sby -f $$sby_file.sby $$task -d $(BUILD)/formal/$$name \
+	      >$(BUILD)/formal/$$name.log 2>&1) && grep -q 'DONE (PASS' $(BUILD)/formal/$$name.log; \
+	  then echo "PASS formal/$$name"; \
+	  else echo "FAIL formal/$$name (see $(BUILD)/formal/$$name.log)"; f=1; fi; \
+	  grep -h 'summary: Elapsed clock' $(BUILD)/formal/$$name.log | sed 's/^.*summary: /  /'; \
+	done; test $$f -eq 0
 
 # Whole design, or one unit with UNIT=gyb_mshr (unit ports then carry the SDC's port budgets)
 synth:

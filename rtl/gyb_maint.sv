@@ -273,6 +273,51 @@ module gyb_maint
   ) |-> $stable(
       i_cfg.table_active
   ));
+  // SWEEP WINDOW
+  logic in_window;
+  logic [WB_COUNT_W:0] wb_seen_r;
+
+  assign in_window = (state_r == ST_SETTLE) || (state_r == ST_RUN) || (state_r == ST_SWAP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_seen_r <= '0;
+    end else if ((state_r == ST_IDLE) && i_start) begin
+      wb_seen_r <= '0;
+    end else if (status_r.busy && !wb_seen_r[WB_COUNT_W]) begin
+      wb_seen_r <= wb_seen_r + (WB_COUNT_W + 1)'($countones(walk_wb_done));
+    end
+  end
+
+  a_walk_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_busy != '0 |-> state_r == ST_RUN);
+  a_limits_whole_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep && in_window |-> restrict_on_r);
+  a_limits_before_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_start && sweep |-> $past(
+      restrict_on_r, START_DELAY
+  ));
+  a_plan_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_window && $past(
+      in_window
+  ) |-> $stable(
+      plan_place
+  ) && $stable(
+      plan_restrict
+  ));
+  a_wb_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status_r.busy && !wb_seen_r[WB_COUNT_W] |-> status_r.wb_count == wb_seen_r[WB_COUNT_W-1:0]);
+
+  // A retired way is a legal place for no partition while its sweep runs.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_retire_checks
+    for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+      a_retired_way_swept :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (cmd_r.kind == MCMD_RETIRE) && cmd_r.banks[b] && in_window |->
+          !plan_place[b][p].ways[cmd_r.way]);
+    end
+  end
 `endif
 
 endmodule

@@ -85,6 +85,39 @@ module gyb_maint_plan
           o_place[b][p].ways == o_restrict[b].ways[p]);
     end
   end
+  // A partition keeps its set mapping exactly when it is not bypassed, its allowed ways are legal
+  // under the new table, and no retired way is a legal place.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rule_checks
+    for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+      part_t d_old;
+      part_t d_new;
+      set_t  low_old;
+      set_t  low_new;
+      set_t  high_old;
+      set_t  high_new;
+
+      assign d_old = domain_of(i_cfg, part_t'(p), bank_t'(b));
+      assign d_new = domain_of(cfg_new, part_t'(p), bank_t'(b));
+      assign low_old = translate_set(
+          '0, i_cfg.table_active[d_old].base, i_cfg.table_active[d_old].size
+      );
+      assign low_new = translate_set('0, i_table_new[d_new].base, i_table_new[d_new].size);
+      assign high_old = translate_set(
+          '1, i_cfg.table_active[d_old].base, i_cfg.table_active[d_old].size
+      );
+      assign high_new = translate_set('1, i_table_new[d_new].base, i_table_new[d_new].size);
+
+      a_keep_mapping :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          restrict_nxt[b].bypass[p] == ((low_old != low_new) || (high_old != high_new)));
+      a_allowed_ways_legal :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (restrict_nxt[b].ways[p] & ~(i_table_new[d_new].way_mask & ~i_retired_new[b])) == '0);
+      a_retired_never_legal :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (place_nxt[b][p].ways & i_retired_new[b]) == '0);
+    end
+  end
 `endif
 
 endmodule

@@ -239,6 +239,54 @@ module gyb_maint_walk
   a_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !busy_r |-> !out_valid_r && (probes_r == '0) && !wback_r && (work_cnt_r == '0));
+  // SWEEP COMPLETION
+  // No set is skipped: the first pass probes every set from i_first to i_last in order.
+  a_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && !i_start |-> (ptr_r >= i_first) && (ptr_r <= i_last));
+  a_first_pass_probes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_pass_r && advance |-> load_probe);
+  a_pointer_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      advance && (ptr_r != i_last) && !i_start |=> ptr_r == $past(
+      ptr_r
+  ) + set_t'(1));
+  a_scan_ends_at_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && scan_r && !i_start && !pass_end && !advance |=> scan_r);
+  a_first_pass_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_pass_r && scan_r |-> (revisit_r >> ptr_r) == '0);
+
+  // A pending set stays marked until a probe of it is sent.
+  a_mark_cleared_by_probe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((($past(
+      revisit_r
+  ) & ~revisit_r) & ~(($past(
+      load_probe && !first_pass_r
+  )) ? (NUM_SETS'(1) << $past(
+      ptr_r
+  )) : '0)) == '0));
+
+  // Queue and in-flight bookkeeping
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(probes_r) + 32'(work_cnt_r)) <= WORK_DEPTH);
+  a_queue_ptrs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ptr_t'(work_cnt_r) == ptr_t'(tail_r - head_r));
+  a_retry_keeps_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_wback && i_rsp.retry |=> (work_cnt_r != '0) && head.dirty[$past(
+      i_rsp.way
+  )]);
+
+  // The walk ends only with nothing queued, marked or in flight.
+  a_done_nothing_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      busy_r
+  ) |-> (revisit_r == '0) && (revisit_cnt_r == '0) && (work_cnt_r == '0) && (probes_r == '0) &&
+      !wback_r && !out_valid_r && !scan_r);
 `endif
 
 endmodule
