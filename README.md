@@ -95,8 +95,16 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   one per lookup. The error unit's register read path to PRDATA and the new bank logic have not
   been synthesized or timed.
 - The maintenance engine has one writeback in flight per bank.
-- No SymbiYosys proof is run yet (MSHR uniqueness, no dirty line lost through a sweep); those
-  properties are checked as concurrent assertions in simulation only. No coverage is collected.
+- The SymbiYosys proof that a sweep loses no dirty line (`make formal`, outside CI) is bounded:
+  a two-set walk to depth 24 with one watched (set, way), the other ways arbitrary and the bank
+  arbiter replaced by a free ready signal; k-induction of the full walk did not finish in five
+  minutes. MSHR line uniqueness and the one-internal-slot-in-two rule of the bank arbiter are
+  checked by assertions and unit tests in simulation only, not proven. The sweep run took 228 s
+  of its 300 s limit on a loaded machine. No coverage is collected.
+- Found by reading, not by a test: in the bank's maintenance writeback decision a claim by an
+  older op on the same way is not checked, so a writeback could report both done and retry;
+  tag forwarding should make this unreachable during a sweep, and the sweep proof's harness
+  excludes it.
 - Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with
   40% input and output budgets): the full design did not finish synthesis within the machine's
   budget (stopped after 40 minutes in gate mapping), so only unit figures exist, after two
