@@ -363,6 +363,7 @@ module gyb_bank
   logic touch4;
   logic claim4;
   logic read_hit4;
+  logic ue_write4;
   logic vic_push4;
   act_e act4;
 
@@ -374,9 +375,10 @@ module gyb_bank
   assign first4 = !b4_op_r.replay;
   assign claim4 = b4_ctl_r.claim && grant4;
   assign read_hit4 = (act4 == ACT_HIT) && !b4_ctl_r.is_write;
-  // A read hit whose data has a double-bit error is not conclusive: it is refused, and its
-  // PLRU touch is withdrawn.
-  assign ue_hit4 = read_hit4 && !b4_ctl_r.hit_poison && (dd4 != '0);
+  // A read or partial write hit whose data has a double-bit error is not conclusive: it is
+  // refused, and its PLRU touch and tag write are withdrawn. Poison wins over the error.
+  assign ue_hit4 = (act4 == ACT_HIT) && !b4_ctl_r.hit_poison && (dd4 != '0);
+  assign ue_write4 = ue_hit4 && b4_ctl_r.is_write;
   assign vic_push4 = grant4 && b4_ctl_r.vic_dirty;
   assign touch4 = b4_valid_r && b4_ctl_r.touch &&
       (!b4_ctl_r.touch_cond || ((b4_ctl_r.kind == ALLOC_SECONDARY) ? park4 : grant4));
@@ -399,15 +401,21 @@ module gyb_bank
     plru4.valid      = touch4 && !ue_hit4;
   end
 
+  // A refused write keeps the dirty bit out of the array. It holds its set, so no younger
+  // lookup has seen its B3 or B4 record.
+  way_mask_t wr_drop4;
+  way_mask_t fwd4_kept;
+
+  assign wr_drop4 = ue_write4 ? way_bit(b4_ctl_r.way) : '0;
+  assign fwd4_kept = fwd4.mask & ~wr_drop4;
   assign recheck_we4 = b4_valid_r && (b4_op_r.op == OP_RECHECK) && b4_ctl_r.chk_line && (dd4 != '0);
   assign inj_tag_we4 = b4_valid_r && (b4_op_r.op == OP_INJECT) && b4_op_r.target_tag;
-  assign tag_we = fwd4.valid || recheck_we4;
-  assign tag_wmask = fwd4.mask | (recheck_we4 ? way_bit(b4_ctl_r.way) : '0);
+  assign tag_wmask = fwd4_kept | (recheck_we4 ? way_bit(b4_ctl_r.way) : '0);
+  assign tag_we = b4_valid_r && (tag_wmask != '0);
   assign maint_poison4 = b4_ctl_r.vic_poison || (dd4 != '0);
 
   // B4 RESULT
   word_mask_t                  word_any4;
-  word_mask_t                  word_all4;
   word_mask_t                  bad_words4;
   logic                        rsp_valid4;
   bank_rsp_t                   rsp4;
@@ -425,7 +433,6 @@ module gyb_bank
   word_mask_t                  word_sel4;
 
   assign word_any4 = words_any(b4_op_r.strb);
-  assign word_all4 = words_all(b4_op_r.strb);
   assign word_sel4 = word_mask_t'(1) << b4_op_r.word;
 
   always_comb begin
@@ -459,27 +466,24 @@ module gyb_bank
         rsp4.res   = RES_DONE;
         concl4     = first4;
         hit4       = 1'b1;
-        if (!b4_ctl_r.is_write) begin
+        if (ue_hit4) begin
+          rsp4.res = RES_RETRY;
+          concl4   = 1'b0;
+          hit4     = 1'b0;
+        end else if (!b4_ctl_r.is_write) begin
           if (b4_ctl_r.hit_poison) begin
             rsp4.resp = RESP_SLVERR;
-          end else if (ue_hit4) begin
-            rsp4.res = RES_RETRY;
-            concl4   = 1'b0;
-            hit4     = 1'b0;
           end
         end else if (b4_op_r.full) begin
           wr4      = 1'b1;
           word_we4 = '1;
         end else begin
-          // Every readable word is rewritten, which also corrects single-bit errors. A word
-          // that must keep old bytes but cannot be read stays as it is.
-          wr4        = 1'b1;
-          wline4     = byte_merge(b4_op_r.data, dline, b4_op_r.strb);
-          bad_words4 = word_any4 & ~word_all4 & dd4;
-          word_we4   = ~(dd4 & ~word_all4);
-          if (bad_words4 != '0) begin
-            rsp4.resp = RESP_SLVERR;
-          end
+          // Every readable word is rewritten, which also corrects single-bit errors. Only a
+          // poisoned line gets here with unreadable words; the written bytes are kept, and an
+          // unreadable word the write does not touch stays as it is.
+          wr4      = 1'b1;
+          wline4   = byte_merge(b4_op_r.data, dline, b4_op_r.strb);
+          word_we4 = ~(dd4 & ~word_any4);
         end
       end
 
@@ -648,7 +652,7 @@ module gyb_bank
       b5_push_r       <= push4;
       b5_wr_r         <= wr4;
       b5_raw_r        <= raw4;
-      fwd5_r.valid    <= fwd4.valid;
+      fwd5_r.valid    <= fwd4.valid && (fwd4_kept != '0);
       fwd6_r.valid    <= fwd5_r.valid;
       plru5_r.valid   <= plru4.valid;
     end
@@ -663,7 +667,7 @@ module gyb_bank
     b5_wline_r    <= wline4;
     b5_raw_word_r <= raw_word4;
     fwd5_r.set    <= fwd4.set;
-    fwd5_r.mask   <= fwd4.mask;
+    fwd5_r.mask   <= fwd4_kept;
     fwd5_r.entry  <= fwd4.entry;
     fwd6_r.set    <= fwd5_r.set;
     fwd6_r.mask   <= fwd5_r.mask;
@@ -740,9 +744,16 @@ module gyb_bank
   a_no_bad_read_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_valid4 && read_hit4 && (rsp4.res == RES_DONE) && (rsp4.resp == RESP_OKAY) |-> dd4 == '0);
-  a_refused_read_not_concl :
+  a_refused_hit_not_concl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ue_hit4 |-> rsp4.res == RES_RETRY && !concl4 && !plru4.valid);
+      ue_hit4 |-> rsp4.res == RES_RETRY && !concl4 && !plru4.valid && !wr4);
+  a_refused_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ue_write4 |-> b4_op_r.hold_set && !b4_op_r.full && !tag_wmask[b4_ctl_r.way]);
+  a_poison_write_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (act4 == ACT_HIT) && b4_ctl_r.is_write && b4_ctl_r.hit_poison |->
+      rsp4.res == RES_DONE && rsp4.resp == RESP_OKAY && wr4);
   a_inject_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b4_valid_r && (b4_op_r.op == OP_INJECT) |-> !rsp_valid4 && !push4 && !tag_we ##1 !o_err.valid);

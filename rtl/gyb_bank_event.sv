@@ -25,10 +25,8 @@ module gyb_bank_event
 
   localparam bank_t BANK = bank_t'(BANK_INDEX);
 
-  word_mask_t word_all4;
   word_mask_t word_any4;
 
-  assign word_all4 = words_all(i_op.strb);
   assign word_any4 = words_any(i_op.strb);
 
   // DATA ERRORS
@@ -49,7 +47,7 @@ module gyb_bank_event
     ce_words4      = i_single;
 
     if ((i_act == ACT_HIT) && !i_ctl.hit_poison) begin
-      ue_words4 = i_ctl.is_write ? (i_double & ~word_all4) : i_double;
+      ue_words4 = i_double;
       if (ue_words4 != '0) begin
         data_err4.kind        = ERR_DATA_UE;
         data_err4.recheck_req = 1'b1;
@@ -73,11 +71,11 @@ module gyb_bank_event
       end
     end else if ((i_act == ACT_FILL) && i_ctl.merge_b5 && (i_op.resp == RESP_OKAY)) begin
       // Words outside the primary's bytes still hold the old line and are replaced.
+      // The damaged word stays as it is; a later read finds it and asks for the recheck.
       ue_words4 = i_bad_words;
       ce_words4 = i_single & word_any4;
       if (i_bad_words != '0) begin
-        data_err4.kind        = ERR_DATA_UE;
-        data_err4.recheck_req = 1'b1;
+        data_err4.kind = ERR_DATA_UE;
       end else if (ce_words4 != '0) begin
         data_err4.kind = ERR_DATA_CE;
       end
@@ -90,9 +88,11 @@ module gyb_bank_event
         end
       end else begin
         data_err4.addr = {i_ctl.line_tag, BANK};
-        if ((i_double != '0) && !i_ctl.line_poison) begin
+        // A poisoned line that keeps its double-bit error is reported at each pass, and
+        // needs no recheck.
+        if (i_double != '0) begin
           data_err4.kind        = ERR_DATA_UE;
-          data_err4.recheck_req = 1'b1;
+          data_err4.recheck_req = !i_ctl.line_poison;
         end else if (i_single != '0) begin
           data_err4.kind    = ERR_DATA_CE;
           data_err4.fix_req = 1'b1;

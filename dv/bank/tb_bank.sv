@@ -811,6 +811,8 @@ module tb_bank;
       "bank_err_poison": test_err_poison();
       "bank_err_inject": test_err_inject();
       "bank_err_scrub": test_err_scrub();
+      "bank_err_write_ue": test_err_write_ue();
+      "bank_err_fill_ue": test_err_fill_ue();
       "bank_err_random": test_err_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

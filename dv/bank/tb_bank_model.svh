@@ -608,13 +608,18 @@ function automatic void model_port(IssuedOp io);
           expect_data_err(ERR_DATA_CE, s, way, low_bit(d1), r.line, r.part, 1'b1, 1'b0);
         end
       end else if (!r.full) begin
-        ue_w = d2 & ~strb_words(r.strb, 1'b1);
-        if ((ue_w & strb_words(r.strb, 1'b0)) != '0) eresp = RESP_SLVERR;
-        if (!vpo[way] && ue_w != '0) begin
-          expect_data_err(ERR_DATA_UE, s, way, low_bit(ue_w), r.line, r.part, 1'b0, 1'b1);
+        if (!vpo[way] && d2 != '0) begin
+          // A partial write meeting unreadable data is refused like a read; poison wins.
+          eres    = RES_RETRY;
+          concl   = 1'b0;
+          hit     = 1'b0;
+          ue_read = 1'b1;
+          expect_data_err(ERR_DATA_UE, s, way, low_bit(d2), r.line, r.part, 1'b0, 1'b1);
         end else if (d1 != '0) begin
           expect_data_err(ERR_DATA_CE, s, way, low_bit(d1), r.line, r.part, 1'b0, 1'b0);
         end
+        // A poisoned line keeps an unreadable word the write does not touch.
+        ue_w = d2 & ~strb_words(r.strb, 1'b0);
       end
       check_data = !r.is_write && eres == RES_DONE && eresp == RESP_OKAY;
     end
@@ -706,11 +711,11 @@ function automatic void model_port(IssuedOp io);
   tag_apply(s);
   if (act == P_HIT) begin
     if (first && !ue_read) m_plru[s] = ref_touch(m_plru[s], way);
-    if (r.is_write) begin
+    if (r.is_write && !ue_read) begin
       m_dirty[s][way] = 1'b1;
       if (r.full) m_poison[s][way] = 1'b0;
       dclear(s, way, ~ue_w);
-      golden[r.line] = merge_bytes(golden_get(r.line), r.data, r.strb & ~words_strb(ue_w));
+      golden[r.line] = merge_bytes(golden_get(r.line), r.data, r.strb);
     end
   end else if (act == P_ALLOC && an == ANS_GRANT) begin
     if (need_wb) begin
@@ -837,7 +842,7 @@ function automatic void model_fill(IssuedOp io);
       bad = strb_words(o.strb, 1'b0) & dwords(s, w, 2);
       d1  = strb_words(o.strb, 1'b0) & dwords(s, w, 1);
       if (bad != '0) begin
-        expect_data_err(ERR_DATA_UE, s, w, low_bit(bad), o.addr, o.part, 1'b0, 1'b1);
+        expect_data_err(ERR_DATA_UE, s, w, low_bit(bad), o.addr, o.part, 1'b0, 1'b0);
       end else if (d1 != '0) begin
         expect_data_err(ERR_DATA_CE, s, w, low_bit(d1), o.addr, o.part, 1'b0, 1'b0);
       end
@@ -930,9 +935,9 @@ function automatic void model_iop(IssuedOp io);
     d1    = dwords(s, w, 1);
     case (o.op)
       OP_SCRUB: begin
-        if (valid && d2 != '0 && !m_poison[s][w]) begin
+        if (valid && d2 != '0) begin
           expect_data_err(ERR_DATA_UE, s, w, low_bit(d2), {m_tag[s][w], 2'b00}, m_owner[s][w], 1'b0,
-                          1'b1);
+                          !m_poison[s][w]);
         end else if (valid && d1 != '0) begin
           expect_data_err(ERR_DATA_CE, s, w, low_bit(d1), {m_tag[s][w], 2'b00}, m_owner[s][w], 1'b1,
                           1'b0);

@@ -751,6 +751,101 @@ task automatic test_err_poison();
   expect_true(saw(mark, ERR_WB_POISON, S), "poisoned dirty victim reported");
 endtask
 
+// Partial write hits that meet a double-bit error are refused like reads; poison wins.
+task automatic test_err_write_ue();
+  localparam int S = 25;
+  line_addr_t a;
+  line_addr_t d;
+  line_addr_t e;
+  int mark;
+  Req r;
+  Req w;
+  a = mk_line(1, S);
+  d = mk_line(2, S);
+  e = mk_line(3, S);
+
+  // Clean line, read and write of another word together: both miss
+  do_rd(0, a, r);
+  mark = ev_log.size();
+  flip_data(a, 3, 2);
+  r = rd(0, 3'd0, ALL_WAYS, a);
+  w = wr_words(1, a, 16'h0080);
+  wait_done(r);
+  wait_done(w);
+  expect_true(saw(mark, ERR_DATA_UE, S) && saw(mark, ERR_DATA_INVAL, S), "UE then invalidation");
+  expect_true(!saw(mark, ERR_DATA_POISON, S), "refused write left the line clean");
+  // The later of the two may find the refetch pending, which is a hit.
+  expect_true(res_at(r, 0) == RES_RETRY && res_at(w, 0) == RES_RETRY, "both refused");
+  expect_true(r.final_resp == RESP_OKAY && w.final_resp == RESP_OKAY, "both answered OKAY");
+  expect_true(r.concl_seen && w.concl_seen && !(r.concl_hit && w.concl_hit), "one of them missed");
+  do_rd(2, a, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "refetched line with the new word");
+
+  // Clean line, the damaged word fully covered by the write: still refused
+  do_rd(0, e, r);
+  mark = ev_log.size();
+  flip_data(e, 5, 2);
+  w = wr_words(1, e, 16'h0020);
+  wait_done(w);
+  expect_true(res_at(w, 0) == RES_RETRY, "write over the damaged word refused");
+  expect_true(saw(mark, ERR_DATA_INVAL, S), "line invalidated");
+  expect_true(w.final_resp == RESP_OKAY && !w.concl_hit, "write applied as a miss");
+
+  // Dirty line: the refused write is applied to the poisoned line
+  do_rd(0, d, r);
+  w = wr_words(0, d, 16'h00F0);
+  wait_done(w);
+  mark = ev_log.size();
+  flip_data(d, 2, 2);
+  w = wr_words(1, d, 16'h0100);
+  wait_done(w);
+  expect_true(res_at(w, 0) == RES_RETRY, "write to the damaged dirty line refused once");
+  expect_true(saw(mark, ERR_DATA_UE, S) && saw(mark, ERR_DATA_POISON, S), "UE then poison");
+  expect_true(w.final_resp == RESP_OKAY && w.concl_hit, "write applied to the poisoned line");
+
+  // Poisoned line with the double-bit error: bytes of the damaged word written, nothing refused
+  w = new_req(2, 3'd0, ALL_WAYS, d, 1'b1, 1'b0, strb_t'(16'h0300), rnd_line());
+  wait_done(w);
+  expect_true(res_at(w, 0) == RES_DONE && w.final_resp == RESP_OKAY && w.concl_hit,
+              "partial write into the damaged word applied");
+  flip_data(d, 9, 2);
+  mark = ev_log.size();
+  do_rd(0, d, r);
+  expect_true(res_at(r, 0) == RES_DONE && r.final_resp == RESP_SLVERR && r.concl_hit,
+              "poisoned read answers at once");
+  expect_true(ev_log.size() == mark, "poison wins over the double-bit error");
+  scrub(d);
+  expect_true(saw(mark, ERR_DATA_UE, S) && !saw(mark, ERR_DATA_POISON, S),
+              "scrub reports the poisoned line's error without a recheck");
+endtask
+
+// A write primary's fill that finds its bytes damaged answers SLVERR and installs the rest.
+task automatic test_err_fill_ue();
+  localparam int S = 27;
+  line_addr_t q;
+  int mark;
+  Req r;
+  Req w;
+  q = mk_line(1, S);
+  hold_fills = 1'b1;
+  w = wr_words(3, q, 16'h0003);
+  wait_state(w, ST_WAITFILL);
+  mark = ev_log.size();
+  flip_data(q, 1, 2);
+  release_fills();
+  wait_done(w);
+  expect_true(w.final_resp == RESP_SLVERR, "write primary with damaged bytes answers SLVERR");
+  expect_true(saw(mark, ERR_DATA_UE, S), "fill reports the damaged word");
+  wait_iops();
+  expect_true(!saw(mark, ERR_DATA_POISON, S) && !saw(mark, ERR_DATA_INVAL, S),
+              "the fill asks for no recheck");
+  do_rd(3, q, r);
+  expect_true(r.final_resp == RESP_SLVERR && r.concl_hit, "reads of the line answer SLVERR");
+  do_wr(1, q, 1'b1, r);
+  do_rd(0, q, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "full write clears it");
+endtask
+
 // Injection into tags and data, one and two bits, then the read sees the event.
 task automatic test_err_inject();
   localparam int S = 21;
