@@ -125,7 +125,7 @@ def run_one(row, build, jobs):
     env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"),
                CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), STOP_AT_FAIL="1",
                TEST_TIMEOUT="300")
-    res = subprocess.run([os.path.join(work, "dv", "run_tests.sh"), row["test"]],
+    res = subprocess.run([os.path.join(work, "dv", "run_tests.sh"), test_filter(row)],
                          capture_output=True, text=True, env=env)
     out = res.stdout
     if "FAIL build-" in out:
@@ -138,6 +138,16 @@ def run_one(row, build, jobs):
     if re.search(r"^PASS ", out, re.M):
         return "FAIL", "survived"
     return "FAIL", "test did not run"
+
+
+# A row whose test column ends in "#equivalent: <reason>" was shown by reading to change no
+# behaviour; its survival is reported as a known failure with the reason, a kill as a pass.
+def test_filter(row):
+    return row["test"].split("#")[0].strip()
+
+
+def equivalent(row):
+    return "#equivalent" in row["test"]
 
 
 def run(args):
@@ -153,6 +163,8 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = pool.map(lambda row: run_one(row, args.build, 1), rows)
         for row, (verdict, why) in zip(rows, verdicts):
+            if equivalent(row) and why == "survived":
+                verdict, why = "XFAIL", row["test"].split("#", 1)[1].strip()
             print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
             sys.stdout.flush()
 

@@ -145,4 +145,7 @@ mutants, and ends with `N passed, M failed`. Targets can also be run alone: `mak
 `make test [T=filter]`, `make elab`, `make mutants`, `make model`, `make synth [UNIT=module]`.
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
-tree and must make its unit's tests fail.
+tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
+reading to change no behaviour; if it survives it is reported as a known failure (today one row:
+the reset value of the bank's raw-write flag, which is read only together with a write enable
+that resets to 0).
