@@ -134,6 +134,7 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | dv/ | unit testbenches (dv/unit, dv/bank, dv/mshr), the top-level testbench (dv/tb), the test list, the mutant table |
 | doc/ | specification (interface.rst with registers.rst), architecture, design review |
 | model/ | Murphi models of the miss protocol and the bank pipeline (`make model`) |
+| formal/ | SymbiYosys harnesses for the maintenance engine (`make formal`) |
 | syn/ | OpenROAD flow configuration and constraints for ASAP7 (`make synth`) |
 | include/ | C register header |
 
@@ -142,7 +143,8 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 The test command is `.ci/run`. It installs what is missing and runs `make ci`, which runs lint
 (Verilator -Wall and slang), the unit and top-level tests, the Yosys elaboration check and the
 mutants, and ends with `N passed, M failed`. Targets can also be run alone: `make lint`,
-`make test [T=filter]`, `make elab`, `make mutants`, `make model`, `make synth [UNIT=module]`.
+`make test [T=filter]`, `make elab`, `make mutants`, `make model`, `make formal` (SymbiYosys
+proofs of the maintenance sweep, outside CI), `make synth [UNIT=module]`.
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
