@@ -729,9 +729,11 @@ and the error costs it latency only. The last column is the event logged (see Lo
        back corrected.
      - DATA_CE
    * - data double-bit in a clean line, found by a read hit or a partial write hit
-     - Turned back. A recheck op invalidates the line, and the re-issued request misses. A read
-       gets DRAM's data with OKAY. A write is merged over DRAM's data and answered OKAY. Hit
-       flag 0.
+     - Turned back. A recheck op invalidates the line, and the re-issued request looks up again.
+       A read gets DRAM's data with OKAY. A write is merged over DRAM's data and answered OKAY.
+       The re-issued request's own first conclusive lookup gives its hit flag, as under Hits and
+       statistics: 0 when it misses, 1 when it finds the line that another request's miss has
+       installed since, pending or valid.
      - recheck op, then the line is invalid
      - DATA_UE, then DATA_INVAL
    * - data double-bit in a dirty line, found by a read hit or a partial write hit
@@ -908,9 +910,11 @@ Where errors meet requests
    * - a read finds a double-bit error in a clean line while a write to the line is in flight
      - The write is never lost. A partial write finds the same error and is turned back too. If a
        full-line write takes effect before the recheck, the error is gone and the read returns the
-       written line with OKAY. Otherwise the line is invalidated, both requests miss, and which
-       takes effect first is free. The read returns DRAM's data, or that data with the write's
-       bytes, with OKAY.
+       written line with OKAY. Otherwise the line is invalidated, and which request takes effect
+       first is free. The first of the two to look up conclusively after the recheck misses. The
+       other hits when it finds the line that miss installed, pending or valid, and misses when
+       the line has gone again. The read returns DRAM's data, or that data with the write's bytes,
+       with OKAY.
    * - a scrub probe or a read finds a single-bit error and a partial write to the line follows
      - The write is kept. The correction op re-reads the word with the set held and rewrites what
        it finds, so a write that got there first stays.

@@ -117,7 +117,7 @@ module tb_mshr;
 
   function automatic line_t random_line();
     line_t l;
-    for (int k = 0; k < LINE_W / 64; k++) l[k*64+:64] = rnd64();
+    /*verilator unroll_disable*/ for (int k = 0; k < LINE_W / 64; k++) l[k*64+:64] = rnd64();
     return l;
   endfunction
 
@@ -130,7 +130,8 @@ module tb_mshr;
 
   function automatic line_t mem_line(line_addr_t a);
     line_t l;
-    for (int k = 0; k < LINE_W / 64; k++) l[k*64+:64] = mix64((64'(a) << 3) + 64'(k) + 64'h5eed);
+    /*verilator unroll_disable*/ for (int k = 0; k < LINE_W / 64; k++)
+    l[k*64+:64] = mix64((64'(a) << 3) + 64'(k) + 64'h5eed);
     return l;
   endfunction
 
@@ -311,7 +312,7 @@ module tb_mshr;
     fwd           = fwd_send_r;
     same_fwd_port = -1;
     if (!fwd_send_valid_r && same_fwd_en_r) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
+      /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
         if (same_fwd_port < 0 && fwdq_valid[b] && fwd_ans_r[b] == FWD_DATA) begin
           same_fwd_port = b;
           fwd_valid     = 1'b1;
@@ -325,12 +326,13 @@ module tb_mshr;
 
   // MODEL QUERIES
   function automatic int cam_find(line_addr_t a);
-    for (int i = 0; i < NUM_MSHR; i++) if (m_busy[i] && m_line[i] == a) return i;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++)
+    if (m_busy[i] && m_line[i] == a) return i;
     return -1;
   endfunction
 
   function automatic int way_find(int b, set_t s, way_t w);
-    for (int i = 0; i < NUM_MSHR; i++) begin
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_busy[i] && m_install[i] && int'(line_bank(
               m_line[i]
           )) == b && m_set[i] == s && m_way[i] == w) begin
@@ -341,7 +343,7 @@ module tb_mshr;
   endfunction
 
   function automatic bit fully_orphaned(int i);
-    for (int g = 0; g < 8; g++) if (!m_orphan[i][g]) return 1'b0;
+    /*verilator unroll_disable*/ for (int g = 0; g < 8; g++) if (!m_orphan[i][g]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -363,7 +365,7 @@ module tb_mshr;
   endfunction
 
   function automatic bit unusable_hi(int i);
-    for (int g = 0; g < 8; g++) begin
+    /*verilator unroll_disable*/ for (int g = 0; g < 8; g++) begin
       if (!m_orphan[i][g] && !orphan_on_way(i, g) && !(timeout_pending(i) && g == m_gen[i]))
         return 1'b0;
     end
@@ -371,7 +373,7 @@ module tb_mshr;
   endfunction
 
   function automatic int next_gen_model(int i);
-    for (int s = 1; s <= 8; s++) begin
+    /*verilator unroll_disable*/ for (int s = 1; s <= 8; s++) begin
       int g;
       g = (m_gen[i] + s) % 8;
       if (!m_orphan[i][g]) return g;
@@ -380,7 +382,8 @@ module tb_mshr;
   endfunction
 
   function automatic int find_rsp(int serial);
-    for (int k = 0; k < rsp_q.size(); k++) if (rsp_q[k].serial == serial) return k;
+    /*verilator unroll_disable*/ for (int k = 0; k < rsp_q.size(); k++)
+    if (rsp_q[k].serial == serial) return k;
     return -1;
   endfunction
 
@@ -418,7 +421,7 @@ module tb_mshr;
     int maint_w;
     int keep_w;
 
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       held_m[p] = 0;
       held_w[p] = 0;
       g_m[p] = 0;
@@ -432,22 +435,22 @@ module tb_mshr;
     hi = 1'b1;
     // An MSHR freed in the decision cycle has left the CAM but is granted only from the next
     // cycle, so it still counts as held
-    for (int i = 0; i < NUM_MSHR; i++) taken_m[i] = 1'b0;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) taken_m[i] = 1'b0;
     foreach (sav_mfree[k]) taken_m[sav_mfree[k]] = 1'b1;
-    for (int i = 0; i < NUM_MSHR; i++) begin
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_busy[i] || taken_m[i]) held_m[m_part[i]]++;
       else if (!fully_orphaned(i)) free_m++;
       if (!fully_orphaned(i)) lo = 1'b0;
       if (!unusable_hi(i)) hi = 1'b0;
     end
-    for (int e = 0; e < NUM_WB; e++) begin
+    /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++) begin
       taken_w[e] = 1'b0;
       if (w_busy[e]) held_w[w_part[e]]++;
       else free_w++;
     end
     sum_m = 0;
     sum_w = 0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       unused_m[p] = int'(cfg.table_active[p].mshr_rsv) > held_m[p]
                     ? int'(cfg.table_active[p].mshr_rsv) - held_m[p] : 0;
       unused_w[p] = int'(cfg.table_active[p].wb_rsv) > held_w[p]
@@ -458,7 +461,7 @@ module tb_mshr;
     slack_m = free_m - sum_m;
     slack_w = free_w - sum_w;
 
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       alloc_req_t r;
       alloc_ans_t a;
       int cam;
@@ -611,7 +614,7 @@ module tb_mshr;
     shared_w = 0;
     total_m  = 0;
     total_w  = 0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       shared_m += g_m[p] > unused_m[p] ? g_m[p] - unused_m[p] : 0;
       shared_w += g_w[p] > unused_w[p] ? g_w[p] - unused_w[p] : 0;
       total_m += g_m[p];
@@ -643,7 +646,7 @@ module tb_mshr;
     free_w -= total_w;
     slack_m -= shared_m;
     slack_w -= shared_w;
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       if (refused[b]) begin
         part_t p;
         bit ok_m;
@@ -663,7 +666,7 @@ module tb_mshr;
     end
 
     // Writeback entries opened with the answer
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       if (wb_open_valid[b] !== exp_wb_open[b]) begin
         fail($sformatf("bank %0d wb_open valid %0b, want %0b", b, wb_open_valid[b], exp_wb_open[b]
              ));
@@ -694,7 +697,8 @@ module tb_mshr;
   task automatic apply_events();
     foreach (sav_wfree[k]) w_busy[sav_wfree[k]] = 1'b0;
     if (sav_release) begin
-      for (int i = 0; i < NUM_MSHR; i++) for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
+      /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++)
+      for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
     end
     foreach (sav_orphan[k]) begin
       if (!sav_orphan[k].set) m_orphan[sav_orphan[k].idx][sav_orphan[k].gen] = 1'b0;
@@ -725,11 +729,11 @@ module tb_mshr;
     bit any_maint;
     any_unusable = 1'b0;
     any_maint = 1'b0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       held_m[p] = 0;
       held_w[p] = 0;
     end
-    for (int i = 0; i < NUM_MSHR; i++) begin
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (busy[i] !== m_busy[i])
         fail($sformatf("o_busy[%0d] = %0b, model %0b", i, busy[i], m_busy[i]));
       if (fully_orphaned(i) && !unusable[i]) fail($sformatf("o_unusable[%0d] low", i));
@@ -737,7 +741,7 @@ module tb_mshr;
       if (unusable[i]) any_unusable = 1'b1;
       if (m_busy[i]) held_m[m_part[i]]++;
     end
-    for (int e = 0; e < NUM_WB; e++) begin
+    /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++) begin
       if (w_busy[e]) held_w[w_part[e]]++;
       if (w_busy[e] && w_maint[e]) any_maint = 1'b1;
     end
@@ -746,7 +750,7 @@ module tb_mshr;
     // With every entry usable, the held entries and the unused reservations fit the pool
     sum_m = 0;
     sum_w = 0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       sum_m += held_m[p] > int'(cfg.table_active[p].mshr_rsv) ? held_m[p]
              : int'(cfg.table_active[p].mshr_rsv);
       sum_w += held_w[p] > int'(cfg.table_active[p].wb_rsv) ? held_w[p]
@@ -761,7 +765,7 @@ module tb_mshr;
   task automatic observe_queries();
     bit seen[NUM_MSHR];
     foreach (seen[i]) seen[i] = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       int i;
       if (!fwdq_valid[b]) continue;
       i = int'(fwdq[b].idx);
@@ -812,7 +816,7 @@ module tb_mshr;
   task automatic observe_ar();
     int ready_count;
     ready_count = 0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       if (rd_valid[p] && rd[p].part != part_t'(p))
         fail($sformatf("read of partition %0d offered in slot %0d", rd[p].part, p));
       if (rd_valid[p] && rd_ready[p]) begin
@@ -858,7 +862,7 @@ module tb_mshr;
     r.err[1] = chance(err_pct);
     r.poison[0] = chance(poison_pct);
     r.poison[1] = chance(poison_pct);
-    for (int k = 0; k < 2; k++) begin
+    /*verilator unroll_disable*/ for (int k = 0; k < 2; k++) begin
       r.resp[k] = !r.err[k] ? RESP_OKAY : chance(50) ? RESP_SLVERR : RESP_DECERR;
     end
     if (r.drop || hold_new) r.ready_at = NEVER;
@@ -964,7 +968,7 @@ module tb_mshr;
 
   // FILL OPS
   task automatic observe_fills();
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       fill_op_t f;
       int i;
       err_kind_e exp_rec;
@@ -1043,10 +1047,11 @@ module tb_mshr;
   endtask
 
   task automatic observe_frees();
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       if (mshr_free_valid[b]) cur_mfree.push_back(int'(mshr_free_idx[b]));
     end
-    for (int e = 0; e < NUM_WB; e++) if (wb_free[e]) cur_wfree.push_back(e);
+    /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++)
+      if (wb_free[e]) cur_wfree.push_back(e);
     cur_release = cmd.release_rd_orphans;
     if (rd_timeout_evt) n_to_dut++;
     if (rd_error_evt) n_err_dut++;
@@ -1055,7 +1060,7 @@ module tb_mshr;
   task automatic hang_check();
     int inflight;
     inflight = 0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_busy[i] && cyc - m_grant_at[i] > HANG_CYCLES)
         fail($sformatf("MSHR %0d busy for %0d cycles", i, cyc - m_grant_at[i]));
       if (m_busy[i] && m_phase[i] == P_DRAM && !m_complete[i]) inflight++;
@@ -1078,10 +1083,10 @@ module tb_mshr;
     logic [63:0] victim_tag;
     r   = '0;
     sum = 0;
-    for (int k = 0; k < NUM_KINDS; k++) sum += kind_w[k];
+    /*verilator unroll_disable*/ for (int k = 0; k < NUM_KINDS; k++) sum += kind_w[k];
     pick = below(sum);
     kind = 0;
-    for (int k = 0; k < NUM_KINDS; k++) begin
+    /*verilator unroll_disable*/ for (int k = 0; k < NUM_KINDS; k++) begin
       if (pick < kind_w[k]) begin
         kind = k;
         break;
@@ -1119,7 +1124,7 @@ module tb_mshr;
     if (r.kind == ALLOC_SECONDARY || r.kind == ALLOC_VICPEND) begin
       if (chance(70)) begin
         int cand[$];
-        for (int i = 0; i < NUM_MSHR; i++) begin
+        /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
           if (m_busy[i] && int'(line_bank(
                   m_line[i]
               )) == b && (r.kind == ALLOC_SECONDARY || m_install[i]))
@@ -1228,7 +1233,7 @@ module tb_mshr;
     begin
       logic [NUM_WB-1:0] frees;
       frees = '0;
-      for (int k = wb_free_q.size() - 1; k >= 0; k--) begin
+      /*verilator unroll_disable*/ for (int k = wb_free_q.size() - 1; k >= 0; k--) begin
         if (wb_free_q[k].due <= nxt && !frees[wb_free_q[k].idx]) begin
           frees[wb_free_q[k].idx] = 1'b1;
           wb_free_q.delete(k);
@@ -1263,7 +1268,7 @@ module tb_mshr;
     // The regulator model serves one offered partition per cycle, picked at random
     begin
       int cand[$];
-      for (int p = 0; p < NUM_PARTS; p++) begin
+      /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
         if (rd_valid[p] && !rd_blocked[p]) cand.push_back(p);
       end
       rd_ready <= '0;
@@ -1306,7 +1311,7 @@ module tb_mshr;
 
   always @(posedge clk) begin
     if (rst_n && debug) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
+      /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
         if (alloc_valid[b])
           $display("%0d req b%0d %s %h", cyc, b, alloc[b].kind.name(), alloc[b].addr);
         if (ans_valid[b])
@@ -1331,6 +1336,28 @@ module tb_mshr;
     end
   end
 
+  // Inputs are driven by the clocked process alone, also in reset. A second driver in the
+  // test process made the outcome depend on the simulator's process order.
+  task automatic idle_inputs();
+    alloc_valid <= '0;
+    alloc <= '0;
+    wb_free <= '0;
+    mshr_free_valid <= '0;
+    mshr_free_idx <= '0;
+    fill_ready <= '0;
+    for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= FWD_NONE;
+    same_fwd_en_r <= 1'b0;
+    same_fwd_line_r <= '0;
+    same_fwd_poison_r <= 1'b0;
+    fwd_send_valid_r <= 1'b0;
+    fwd_send_r <= '0;
+    wb_done <= 1'b0;
+    rd_ready <= '0;
+    rbeat_valid <= 1'b0;
+    rbeat <= '0;
+    cmd <= '0;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.timeout_found && u_dut.beat_record) n_rec_collision++;
@@ -1347,6 +1374,8 @@ module tb_mshr;
       hang_check();
       save_events();
       drive_next();
+    end else begin
+      idle_inputs();
     end
     cyc++;
   end
@@ -1393,34 +1422,17 @@ module tb_mshr;
 
   task automatic reset_all();
     rst_n = 1'b0;
-    alloc_valid <= '0;
-    alloc <= '0;
-    wb_free <= '0;
-    mshr_free_valid <= '0;
-    mshr_free_idx <= '0;
-    fill_ready <= '0;
-    for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= FWD_NONE;
-    same_fwd_en_r <= 1'b0;
-    same_fwd_line_r <= '0;
-    same_fwd_poison_r <= 1'b0;
-    fwd_send_valid_r <= 1'b0;
-    fwd_send_r <= '0;
-    wb_done <= 1'b0;
-    rd_ready <= '0;
-    rbeat_valid <= 1'b0;
-    rbeat <= '0;
-    cmd <= '0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       m_busy[i]  = 1'b0;
       m_phase[i] = P_IDLE;
       m_gen[i]   = 0;
-      for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
+      /*verilator unroll_disable*/ for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
     end
-    for (int e = 0; e < NUM_WB; e++) begin
+    /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++) begin
       w_busy[e]  = 1'b0;
       w_maint[e] = 1'b0;
     end
-    for (int i = 0; i < NUM_MSHR; i++) m_rec_valid[i] = 1'b0;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) m_rec_valid[i] = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       free_q[b].delete();
       dir_valid[b] = 1'b0;
@@ -1524,14 +1536,14 @@ module tb_mshr;
   function automatic int wb_busy_count();
     int n;
     n = 0;
-    for (int e = 0; e < NUM_WB; e++) if (w_busy[e]) n++;
+    /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++) if (w_busy[e]) n++;
     return n;
   endfunction
 
   function automatic int model_busy_count();
     int n;
     n = 0;
-    for (int i = 0; i < NUM_MSHR; i++) if (m_busy[i]) n++;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) if (m_busy[i]) n++;
     return n;
   endfunction
 
@@ -1611,7 +1623,7 @@ module tb_mshr;
     r_pct = 100;
     hold_new = 1'b1;
     tag = 1000;
-    for (int round = 0; round < 6; round++) begin
+    /*verilator unroll_disable*/ for (int round = 0; round < 6; round++) begin
       int m0;
       int g0;
       int late;
@@ -1633,7 +1645,7 @@ module tb_mshr;
       if (n_to_model != to_before + 1) fail("the held read did not time out");
       mk = -1;
       gk = -1;
-      for (int k = 0; k < 40 && mk != m0; k++) begin
+      /*verilator unroll_disable*/ for (int k = 0; k < 40 && mk != m0; k++) begin
         request(0, miss_req(0, tag++, ALLOC_MISS), a);
         if (a.ans != ANS_GRANT) continue;
         mk = int'(a.mref.idx);
@@ -1664,7 +1676,8 @@ module tb_mshr;
       end
       wait_idle(m0, 400);
       repeat (3) @(negedge clk);
-      for (int g = 0; g < 8; g++) if (m_orphan[m0][g]) fail("orphan left after the late response");
+      /*verilator unroll_disable*/ for (int g = 0; g < 8; g++)
+      if (m_orphan[m0][g]) fail("orphan left after the late response");
     end
     if (n_late_beats < 12) fail($sformatf("only %0d late beats", n_late_beats));
     drain();
@@ -1952,7 +1965,7 @@ module tb_mshr;
     fwd_before = n_fill_fwd_poison;
     fwd_w = '{0, 100, 0, 0};
     fwd_poison_pct = 100;
-    for (int k = 0; k < 8; k++) begin
+    /*verilator unroll_disable*/ for (int k = 0; k < 8; k++) begin
       request(k % NUM_BANKS, miss_req(k % NUM_BANKS, 3100 + k, ALLOC_MISS), a);
       if (a.ans != ANS_GRANT) fail("forwarded miss not granted");
       else wait_idle(int'(a.mref.idx), 500);
@@ -2078,7 +2091,7 @@ module tb_mshr;
     cfg.table_active[1].wb_rsv = 4'(rsv1);
     wb_hold = 1'b1;
     repeat (3) @(negedge clk);
-    for (int k = 0; k < NUM_WB - 1; k++) begin
+    /*verilator unroll_disable*/ for (int k = 0; k < NUM_WB - 1; k++) begin
       part_t p;
       p = (rsv0 + rsv1 == 0) ? 3'd2 : (k < rsv0) ? 3'd0 : 3'd1;
       request(k % NUM_BANKS, port_wb_req(k % NUM_BANKS, tag_base + k, p), a);
@@ -2095,7 +2108,7 @@ module tb_mshr;
     fwd_w = '{100, 0, 0, 0};
     err_pct = 0;
     poison_pct = 0;
-    for (int round = 0; round < 2; round++) begin
+    /*verilator unroll_disable*/ for (int round = 0; round < 2; round++) begin
       // Reserved partitions, then no reservations at all
       if (round == 0) fill_wb(8, 7, 5000);
       else fill_wb(0, 0, 6000);
@@ -2129,7 +2142,7 @@ module tb_mshr;
       end
 
       // A port request and a maintenance writeback in one cycle, in every bank order
-      for (int trial = 0; trial < 8; trial++) begin
+      /*verilator unroll_disable*/ for (int trial = 0; trial < 8; trial++) begin
         int bp;
         int bm;
         bp = trial % NUM_BANKS;
@@ -2197,7 +2210,7 @@ module tb_mshr;
            n_err_model,
            n_ambig
            ));
-    for (int i = 0; i < NUM_MSHR; i++) begin
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_rec_valid[i]) fail($sformatf("record of MSHR %0d without its fill", i));
     end
     $display("records: resp %0d poison %0d timeout %0d, maintenance grants %0d", rec_count(

@@ -120,7 +120,7 @@ class gyb_axi_txn;
     bit [LINE_ADDR_W-1:0] line;
     lines.delete();
     beat_line.delete();
-    for (int unsigned i = 0; i < beats(); i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < beats(); i++) begin
       beat_bytes(i, lo, hi);
       line = lo[ADDR_W-1:OFFSET_W];
       if (lines.size() == 0 || lines[lines.size()-1] != line) lines.push_back(line);

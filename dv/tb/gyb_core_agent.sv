@@ -311,7 +311,7 @@ module gyb_core_agent
   // RESPONSE WATCHDOG
   always @(posedge i_clk) begin
     if (i_rst_n && cycle % 1024 == 0) begin
-      for (int k = 0; k < NUM_IDS; k++) begin
+      /*verilator unroll_disable*/ for (int k = 0; k < NUM_IDS; k++) begin
         if (rd_out[k].size() > 0 && !rd_out[k][0].stalled && cycle - rd_out[k][0].t_accept > rsp_timeout) begin
           rd_out[k][0].stalled = 1'b1;
           tb_error({rd_out[k][0].describe(), ": no response"});

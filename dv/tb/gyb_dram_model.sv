@@ -146,7 +146,7 @@ module gyb_dram_model
     if (e.resp != 2'b00 || e.drop || e.late) ref_model.mark_line_err(e.line());
 
     // Data is taken at AR; a late response carries inverted data so that it cannot pass as good
-    for (int unsigned i = 0; i <= e.len; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i <= e.len; i++) begin
       e.data.push_back(e.late ? ~read_word(e.word(i)) : read_word(e.word(i)));
       e.poison.push_back(dram_poison.exists(e.word(i)) ? dram_poison[e.word(i)] : 1'b0);
     end
@@ -189,10 +189,11 @@ module gyb_dram_model
   function automatic void apply_write(gyb_dram_req e);
     bit [DRAM_WORD_W-1:0] w;
     bit [M_DATA_W-1:0] d;
-    for (int unsigned i = 0; i <= e.len; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i <= e.len; i++) begin
       w = e.word(i);
       d = read_word(w);
-      for (int unsigned b = 0; b < M_STRB_W; b++) if (e.strb[i][b]) d[8*b+:8] = e.data[i][8*b+:8];
+      /*verilator unroll_disable*/ for (int unsigned b = 0; b < M_STRB_W; b++)
+      if (e.strb[i][b]) d[8*b+:8] = e.data[i][8*b+:8];
       dram_mem[w] = d;
       dram_poison[w] = e.poison[i];
     end
@@ -211,7 +212,7 @@ module gyb_dram_model
       e = aw_q.pop_front();
       if (last_at != int'(e.len))
         tb_error($sformatf("DRAM WLAST on beat %0d of a %0d-beat write", last_at, e.len + 1));
-      for (int k = 0; k <= last_at; k++) begin
+      /*verilator unroll_disable*/ for (int k = 0; k <= last_at; k++) begin
         e.data.push_back(w_data.pop_front());
         e.strb.push_back(w_strb.pop_front());
         e.poison.push_back(w_user.pop_front());
@@ -249,7 +250,8 @@ module gyb_dram_model
     foreach (q[k]) begin
       if (q[k].drop || q[k].ready_at > cycle) continue;
       older_same_id = 1'b0;
-      for (int j = 0; j < k; j++) if (!q[j].drop && q[j].id == q[k].id) older_same_id = 1'b1;
+      /*verilator unroll_disable*/ for (int j = 0; j < k; j++)
+      if (!q[j].drop && q[j].id == q[k].id) older_same_id = 1'b1;
       if (older_same_id) continue;
       cand.push_back(q[k]);
       if (!dram_reorder) break;

@@ -117,7 +117,7 @@ task automatic err_drain(bit full, output int unsigned popped);
   err_entry_t e;
   popped = 0;
   err_read(ERR_LOG_STATUS, status);
-  for (int unsigned n = 0; n < int'(status[3:0]); n++) begin
+  /*verilator unroll_disable*/ for (int unsigned n = 0; n < int'(status[3:0]); n++) begin
     err_read(ERR_LOG_HEAD0, head);
     err_read(ERR_LOG_ADDR_LO, lo);
     hi = '0;
@@ -149,7 +149,7 @@ endtask
 // Index of the first entry from 'from' on with this kind and place, -1 when none
 function automatic int err_find(int unsigned from, int unsigned kind, int unsigned bank,
                                 int unsigned set, int unsigned way, int word = -1);
-  for (int unsigned i = from; i < err_entries.size(); i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = from; i < err_entries.size(); i++) begin
     if (err_entries[i].kind != kind || err_entries[i].bank != bank) continue;
     if (err_entries[i].set != set || err_entries[i].way != way) continue;
     if (word >= 0 && err_entries[i].word != word) continue;
@@ -159,7 +159,7 @@ function automatic int err_find(int unsigned from, int unsigned kind, int unsign
 endfunction
 
 function automatic int err_find_addr(int unsigned from, int unsigned kind, bit [ADDR_W-1:0] addr);
-  for (int unsigned i = from; i < err_entries.size(); i++)
+  /*verilator unroll_disable*/ for (int unsigned i = from; i < err_entries.size(); i++)
   if (err_entries[i].kind == kind && err_entries[i].addr == addr) return int'(i);
   return -1;
 endfunction
@@ -176,10 +176,10 @@ task automatic err_expect_log(string what, int unsigned kinds[$], int unsigned b
   err_drain(1'b1, popped);
   if (popped != kinds.size()) begin
     tb_error($sformatf("%s: %0d log entries, expected %0d", what, popped, kinds.size()));
-    for (int unsigned i = from; i < err_entries.size(); i++)
+    /*verilator unroll_disable*/ for (int unsigned i = from; i < err_entries.size(); i++)
     tb_info($sformatf("  entry %s", err_entry_text(err_entries[i])));
   end
-  for (int unsigned i = 0; i < popped && i < kinds.size(); i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < popped && i < kinds.size(); i++) begin
     bit tag_unreadable;
     e = err_entries[from+i];
     // An unreadable tag may leave the address unknown
@@ -256,7 +256,7 @@ longint unsigned err_scrub_handshakes;
 
 always @(posedge i_clk) begin
   if (err_count_iops) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       if (gyb_tb_top.u_dut.err_iop_valid[b] && gyb_tb_top.u_dut.err_iop_ready[b]) begin
         err_iop_handshakes++;
         if (gyb_tb_top.u_dut.err_iop[b].op == OP_SCRUB) err_scrub_handshakes++;

@@ -64,7 +64,7 @@ class gyb_policy;
   task sample ();
     longint unsigned h;
     longint unsigned m;
-    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
       if (p > best_effort_part) break;
       regs.read_counter(p, 0, h);
       regs.read_counter(p, 1, m);
@@ -117,7 +117,7 @@ class gyb_policy;
     wb_count = 0;
     regs.set_partition(0, 1'b0, 8'h00, SET_W, pool_mask(), 0, 0, ok);
     if (!ok) return;
-    for (int unsigned c = 0; c < NUM_CRIT; c++) begin
+    /*verilator unroll_disable*/ for (int unsigned c = 0; c < NUM_CRIT; c++) begin
       regs.set_partition(crit_part[c], 1'b0, level_base(level[c]), level_size(level[c]), crit_mask(
                          c, level[c]), CRIT_MSHR_RSV, CRIT_WB_RSV, ok);
       if (!ok) return;
@@ -130,7 +130,7 @@ class gyb_policy;
     if (!ok) return;
     commits++;
     wb_total += wb_count;
-    for (int unsigned c = 0; c < NUM_CRIT; c++)
+    /*verilator unroll_disable*/ for (int unsigned c = 0; c < NUM_CRIT; c++)
       maint.check_active(crit_part[c], 1'b0, level_base(level[c]), level_size(level[c]), crit_mask(
                          c, level[c]));
     maint.check_active(0, 1'b0, 8'h00, SET_W, pool_mask());
@@ -141,7 +141,7 @@ class gyb_policy;
   function void update_model();
     int unsigned owner;
     int unsigned c;
-    for (int unsigned k = 0; k < NUM_CRIT; k++)
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < NUM_CRIT; k++)
     model.set_private(crit_part[k], level_base(level[k]), level_size(level[k]), crit_mask(
                       k, level[k]));
     foreach (model.way_valid[b, s, w]) begin

@@ -65,7 +65,7 @@ class gyb_ref_model;
     last_seq.delete();
     base_mem.delete();
     foreach (dram_mem[k]) begin
-      for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
         a = {k, 5'(i)};
         base_mem[a] = dram_mem[k][8*i+:8];
       end
@@ -87,7 +87,7 @@ class gyb_ref_model;
 
   // Lost write data: the line's bytes are no longer known
   function void mark_line_unknown(bit [LINE_ADDR_W-1:0] line);
-    for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
     err_line[line] = 1'b1;
   endfunction
 
@@ -114,9 +114,9 @@ class gyb_ref_model;
     if (t.expect_err) return;
     lines_accessed += t.lines.size();
     audit_slave_write(t);
-    for (int unsigned i = 0; i < t.beats(); i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
-      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
         if (t.wstrb[i][a[3:0]]) begin
           // The order between ports is free while both writes are in flight
           if (busy.exists(
@@ -142,10 +142,10 @@ class gyb_ref_model;
     if (t.expect_err) return;
     must_any = 1'b0;
     if (t.pred_valid) foreach (t.pred_err[k]) must_any |= (t.pred_err[k] == RSP_SLVERR);
-    for (int unsigned i = 0; i < t.beats(); i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
       line_rsp = t.pred_valid ? t.pred_err[t.beat_line[i]] : RSP_OKAY;
-      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
         if (t.wstrb[i][a[3:0]]) begin
           if (busy.exists(a) && busy[a] > 0) busy[a] = busy[a] - 1;
           if (busy_port.exists({2'(t.port), a}) && busy_port[{2'(t.port), a}] > 0)
@@ -178,9 +178,9 @@ class gyb_ref_model;
     bit stable;
     if (t.expect_err) return;
     lines_accessed += t.lines.size();
-    for (int unsigned i = 0; i < t.beats(); i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
-      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
         stable = !(busy.exists(a) && busy[a] > 0) && !unknown.exists(a) &&
             !(changed_at.exists(a) && changed_at[a] == now);
         t.rd_stable[a] = stable;
@@ -209,7 +209,7 @@ class gyb_ref_model;
     end
     if (line_rsp == RSP_SLVERR)
       return $sformatf("beat %0d answered OKAY, expected SLVERR (poisoned or lost line)", i);
-    for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+    /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
       if (t.rd_stable[a] && epoch_now(a) == t.rd_epoch[a] && !unknown.exists(a)) begin
         want = expect_byte(a);
         bytes_checked++;
@@ -254,7 +254,7 @@ class gyb_ref_model;
     int unsigned node;
     bit dir;
     node = 0;
-    for (int level = 0; level < 4; level++) begin
+    /*verilator unroll_disable*/ for (int level = 0; level < 4; level++) begin
       dir = way[3-level];
       plru[bank][set][node] = ~dir;
       node = 2 * node + 1 + dir;
@@ -271,11 +271,11 @@ class gyb_ref_model;
     node = 0;
     lo   = 0;
     span = NUM_WAYS;
-    for (int level = 0; level < 4; level++) begin
+    /*verilator unroll_disable*/ for (int level = 0; level < 4; level++) begin
       left_has  = 1'b0;
       right_has = 1'b0;
-      for (int unsigned w = lo; w < lo + span / 2; w++) left_has |= mask[w];
-      for (int unsigned w = lo + span / 2; w < lo + span; w++) right_has |= mask[w];
+      /*verilator unroll_disable*/ for (int unsigned w = lo; w < lo + span / 2; w++) left_has |= mask[w];
+      /*verilator unroll_disable*/ for (int unsigned w = lo + span / 2; w < lo + span; w++) right_has |= mask[w];
       if (left_has && !right_has) dir = 1'b0;
       else if (right_has && !left_has) dir = 1'b1;
       else dir = plru[bank][set][node];
@@ -294,7 +294,7 @@ class gyb_ref_model;
     bank = int'(line[BANK_W-1:0]);
     set  = translate(p, line);
     last_rsp = RSP_OKAY;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       if (way_valid[bank][set][w] && way_line[bank][set][w] == line) begin
         // A write covering all 64 bytes clears poison, a partial write keeps it
         if (wr) begin
@@ -315,7 +315,7 @@ class gyb_ref_model;
       return 1'b0;
     end
     victim = -1;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+    /*verilator unroll_disable*/ for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (way_mask[p][w] && !way_valid[bank][set][w]) victim = w;
     end
     if (victim < 0) victim = plru_victim(bank, set, way_mask[p]);
@@ -341,10 +341,10 @@ class gyb_ref_model;
     bit [ADDR_W-1:0] hi;
     bit [LINE_BYTES-1:0] covered;
     covered = '0;
-    for (int unsigned i = 0; i < t.beats(); i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
       if (t.beat_line[i] != k) continue;
       t.beat_bytes(i, lo, hi);
-      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++)
+      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++)
       if (t.wstrb[i][a[3:0]]) covered[a[OFFSET_W-1:0]] = 1'b1;
     end
     return &covered;
@@ -414,7 +414,7 @@ class gyb_ref_model;
     way_valid[bank][set][way] = 1'b0;
     if (!way_dirty[bank][set][way]) return 1'b0;
     line = way_line[bank][set][way];
-    for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
     m = lost_mask_of(set, way);
     if (lost_idx[bank].size() == LOST_RECS) begin
       lost_overflow[bank] = 1'b1;
@@ -429,7 +429,7 @@ class gyb_ref_model;
   function void line_from_dram(bit [LINE_ADDR_W-1:0] line);
     bit [DRAM_WORD_W-1:0] w;
     bit [ADDR_W-1:0] a;
-    for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) begin
       a = {line, 6'(i)};
       w = a[ADDR_W-1:5];
       mem[a] = dram_mem.exists(w) ? dram_mem[w][8*a[4:0]+:8] : dram_init_byte(a);
@@ -441,7 +441,7 @@ class gyb_ref_model;
   function int find_way(bit [LINE_ADDR_W-1:0] line, int unsigned set);
     int unsigned bank;
     bank = int'(line[BANK_W-1:0]);
-    for (int unsigned w = 0; w < NUM_WAYS; w++)
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++)
     if (way_valid[bank][set][w] && way_line[bank][set][w] == line) return int'(w);
     return -1;
   endfunction

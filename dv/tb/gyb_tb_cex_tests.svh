@@ -109,7 +109,7 @@ endfunction
 // A lost dirty line reads back as DRAM holds it
 function automatic void cx_model_from_dram(bit [ADDR_W-1:0] line_a);
   bit [ADDR_W-1:0] a;
-  for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) begin
     a = {line_a[ADDR_W-1:OFFSET_W], 6'(i)};
     ref_model.mem[a] = cx_dram_byte(a);
   end
@@ -183,7 +183,7 @@ task automatic cx_log_find(bit [15:0] kinds, int unsigned bank, int unsigned set
     n = ERR_LOG_DEPTH;
   end
   found = 1'b0;
-  for (int unsigned i = 0; i < n; i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
     regs.read_ok(CX_LOG_HEAD0, head);
     tb_info($sformatf(
             "%s: log kind %0d bank %0d set %02h way %0d word %0d part %0d",
@@ -232,7 +232,7 @@ task automatic cx_lost_expect(int unsigned bank, bit [SET_W-1:0] mask, bit [SET_
   if (status[16+bank]) tb_error($sformatf("%s: LOST_STATUS %08h shows overflow", what, status));
   valid = 0;
   matching = 0;
-  for (int unsigned r = 0; r < LOST_RECS; r++) begin
+  /*verilator unroll_disable*/ for (int unsigned r = 0; r < LOST_RECS; r++) begin
     regs.read_ok(CX_LOST_REC + APB_ADDR_W'(4 * (LOST_RECS * bank + r)), rec);
     if (rec[31]) begin
       valid++;
@@ -261,7 +261,7 @@ task automatic cx_lost_clear(int unsigned bank, string what);
   regs.read_ok(CX_LOST_STATUS, status);
   if (status[4*bank+:4] != 4'd0 || status[16+bank])
     tb_error($sformatf("%s: LOST_STATUS %08h after LOST_CLEAR of bank %0d", what, status, bank));
-  for (int unsigned r = 0; r < LOST_RECS; r++) begin
+  /*verilator unroll_disable*/ for (int unsigned r = 0; r < LOST_RECS; r++) begin
     regs.read_ok(CX_LOST_REC + APB_ADDR_W'(4 * (LOST_RECS * bank + r)), rec);
     if (rec[31])
       tb_error($sformatf("%s: record %0d of bank %0d valid after LOST_CLEAR", what, r, bank));
@@ -294,8 +294,8 @@ task automatic test_cex_fwd_gap();
   want_misses = 0;
   trial = 0;
   // kind 0: two read misses; 1: read miss then partial write miss; 2: two reads of one line
-  for (int unsigned kind = 0; kind < 3; kind++) begin
-    for (int unsigned d = 0; d < 10; d++) begin
+  /*verilator unroll_disable*/ for (int unsigned kind = 0; kind < 3; kind++) begin
+    /*verilator unroll_disable*/ for (int unsigned d = 0; d < 10; d++) begin
       bank = trial % NUM_BANKS;
       xa   = line_addr(8000 + 2 * trial, 16 + trial, bank);
       ya   = (kind == 2) ? xa : line_addr(8001 + 2 * trial, 16 + trial, bank);
@@ -494,7 +494,7 @@ task automatic test_tag_dbe_pending();
   int unsigned bank = 2;
   int unsigned set_idx = 8'h50;
   cx_start();
-  for (int unsigned k = 0; k < 2; k++) begin
+  /*verilator unroll_disable*/ for (int unsigned k = 0; k < 2; k++) begin
     lines.push_back(line_addr(9000 + k, set_idx, bank));
     void'(cx_issue(0, 1'b0, lines[k], 0));
     wait_idle(50_000, "ways 0 and 1");
@@ -573,7 +573,7 @@ task automatic test_lost_dirty_retire();
   cx_expect_slverr(t, "read of the lost line");
 
   // Both of partition 1's ways retired, so it uses the pool's set 91 in this bank
-  for (int unsigned way = 0; way < 2; way++) begin
+  /*verilator unroll_disable*/ for (int unsigned way = 0; way < 2; way++) begin
     cx_maint.command(gyb_maint_regs::SCOPE_RETIRE, gyb_maint_regs::OP_RETIRE, '0, 0, way,
                      4'(1 << bank), wb, ok);
     if (!ok) begin
@@ -638,8 +638,9 @@ task automatic test_lost_line_domain();
   require_checks(64);
 endtask
 
-// Second review row 4: a read finds a double-bit error in a clean line while another port
-// writes a whole word of it. Both are turned back, the recheck invalidates the line and both miss.
+// A read finds a double-bit error in a clean line while another port writes a whole word of it.
+// The recheck invalidates the line; the first request to look up again misses and the other hits
+// the line that miss installs.
 task automatic test_dbe_clean_write_race();
   gyb_axi_txn rd;
   gyb_axi_txn wr;
@@ -653,7 +654,7 @@ task automatic test_dbe_clean_write_race();
   bit ok;
   cx_start();
   trials = 0;
-  for (int unsigned d = 0; d < 6; d++) begin
+  /*verilator unroll_disable*/ for (int unsigned d = 0; d < 6; d++) begin
     bank = d % NUM_BANKS;
     set_idx = 8'h70 + d;
     what = $sformatf("offset %0d", d);
@@ -668,8 +669,14 @@ task automatic test_dbe_clean_write_race();
     rd = cx_issue(0, 1'b0, xa, 0, 0);
     wr = cx_issue_part(1, xa + 28, 2, 0, d);
     wait_idle(50_000, "read and word write");
-    cx_expect(rd, 1'b0, {what, ": read of the damaged line"});
-    cx_expect(wr, 1'b0, {what, ": write of word 7"});
+    // Which of the two misses is free; nothing else uses the set
+    if (rd.done && rd.ruser.size() > 0 && rd.ruser[0]) begin
+      cx_expect(rd, 1'b1, {what, ": read of the damaged line, after the write's miss"});
+      cx_expect(wr, 1'b0, {what, ": write of word 7, before the read"});
+    end else begin
+      cx_expect(rd, 1'b0, {what, ": read of the damaged line"});
+      cx_expect(wr, 1'b1, {what, ": write of word 7, after the read's miss"});
+    end
     cx_log_find(16'(1) << ERR_DATA_INVAL, bank, set_idx, 0, what);
 
     // The new word 7 over DRAM's data
@@ -711,7 +718,7 @@ task automatic test_dbe_dirty_victim();
   m.set_private(0, 8'h00, 8, 16'h000F);
   va = line_addr(6500, set_idx, bank);
   cx_seq(m, 0, 1'b1, va, 0, "dirty line");
-  for (int unsigned k = 1; k < 4; k++)
+  /*verilator unroll_disable*/ for (int unsigned k = 1; k < 4; k++)
     cx_seq(m, 0, 1'b0, line_addr(6500 + k, set_idx, bank), 0, "fill");
   if (m.plru_victim(bank, set_idx, 16'h000F) != 0)
     tb_error("model: the dirty line in way 0 is not the next victim");
@@ -720,11 +727,13 @@ task automatic test_dbe_dirty_victim();
 
   // Evicted by the next miss
   cx_seq(m, 1, 1'b0, line_addr(6510, set_idx, bank), 0, "evicting miss");
-  for (int unsigned i = 0; i < 5000 && (audit_line_writes(va) == 0 || dram_wr_out != 0); i++)
+  /*verilator unroll_disable*/ for (
+      int unsigned i = 0; i < 5000 && (audit_line_writes(va) == 0 || dram_wr_out != 0); i++
+  )
     clocks(1);
   if (audit_line_writes(va) != 1)
     tb_error($sformatf("dirty victim written to DRAM %0d times", audit_line_writes(va)));
-  for (int unsigned i = 0; i < LINE_BYTES / 32; i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES / 32; i++) begin
     word = DRAM_WORD_W'(va[ADDR_W-1:5] + DRAM_WORD_W'(i));
     if (!dram_poison.exists(word) || !dram_poison[word])
       tb_error($sformatf("DRAM beat %0d of the victim written without WUSER poison", i));
@@ -769,7 +778,7 @@ task automatic test_scrub_partial_write();
   if (!ok) return;
 
   // 64 hot lines in ways 0 to 3 of four sets per bank, 8 cold lines in way 0
-  for (int unsigned b = 0; b < NUM_BANKS; b++)
+  /*verilator unroll_disable*/ for (int unsigned b = 0; b < NUM_BANKS; b++)
     for (int unsigned s = 0; s < 4; s++)
       for (int unsigned way = 0; way < 4; way++) begin
         hot.push_back(line_addr(2000 + 16 * b + 4 * s + way, 8'h80 + s, b));
@@ -790,7 +799,7 @@ task automatic test_scrub_partial_write();
 
   // Hot lines: byte writes from three ports for longer than a scrub pass, while single-bit
   // errors land in the same words
-  for (int unsigned p = 1; p < NUM_PORTS; p++)
+  /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++)
     for (int unsigned i = 0; i < 900; i++) begin
       k = stim.rng.below(hot.size());
       w = stim.rng.below(WORDS_PER_LINE);
@@ -824,7 +833,7 @@ task automatic test_scrub_partial_write();
   tb_info($sformatf("CE_COUNT %0d", data));
   if (data < $size(cold))
     tb_error($sformatf("CE_COUNT %0d, expected at least the %0d cold errors", data, $size(cold)));
-  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+  /*verilator unroll_disable*/ for (int unsigned b = 0; b < NUM_BANKS; b++) begin
     regs.read_ok(CX_CORR_COUNT + APB_ADDR_W'(4 * (NUM_WAYS * b)), data);
     if (data[15:0] < 2)
       tb_error($sformatf(

@@ -231,7 +231,7 @@ task automatic test_err_inject_regs();
       ) != 1 || data[16+:NUM_BANKS] != '0 || (data & ~(32'hF << (4 * B))) != '0)
     tb_error($sformatf("LOST_STATUS reads %08h with one record in bank %0d", data, B));
   valid_recs = 0;
-  for (int unsigned r = 0; r < LOST_RECS; r++) begin
+  /*verilator unroll_disable*/ for (int unsigned r = 0; r < LOST_RECS; r++) begin
     err_read(ERR_LOST_REC + APB_ADDR_W'(4 * (4 * B + r)), data);
     if (!data[31]) continue;
     valid_recs++;
@@ -278,7 +278,7 @@ task automatic err_evict(bit [ADDR_W-1:0] a, int unsigned tag0);
   int unsigned set;
   bank = a[OFFSET_W+:BANK_W];
   set  = a[OFFSET_W+BANK_W+:SET_W];
-  for (int unsigned i = 0; i < 3 * NUM_WAYS && err_way_of(a) >= 0; i++)
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < 3 * NUM_WAYS && err_way_of(a) >= 0; i++)
     err_issue(1, stim.line(1'b0, line_addr(tag0 + i, set, bank), 20 + i % 8, 0));
   if (err_way_of(a) >= 0) tb_error("model never evicted the line");
 endtask
@@ -416,7 +416,7 @@ task automatic test_err_fill_poison();
   ref_model.set_private(3, 8'h00, SET_W, '1);
   c = line_addr(2400, 8'h11, B);
   d = line_addr(2401, 8'h12, B);
-  for (int unsigned i = 0; i < 2; i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < 2; i++) begin
     word = c[ADDR_W-1:5] + DRAM_WORD_W'(i);
     dram_poison[word] = 1'b1;
     word = d[ADDR_W-1:5] + DRAM_WORD_W'(i);
@@ -486,6 +486,14 @@ task automatic scrub_window(int unsigned cycles, output real share);
   share = 100.0 * real'(err_scrub_handshakes) / real'(cycles * NUM_BANKS);
 endtask
 
+// A line of t lies in (bank, set)
+function automatic bit scrub_touches(gyb_axi_txn t, int unsigned bank, bit [SET_W-1:0] set);
+  t.compute_lines();
+  foreach (t.lines[k])
+  if (t.lines[k][BANK_W-1:0] == BANK_W'(bank) && t.lines[k][BANK_W+:SET_W] == set) return 1'b1;
+  return 1'b0;
+endfunction
+
 task automatic test_scrub_rate();
   bit ok;
   real share;
@@ -522,12 +530,21 @@ task automatic test_scrub_rate();
   if (err_scrub_handshakes != 0)
     tb_error($sformatf("%0d scrub probes with the interval at 0", err_scrub_handshakes));
 
-  // Four ports of traffic at the default interval, sharing sets, so no outcome is predicted
+  // Four ports of traffic at the default interval, sharing sets, so no outcome is predicted. The
+  // two sets that take the injected errors stay empty, so their victims are the lowest ways.
   ref_model.clear_private();
   err_write(ERR_SCRUB_INTERVAL, 32'd64, ok);
-  for (int unsigned p = 0; p < NUM_PORTS; p++)
-    for (int unsigned i = 0; i < 1000; i++)
-      push(p, stim.random_in(stim.rng.chance(50), port_base(p), 65536, stim.rng.below(8), 0));
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
+    for (int unsigned i = 0; i < 1000; i++) begin
+      do begin
+        t = stim.random_in(stim.rng.chance(50), port_base(p), 65536, stim.rng.below(8), 0);
+      end while (scrub_touches(
+          t, 0, 8'h21
+      ) || scrub_touches(
+          t, 2, 8'h22
+      ));
+      push(p, t);
+    end
   clocks(2000);
   scrub_window(10_000, share);
   measure("scrub_share", share, 2.0, 1'b1);
@@ -543,13 +560,15 @@ task automatic test_scrub_rate();
   err_issue(0, stim.line(1'b0, e, 2, 0));
   w  = err_way_of(a);
   we = err_way_of(e);
+  if (w != 0 || we != 0)
+    tb_error($sformatf("lines placed in ways %0d and %0d of empty sets", w, we));
   err_drain(1'b1, popped);
   from = err_entries.size();
   err_inject(0, 8'h21, w, 9, 1'b0, TAG_CW_W'(1) << 12, ok);
   err_inject(2, 8'h22, we, 4, 1'b0, TAG_CW_W'(3) << 30, ok);
   ref_model.flip_data_double(2, 8'h22, we);
   err_write(ERR_SCRUB_INTERVAL, 32'd2, ok);
-  for (int unsigned k = 0; k < 40; k++) begin
+  /*verilator unroll_disable*/ for (int unsigned k = 0; k < 40; k++) begin
     clocks(1000);
     err_drain(1'b1, popped);
   end
@@ -628,7 +647,7 @@ endfunction
 function automatic gyb_axi_txn rate_txn(int unsigned p);
   gyb_axi_txn t;
   bit clear;
-  for (int tries = 0; tries < 20; tries++) begin
+  /*verilator unroll_disable*/ for (int tries = 0; tries < 20; tries++) begin
     t = stim.random_in(
         stim.rng.chance(
             50
@@ -655,7 +674,7 @@ endfunction
 task automatic rate_service();
   gyb_axi_txn  t;
   int unsigned popped;
-  for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
     if (!rate_feed || rate_paused[p] || port_q[p].size() >= 2) continue;
     t = rate_txn(p);
     if (t != null) push(p, t);
@@ -685,7 +704,7 @@ task automatic rate_single();
   bit ok;
   bit found;
   found = 1'b0;
-  for (int tries = 0; tries < 64 && !found; tries++) begin
+  /*verilator unroll_disable*/ for (int tries = 0; tries < 64 && !found; tries++) begin
     p = stim.rng.below(NUM_PORTS);
     b = stim.rng.below(NUM_BANKS);
     s = p * RATE_SETS + stim.rng.below(RATE_SETS);
@@ -733,13 +752,13 @@ task automatic rate_double();
   rate_paused[p] = 1'b1;
   rate_wait_port(p);
   found = 1'b0;
-  for (int tries = 0; tries < 64 && !found; tries++) begin
+  /*verilator unroll_disable*/ for (int tries = 0; tries < 64 && !found; tries++) begin
     b = stim.rng.below(NUM_BANKS);
     s = p * RATE_SETS + stim.rng.below(RATE_SETS);
     if (rate_quarantine.exists(rate_key(b, s)) || rate_double_set.exists(rate_key(b, s))) continue;
     tag = stim.rng.chance(50);
     valid_ways.delete();
-    for (int unsigned k = 0; k < NUM_WAYS; k++)
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < NUM_WAYS; k++)
     if (ref_model.way_valid[b][s][k] && !ref_model.way_poison[b][s][k]) valid_ways.push_back(k);
     if (!tag && valid_ways.size() == 0) continue;
     if (tag && valid_ways.size() > 0 && stim.rng.chance(75))
@@ -822,7 +841,7 @@ task automatic test_err_rate();
   rate_tag_singles = 0;
   rate_left = 0;
   foreach (rate_paused[p]) rate_paused[p] = 1'b0;
-  for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
     port_ordered[p] = 1'b1;
     port_max_out[p] = 4;
     port_rready_pct[p] = 70 + stim.rng.below(31);

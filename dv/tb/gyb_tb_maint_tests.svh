@@ -21,7 +21,7 @@ endfunction
 // Invalidation discarded the cached copy, so the line reads as DRAM holds it
 function automatic void model_discard(bit [ADDR_W-1:0] line_a);
   bit [ADDR_W-1:0] a;
-  for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) begin
     a = {line_a[ADDR_W-1:OFFSET_W], 6'(i)};
     ref_model.mem[a] = dram_byte(a);
   end
@@ -50,7 +50,7 @@ endfunction
 
 task automatic check_dram_line(bit [ADDR_W-1:0] line_a, string what);
   bit [ADDR_W-1:0] a;
-  for (int unsigned i = 0; i < LINE_BYTES; i++) begin
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) begin
     a = {line_a[ADDR_W-1:OFFSET_W], 6'(i)};
     if (byte_known(a) && dram_byte(a) != ref_model.expect_byte(a)) begin
       tb_error($sformatf(
@@ -88,7 +88,7 @@ task automatic check_dram_all(string what);
     end
   end
   foreach (dram_mem[w]) begin
-    for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
       a = {w, 5'(i)};
       if (ref_model.mem.exists(a) || !byte_known(a)) continue;
       compared++;
@@ -130,7 +130,7 @@ task automatic clean_all(string what, output int unsigned total);
   int unsigned wb;
   bit ok;
   total = 0;
-  for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+  /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++) begin
     maint.command(gyb_maint_regs::SCOPE_WAY, gyb_maint_regs::OP_CLEAN, '0, 0, w, '1, wb, ok);
     if (!ok) begin
       tb_error($sformatf("%s: clean of way %0d failed", what, w));
@@ -405,7 +405,7 @@ task automatic test_cmo_by_partition();
   foreach (l1[k]) read_expect(0, l1[k], 1, 1'b1, "partition 1 line untouched by partition 2");
 
   // Invalidate discards partition 1's rewritten lines and its clean ones
-  for (int unsigned k = 0; k < 4; k++) write_part(0, l1[k], 1);
+  /*verilator unroll_disable*/ for (int unsigned k = 0; k < 4; k++) write_part(0, l1[k], 1);
   wait_idle(50_000, "rewrite of partition 1");
   foreach (l1[k]) w1[k] = audit_line_writes(l1[k]);
   maint_expect(gyb_maint_regs::SCOPE_PART, gyb_maint_regs::OP_INVAL, '0, 1, 0, '1, 0,
@@ -417,7 +417,7 @@ task automatic test_cmo_by_partition();
   end
   foreach (l1[k]) read_expect(0, l1[k], 1, 1'b0, "partition 1 line after invalidate");
   foreach (r1[k]) read_expect(2, r1[k], 1, 1'b0, "partition 1 read line after invalidate");
-  for (int unsigned k = 2; k < 4; k++)
+  /*verilator unroll_disable*/ for (int unsigned k = 2; k < 4; k++)
     read_expect(1, l2[k], 2, 1'b1, "partition 2 line untouched by partition 1");
   flush_and_compare();
   require_checks(40 * 64);
@@ -485,7 +485,7 @@ task automatic test_cmo_by_way();
   read_expect(1, w2[5], 1, 1'b0, "bank 2 way 5 after clean+invalidate");
 
   // A running command refuses new commands, operands and table writes
-  for (int unsigned k = 0; k < 4; k++) write_part(3, w1[k], 1);
+  /*verilator unroll_disable*/ for (int unsigned k = 0; k < 4; k++) write_part(3, w1[k], 1);
   wait_idle(50_000, "dirty lines for a long sweep");
   regs.write_ok(gyb_maint_regs::MAINT_WAY, 32'd0, ok);
   regs.write_ok(gyb_maint_regs::MAINT_BANKS, 32'hF, ok);
@@ -600,7 +600,8 @@ task automatic test_repartition_inflight();
   port_keep_log[2] = 1'b0;
   dram_quiet("sweep writebacks");
   check_dram_line(b, "merged write swept after its fill");
-  for (int unsigned k = 0; k < 4; k++) check_dram_line(pool_line[k], "pool line in a moved way");
+  /*verilator unroll_disable*/ for (int unsigned k = 0; k < 4; k++)
+    check_dram_line(pool_line[k], "pool line in a moved way");
 
   // Nothing of the old placement survives, and bypass misses installed nothing
   read_expect(0, a, 1, 1'b0, "clean fill in a moved way");
@@ -660,7 +661,7 @@ task automatic test_retire_last_way();
 
   // The pool loses every way of bank 1
   total = 0;
-  for (int unsigned w = 1; w < NUM_WAYS; w++) begin
+  /*verilator unroll_disable*/ for (int unsigned w = 1; w < NUM_WAYS; w++) begin
     maint.command(gyb_maint_regs::SCOPE_RETIRE, gyb_maint_regs::OP_RETIRE, '0, 0, w, 4'b0010, wb,
                   ok);
     if (!ok) tb_error($sformatf("retire of way %0d failed", w));
@@ -798,26 +799,26 @@ task automatic test_repartition_policy();
   ref_model.clear_private();
   policy.update_model();
 
-  for (int unsigned c = 0; c < 2; c++) begin
+  /*verilator unroll_disable*/ for (int unsigned c = 0; c < 2; c++) begin
     port_ordered[c] = 1'b1;
     port_max_out[c] = 1;
     stim.load_trace({cases_dir, "/", crit_trace[(c+seed)%2]}, port_base(c), policy.crit_part[c],
                     PHASES * CRIT_PER_PHASE, 3, crit_stream[c]);
   end
-  for (int unsigned p = 2; p < NUM_PORTS; p++) begin
+  /*verilator unroll_disable*/ for (int unsigned p = 2; p < NUM_PORTS; p++) begin
     port_rready_pct[p] = 50 + stim.rng.below(51);
     port_bready_pct[p] = 50 + stim.rng.below(51);
     port_wvalid_pct[p] = 60 + stim.rng.below(41);
   end
 
-  for (int unsigned phase = 0; phase < PHASES; phase++) begin
+  /*verilator unroll_disable*/ for (int unsigned phase = 0; phase < PHASES; phase++) begin
     model_hits0   = ref_model.predicted_hits;
     model_misses0 = ref_model.predicted_misses;
-    for (int unsigned c = 0; c < 2; c++)
+    /*verilator unroll_disable*/ for (int unsigned c = 0; c < 2; c++)
     for (int unsigned i = 0; i < CRIT_PER_PHASE; i++)
     push(c, crit_stream[c][phase*CRIT_PER_PHASE+i]);
     // Best-effort ports keep running through the repartition that ends the phase
-    for (int unsigned p = 2; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 2; p < NUM_PORTS; p++)
     for (int unsigned i = 0; i < BE_PER_PHASE; i++) push(p, be_txn(p, 48));
     start = cycle;
     while (port_q[0].size() + port_outstanding[0] + port_q[1].size() + port_outstanding[1] > 0)
@@ -845,7 +846,7 @@ task automatic test_repartition_policy();
     if (total_outstanding() == 0)
       tb_info($sformatf("phase %0d: best-effort traffic ended before the repartition", phase));
     policy.decide();
-    for (int unsigned p = 2; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 2; p < NUM_PORTS; p++)
     for (int unsigned i = 0; i < BE_AT_COMMIT; i++) push(p, be_txn(p, 4));
     policy.apply(ok, wb);
     if (!ok) return;

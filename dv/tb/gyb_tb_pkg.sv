@@ -31,7 +31,8 @@ package gyb_tb_pkg;
 
   function automatic bit [M_DATA_W-1:0] dram_init_word(bit [DRAM_WORD_W-1:0] word);
     bit [M_DATA_W-1:0] d;
-    for (int unsigned i = 0; i < M_DATA_W / 8; i++) d[8*i+:8] = dram_init_byte({word, 5'(i)});
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < M_DATA_W / 8; i++)
+    d[8*i+:8] = dram_init_byte({word, 5'(i)});
     return d;
   endfunction
 

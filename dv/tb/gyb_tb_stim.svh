@@ -16,12 +16,13 @@ class gyb_tb_stim;
     t.wdata.delete();
     t.wstrb.delete();
     partial = rng.chance(partial_pct);
-    for (int unsigned i = 0; i < t.beats(); i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
       lanes = '0;
-      for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) lanes[a[3:0]] = 1'b1;
+      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) lanes[a[3:0]] = 1'b1;
       if (partial) lanes &= S_STRB_W'(rng.next());
-      for (int unsigned k = 0; k < S_DATA_W / 64; k++) d[64*k+:64] = rng.next();
+      /*verilator unroll_disable*/ for (int unsigned k = 0; k < S_DATA_W / 64; k++)
+      d[64*k+:64] = rng.next();
       t.wdata.push_back(d);
       t.wstrb.push_back(lanes);
     end

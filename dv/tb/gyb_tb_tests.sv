@@ -79,7 +79,7 @@ module gyb_tb_tests
 
   // Read back every line of a range through one port
   task automatic read_back(int unsigned p, bit [ADDR_W-1:0] base, int unsigned bytes);
-    for (int unsigned off = 0; off < bytes; off += 256)
+    /*verilator unroll_disable*/ for (int unsigned off = 0; off < bytes; off += 256)
       push(p, stim.make(1'b0, base + ADDR_W'(off), 16, 4, 2'b01, off / 256 % 4, 0));
   endtask
 
@@ -123,7 +123,7 @@ module gyb_tb_tests
     if (data != 32'h1000) tb_error($sformatf("RD_TIMEOUT reads %08h after reset", data));
     regs.read_ok(gyb_reg_layer::WR_TIMEOUT, data);
     if (data != 32'h1000) tb_error($sformatf("WR_TIMEOUT reads %08h after reset", data));
-    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
       regs.read_ok(gyb_reg_layer::ACTIVE_BASE + APB_ADDR_W'(16 * p), data);
       if (data != 32'h0001_0800)
         tb_error($sformatf("active REGION %0d reads %08h after reset", p, data));
@@ -142,11 +142,12 @@ module gyb_tb_tests
     clocks(INIT_CYCLES + 8);
     regs.read_ok(gyb_reg_layer::STATUS, data);
     if (!data[0]) tb_error("STATUS shows tag init still running");
-    for (int unsigned p = 0; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       for (int unsigned i = 0; i < 40; i++)
         push(p, stim.random_in(stim.rng.chance(50), port_base(p), 16384, stim.rng.below(8), 0));
     wait_idle(200_000, "traffic");
-    for (int unsigned p = 0; p < NUM_PORTS; p++) read_back(p, port_base(p), 16384);
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
+      read_back(p, port_base(p), 16384);
     wait_idle(200_000, "read back");
     require_checks(4 * 16384);
   endtask
@@ -204,8 +205,8 @@ module gyb_tb_tests
     gyb_axi_txn t;
     do_reset();
     foreach (lines[k]) lines[k] = port_base(0) + ADDR_W'(k * 'h1_0000);
-    for (int unsigned i = 0; i < 150; i++) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 150; i++) begin
+      /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         a = lines[stim.rng.below(2)];
         if (stim.rng.chance(50)) begin
           if (stim.rng.chance(50))
@@ -223,7 +224,7 @@ module gyb_tb_tests
       end
     end
     wait_idle(400_000, "same line traffic");
-    for (int unsigned p = 0; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       foreach (lines[k]) push(p, stim.line(1'b0, lines[k], 9, 0));
     wait_idle(20_000, "read back");
     require_checks(1000);
@@ -232,8 +233,8 @@ module gyb_tb_tests
   task automatic test_read_write_same_line();
     gyb_axi_txn t;
     do_reset();
-    for (int unsigned i = 0; i < 300; i++) begin
-      for (int unsigned p = 0; p < 2; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 300; i++) begin
+      /*verilator unroll_disable*/ for (int unsigned p = 0; p < 2; p++) begin
         t = stim.random_in(
             stim.rng.chance(
                 50
@@ -262,7 +263,7 @@ module gyb_tb_tests
   task automatic test_same_set_race();
     gyb_axi_txn t;
     do_reset();
-    for (int unsigned k = 0; k < 64; k++) begin
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 64; k++) begin
       push(0, stim.line(1'b0, line_addr(100 + k, k, k % 4), 1, 0));
       t = stim.make(1'b1, line_addr(200 + k, k, k % 4) + ADDR_W'(4 * int'(k % 16)), 1, 2, 2'b01, 2,
                     0);
@@ -271,16 +272,16 @@ module gyb_tb_tests
     wait_idle(100_000, "same set misses");
 
     // A victim read by another port while a miss claims it
-    for (int unsigned w = 0; w < NUM_WAYS; w++)
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++)
       push(2, stim.line(1'b1, line_addr(300 + w, 77, 1), 3, 0));
     wait_idle(50_000, "set fill");
-    for (int unsigned r = 0; r < 8; r++) begin
+    /*verilator unroll_disable*/ for (int unsigned r = 0; r < 8; r++) begin
       push(0, stim.line(1'b0, line_addr(400 + r, 77, 1), 1, 0));
-      for (int unsigned w = 0; w < NUM_WAYS; w++)
+      /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++)
       push(1, stim.line(1'b0, line_addr(300 + w, 77, 1), 4, 0));
     end
     wait_idle(100_000, "victim race");
-    for (int unsigned k = 0; k < 64; k++) begin
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 64; k++) begin
       push(2, stim.line(1'b0, line_addr(100 + k, k, k % 4), 5, 0));
       push(3, stim.line(1'b0, line_addr(200 + k, k, k % 4), 5, 0));
     end
@@ -292,12 +293,12 @@ module gyb_tb_tests
     int unsigned wr0;
     gyb_axi_txn  t;
     do_reset();
-    for (int unsigned i = 0; i < 20; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 20; i++)
       for (int unsigned b = 0; b < NUM_BANKS; b++)
         push(b, stim.line(1'b1, line_addr(500 + i, 5, b), 1, 0));
     wait_idle(100_000, "dirty fill");
     wr0 = dram_wr_count;
-    for (int unsigned i = 0; i < 4; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 4; i++)
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         t = stim.make(1'b1, line_addr(600 + i, 5, b), 1, 4, 2'b01, 2, 0);
         push(b, t);
@@ -306,7 +307,7 @@ module gyb_tb_tests
     if (dram_wr_count - wr0 < 4 * NUM_BANKS)
       tb_error($sformatf(
                "only %0d writebacks for %0d dirty evictions", dram_wr_count - wr0, 4 * NUM_BANKS));
-    for (int unsigned i = 0; i < 24; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 24; i++)
       for (int unsigned b = 0; b < NUM_BANKS; b++)
         push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(i < 20 ? 500 + i : 580 + i, 5, b), 3, 0
              ));
@@ -317,12 +318,12 @@ module gyb_tb_tests
   task automatic test_park_wake_race();
     gyb_axi_txn t;
     do_reset();
-    for (int unsigned i = 0; i < 48; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 48; i++)
       push(0, stim.line(1'b0, line_addr(700 + i / 3, i / 3, 1 + i % 3), i % 8, 0));
     wait_idle(50_000, "warm");
     port_rready_pct[0] = 25;
-    for (int unsigned k = 0; k < 40; k++) begin
-      for (int unsigned i = 0; i < 6; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 40; k++) begin
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < 6; i++) begin
         int unsigned j;
         j = stim.rng.below(48);
         push(0, stim.line(1'b0, line_addr(700 + j / 3, j / 3, 1 + j % 3), 8 + i, 0));
@@ -344,10 +345,10 @@ module gyb_tb_tests
     do_reset();
     dram_lat_min = 300;
     dram_lat_max = 400;
-    for (int unsigned p = 1; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++)
       for (int unsigned i = 0; i < 40; i++)
         push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
-    for (int unsigned k = 0; k < 16; k++) begin
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 16; k++) begin
       t = stim.make(1'b1, port_base(0) + ADDR_W'(k * 'h1000), 2, 4, 2'b01, 5, 0);
       t.delay = (k == 0) ? 60 : 0;
       push(0, t);
@@ -356,7 +357,7 @@ module gyb_tb_tests
     wait_idle(200_000, "same id writes");
     dram_lat_min = 20;
     dram_lat_max = 40;
-    for (int unsigned k = 0; k < 16; k++)
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 16; k++)
       push(0, stim.line(1'b0, port_base(0) + ADDR_W'(k * 'h1000), 1, 0));
     wait_idle(50_000, "read back");
     require_checks(16 * 48);
@@ -375,7 +376,7 @@ module gyb_tb_tests
     longint unsigned model_hits0;
     longint unsigned model_misses0;
     bit ok;
-    for (int run = 0; run < 2; run++) begin
+    /*verilator unroll_disable*/ for (int run = 0; run < 2; run++) begin
       do_reset();
       model_hits0   = ref_model.predicted_hits;
       model_misses0 = ref_model.predicted_misses;
@@ -390,7 +391,7 @@ module gyb_tb_tests
       port_log[0].delete();
       if (run == 0) begin
         stim.load_trace({cases_dir, "/task_control.trc"}, port_base(0), part, count, 3, stream);
-        for (int unsigned p = 1; p < NUM_PORTS; p++)
+        /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++)
         stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), 0, 4 * count, 0, noise[p]);
       end
       if (slow_dram && run == 1) begin
@@ -402,7 +403,7 @@ module gyb_tb_tests
         for (int unsigned p = 1; p < NUM_PORTS; p++)
         foreach (noise[p][k]) push(p, noise[p][k].clone());
       while (port_q[0].size() > 0 || port_outstanding[0] > 0) clocks(64);
-      for (int unsigned p = 1; p < NUM_PORTS; p++) port_q[p].delete();
+      /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++) port_q[p].delete();
       wait_idle(200_000, "isolation run");
       regs.read_counter(part, 0, hits);
       regs.read_counter(part, 1, misses);
@@ -468,14 +469,14 @@ module gyb_tb_tests
     end
     dram_lat_min = 200;
     dram_lat_max = 200;
-    for (int unsigned k = 0; k < 16; k++) begin
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 16; k++) begin
       push(1, stim.line(1'b0, line_addr(900 + k, k, k % 4), 1, 2));
       t = stim.line(1'b1, line_addr(900 + k, k, k % 4), 2, 0);
       t.delay = 20;
       push(0, t);
     end
     wait_idle(100_000, "full writes over a second mapping");
-    for (int unsigned k = 0; k < 16; k++)
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 16; k++)
       push(0, stim.line(1'b0, line_addr(900 + k, k, k % 4), 3, 0));
     wait_idle(100_000, "read back through the writer's mapping");
     require_checks(16 * 64);
@@ -489,9 +490,9 @@ module gyb_tb_tests
     dram_lat_max = 57;
     dram_reorder = 1'b0;
     dram_interleave = 1'b0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_max_out[p] = 8;
-      for (int unsigned i = 0; i < 200; i++)
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < 200; i++)
       push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 16, 0));
     end
     while (dram_r_lines < 200) clocks(1);
@@ -518,9 +519,11 @@ module gyb_tb_tests
     dram_late_wr_line[a[ADDR_W-1:OFFSET_W]] = 1'b1;
     dram_late_cycles = 6000;
     push(0, stim.line(1'b1, a, 1, 0));
-    for (int unsigned w = 0; w < 20; w++) push(0, stim.line(1'b1, line_addr(1100 + w, 9, 2), 1, 0));
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < 20; w++)
+      push(0, stim.line(1'b1, line_addr(1100 + w, 9, 2), 1, 0));
     push(0, stim.line(1'b1, a, 1, 0));
-    for (int unsigned w = 0; w < 20; w++) push(0, stim.line(1'b1, line_addr(1200 + w, 9, 2), 1, 0));
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < 20; w++)
+      push(0, stim.line(1'b1, line_addr(1200 + w, 9, 2), 1, 0));
     push(0, stim.line(1'b0, a, 2, 0));
     wait_idle(100_000, "late writeback");
     clocks(8000);
@@ -538,16 +541,16 @@ module gyb_tb_tests
       return;
     end
     dram_late_cycles = 3000;
-    for (int unsigned k = 0; k < 8; k++) begin
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 8; k++) begin
       a = line_addr(1300 + k, 12, k % 4);
       dram_late_rd_line[a[ADDR_W-1:OFFSET_W]] = 1'b1;
       push(0, stim.line(1'b0, a, k, 0));
     end
-    for (int unsigned i = 0; i < 200; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 200; i++)
       push(1, stim.make(1'b0, port_base(1) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
     wait_idle(100_000, "timed-out reads and reuse");
     clocks(4000);
-    for (int unsigned k = 0; k < 8; k++)
+    /*verilator unroll_disable*/ for (int unsigned k = 0; k < 8; k++)
       push(0, stim.line(1'b0, line_addr(1300 + k, 12, k % 4), k, 0));
     read_back(2, port_base(1), 200 * 256);
     wait_idle(100_000, "read back");
@@ -568,7 +571,7 @@ module gyb_tb_tests
     dram_drop_rd_pm = 1000;
     dram_faults_spare_predicted = 1'b0;
     // Every read of this phase times out or finds no usable MSHR, so each answers SLVERR
-    for (int unsigned i = 0; i < 300; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 300; i++) begin
       ref_model.mark_line_err(LINE_ADDR_W'((port_base(0) + ADDR_W'(i * 64)) >> OFFSET_W));
       push(0, stim.line(1'b0, port_base(0) + ADDR_W'(i * 64), i % 16, 0));
     end
@@ -585,7 +588,7 @@ module gyb_tb_tests
     clocks(4);
     regs.read_ok(gyb_reg_layer::MSHR_UNUSABLE, data);
     if (data != '0) tb_error($sformatf("MSHR_UNUSABLE reads %08h after the release", data));
-    for (int unsigned i = 0; i < 64; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 64; i++)
       push(0, stim.line(1'b0, port_base(0) + ADDR_W'('h10_0000 + i * 64), i % 16, 0));
     wait_idle(50_000, "reads after release");
     require_checks(64 * 64);
@@ -596,8 +599,8 @@ module gyb_tb_tests
     bit slverr;
     gyb_axi_txn t;
     do_reset();
-    for (int unsigned round = 0; round < 3; round++) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned round = 0; round < 3; round++) begin
+      /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       for (int unsigned i = 0; i < 60; i++)
       push(p, stim.random_in(stim.rng.chance(50), port_base(p), 32768, stim.rng.below(8), 0));
       clocks(INIT_CYCLES + 300 + stim.rng.below(2000));
@@ -606,7 +609,7 @@ module gyb_tb_tests
       foreach (port_q[p]) port_q[p].delete();
       clocks(1 + stim.rng.below(4));
       // First cycle after reset: an access on every port and on APB
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         t = stim.line(1'b0, port_base(p), 0, 0);
         push(p, t);
       end
@@ -616,7 +619,8 @@ module gyb_tb_tests
       host.read(12'h000, data, slverr);
       wait_idle(100_000, "traffic after reset");
     end
-    for (int unsigned p = 0; p < NUM_PORTS; p++) read_back(p, port_base(p), 32768);
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
+      read_back(p, port_base(p), 32768);
     wait_idle(100_000, "read back");
     require_checks(4 * 32768);
   endtask
@@ -628,13 +632,13 @@ module gyb_tb_tests
     int unsigned n;
     do_reset();
     predict_pool();
-    for (int unsigned i = 0; i < 64; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 64; i++)
       push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
     wait_idle(50_000, "warm");
     port_max_out[0]  = 1;
     port_keep_log[0] = 1'b1;
     port_log[0].delete();
-    for (int unsigned i = 0; i < 64; i++)
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 64; i++)
       push(0, stim.line(1'b0, line_addr(1400 + i / 4, i / 4, i % 4), i % 8, 0));
     wait_idle(50_000, "unloaded hits");
     worst = 0;
@@ -644,18 +648,18 @@ module gyb_tb_tests
     measure("hit_latency_unloaded_cycles", real'(worst), 12.0, 1'b1);
 
     // Four ports on bank 0, one read in flight each
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_max_out[p]  = 1;
       port_keep_log[p] = 1'b1;
       port_log[p].delete();
-      for (int unsigned i = 0; i < 64; i++)
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < 64; i++)
       push(p, stim.line(1'b0, line_addr(1400 + (i % 16), i % 16, 0), i % 8, 0));
     end
     wait_idle(50_000, "one-bank hits");
     worst = 0;
     sum = 0.0;
     n = 0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       foreach (port_log[p][k]) begin
         t = port_log[p][k];
         if (t.t_first - t.t_accept > worst) worst = t.t_first - t.t_accept;
@@ -672,22 +676,22 @@ module gyb_tb_tests
     longint unsigned bytes;
     do_reset();
     predict_pool();
-    for (int unsigned p = 0; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       for (int unsigned i = 0; i < 16; i++)
         push(p, stim.make(1'b0, port_base(p) + ADDR_W'(i * 256), 16, 4, 2'b01, i % 8, 0));
     wait_idle(50_000, "warm");
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_max_out[p]  = 8;
       port_keep_log[p] = 1'b1;
       port_log[p].delete();
-      for (int unsigned i = 0; i < 200; i++)
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < 200; i++)
       push(p, stim.make(1'b0, port_base(p) + ADDR_W'(int'(i % 16) * 256), 16, 4, 2'b01, i % 8, 0));
     end
     clocks(200);
     c0 = cycle;
     clocks(2000);
     bytes = 0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++)
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       foreach (port_log[p][k])
         if (port_log[p][k].t_first >= c0 && port_log[p][k].t_done < c0 + 2000) bytes += 256;
     measure("hit_bandwidth_bytes_per_cycle", real'(bytes) / 2000.0, 0.8 * 64.0, 1'b0);
@@ -697,22 +701,22 @@ module gyb_tb_tests
 
   task automatic test_victim_refused();
     do_reset();
-    for (int unsigned s = 0; s < 8; s++)
+    /*verilator unroll_disable*/ for (int unsigned s = 0; s < 8; s++)
       for (int unsigned w = 0; w < NUM_WAYS; w++)
         for (int unsigned b = 0; b < NUM_BANKS; b++)
           push(b, stim.line(1'b1, line_addr(1500 + w, 40 + s, b), w % 4, 0));
     wait_idle(200_000, "dirty sets");
     dram_hold_b = 1'b1;
-    for (int unsigned s = 0; s < 8; s++)
+    /*verilator unroll_disable*/ for (int unsigned s = 0; s < 8; s++)
       for (int unsigned b = 0; b < NUM_BANKS; b++)
         push(b, stim.line(1'b1, line_addr(1600 + s, 40 + s, b), 4, 0));
     clocks(3000);
     dram_hold_b = 1'b0;
     wait_idle(100_000, "evictions after held responses");
-    for (int unsigned s = 0; s < 8; s++)
+    /*verilator unroll_disable*/ for (int unsigned s = 0; s < 8; s++)
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         push((b + 2) % NUM_PORTS, stim.line(1'b0, line_addr(1600 + s, 40 + s, b), 5, 0));
-        for (int unsigned w = 0; w < NUM_WAYS; w++)
+        /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++)
         push((b + 1) % NUM_PORTS, stim.line(1'b0, line_addr(1500 + w, 40 + s, b), 6, 0));
       end
     wait_idle(200_000, "read back");
@@ -734,7 +738,7 @@ module gyb_tb_tests
     dram_ready_pct = 60 + stim.rng.below(41);
     dram_slverr_pm = 3;
     dram_decerr_pm = 2;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_rready_pct[p] = 40 + stim.rng.below(61);
       port_bready_pct[p] = 40 + stim.rng.below(61);
       port_wvalid_pct[p] = 50 + stim.rng.below(51);
@@ -742,7 +746,7 @@ module gyb_tb_tests
       stim.load_trace({cases_dir, "/", traces[(p+seed)%4]}, port_base(p), 0, 300, 4, stream);
       foreach (stream[k]) push(p, stream[k]);
       // Shared window touched by every port
-      for (int unsigned i = 0; i < 60; i++) begin
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < 60; i++) begin
         t = stim.random_in(stim.rng.chance(40), PORT_BASE - 'h4000, 'h4000, stim.rng.below(64), 0);
         t.delay = stim.rng.below(20);
         port_q[p].insert(stim.rng.below(port_q[p].size() + 1), t);
@@ -761,7 +765,8 @@ module gyb_tb_tests
     gyb_ref_model m;
     m = new();
     m.set_private(1, 8'h00, 0, 16'h000F);
-    for (int unsigned w = 0; w < 4; w++) void'(m.lookup(1, LINE_ADDR_W'(w) << (BANK_W + SET_W)));
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < 4; w++)
+    void'(m.lookup(1, LINE_ADDR_W'(w) << (BANK_W + SET_W)));
     m.plru[0][0] = '0;
     if (m.plru_victim(0, 0, 16'h000F) != 0) tb_error("model PLRU: first victim is not way 0");
     m.plru_touch(0, 0, 0);

@@ -80,13 +80,20 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   to free, and one before a freed MSHR is granted again), so 32 MSHRs keep about 30 reads in
   flight, not 32. Two attempts were made (0.434, then 0.468 before the allocation path was
   retimed).
-- Four top-level error tests fail and are listed as known failures in dv/tests.list:
-  test_err_poison (a 16-byte write to a poisoned line answers SLVERR instead of being applied
-  with OKAY), test_scrub_rate (a double-bit error injected into word 4 of a clean line is not
-  reported by the scrubber, and the next read hits with OKAY), test_dbe_clean_write_race (a
-  partial write that meets a clean line with a double-bit error is applied as a hit instead of
-  being turned back, so the line is poisoned and both reads answer SLVERR instead of refetching)
-  and test_err_rate_s4 (a read hits where the reference model predicts a miss; not yet traced).
+- test_err_rate_s4 fails and is listed as a known failure in dv/tests.list. On seed 4, port 0
+  accepts a 232-beat INCR read (its third line request is to bank 1), then a two-beat WRAP write
+  and a WRAP read that also reach bank 1 set 0x04. Replaying the specification's PLRU rule in
+  acceptance order predicts that a later read of line 0x0200120440 misses; the design answers it
+  as a hit. Every observed outcome in that set fits only if the write or the second read reached
+  bank 1 before the first read's third line request, which the specification's ordering rule
+  (requests reach each bank in acceptance order; only a read may pass a write whose data is
+  incomplete) does not allow. Not yet traced inside the port slice. The reference model also
+  does not cover a read passing an incomplete write, because every test that predicts writes
+  keeps each port ordered.
+- The port slice's unit bench drives some inputs both from its test process and its clocked
+  process (the same two-driver race that was found and removed from the MSHR unit's bench),
+  so its result can depend on Verilator's loop unrolling; its build also takes about five
+  minutes because of that unrolling.
 - A DRAM error response on a write loses the written data: the error is logged and counted, but
   later reads of the line return what DRAM holds, with OKAY. The architecture accepts this.
 - Error handling details that the tests do not reach: a single-bit error found by the same op as
