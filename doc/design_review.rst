@@ -166,8 +166,7 @@ settle them are in the interface specification.
      - fixed: the read is retried and a set-holding recheck op re-reads the line, invalidating it
        if still clean and poisoning it if dirty; a partial write that meets the error is retried
        too, so it never lands on the damaged line
-     - test_dbe_clean_write_race (fails: the write is
-       applied instead of turned back; a known issue)
+     - test_dbe_clean_write_race (passes)
    * - 5
      - A region is enlarged without moving its ways. A dirty line stays in a set that its address
        no longer translates to, so later reads miss and return stale DRAM data, and the old copy
@@ -188,8 +187,8 @@ Error handling tests
 ====================
 
 The requirements' error targets and corner cases that no review row names are covered by these
-tests. test_err_poison, test_scrub_rate and test_err_rate_s4 fail and are listed as known
-issues; the others pass.
+tests. test_err_rate_s4 fails and is listed as a known issue (a port's requests reach a bank
+out of acceptance order); the others pass.
 
 .. list-table::
    :header-rows: 1

@@ -64,17 +64,17 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| hit latency, unloaded | at most 12 cycles | 11 cycles | `make test T=test_hit_latency` |
+| hit latency, unloaded | at most 12 cycles | 12 cycles (11 before the error unit was added; the extra cycle is not traced) | `make test T=test_hit_latency` |
 | hit latency, four ports on one bank | at most 20 cycles | 14 cycles | `make test T=test_hit_latency` |
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
-| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.462 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
+| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.464 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
 | error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 3 (about 600,000 words and 600 single-bit flips each); seed 4 fails (known issue) | `make test T=test_err_rate` |
-| scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic (the same test's detection check fails, see known issues) | `make test T=test_scrub_rate` |
+| scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
 
 ## Known issues
 
-- Miss bandwidth is 0.462 lines per cycle against one line per two cycles
+- Miss bandwidth is 0.464 lines per cycle against one line per two cycles
   (`make test T=test_miss_bandwidth`). An MSHR lives about 68 cycles with the 58-cycle DRAM
   model (two cycles to AR, one for the second beat, one to offer the fill, four from fill grant
   to free, and one before a freed MSHR is granted again), so 32 MSHRs keep about 30 reads in
@@ -129,9 +129,12 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 - The MSHR unit's top file, rtl/gyb_mshr.sv, is about 940 lines, past the 600-line split rule.
 - The Murphi models were written alongside the RTL, not before it. They check safety and
   deadlock but not livelock.
-- CI takes far longer than its ten-minute aim on two cores: lint and tests took 27 minutes on
-  two cores (most of it the top-level testbench's C++ build), and the mutant rows take about
-  30 seconds each, so a full `.ci/run` takes about 45 minutes there.
+- CI takes far longer than its ten-minute aim. The last full `.ci/run` took 32 minutes on eight
+  cores and 122 CPU minutes, so two cores need about an hour; the top-level bench's C++ build
+  (about seven minutes on eight cores) and the rebuild of a unit bench for each mutant row
+  dominate. After that run the bank and port unit benches were set to compile without C++
+  optimization (their tests run for seconds), which cut each of their builds on two cores from
+  about five minutes to about one; the full run has not been timed on two cores since.
 
 ## Layout
 
