@@ -129,12 +129,11 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 - The MSHR unit's top file, rtl/gyb_mshr.sv, is about 940 lines, past the 600-line split rule.
 - The Murphi models were written alongside the RTL, not before it. They check safety and
   deadlock but not livelock.
-- CI takes far longer than its ten-minute aim. The last full `.ci/run` took 32 minutes on eight
-  cores and 122 CPU minutes, so two cores need about an hour; the top-level bench's C++ build
-  (about seven minutes on eight cores) and the rebuild of a unit bench for each mutant row
-  dominate. After that run the bank and port unit benches were set to compile without C++
-  optimization (their tests run for seconds), which cut each of their builds on two cores from
-  about five minutes to about one; the full run has not been timed on two cores since.
+- CI takes far longer than its ten-minute aim. The last full `.ci/run` took 20 minutes on eight
+  cores and 77 CPU minutes, so two cores need about 40 minutes (not measured there); the
+  top-level bench's C++ build (about seven minutes on eight cores) and the rebuild of a unit
+  bench for each mutant row dominate. The bank and port unit benches compile without C++
+  optimization, as their tests run for seconds.
 
 ## Layout
 
