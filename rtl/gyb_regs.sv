@@ -275,9 +275,7 @@ module gyb_regs
                            SEL_MAINT_BANKS, SEL_EREG};
     commit_go = wdata[COMMIT_GO] & wstrb[0];
     locked = i_pwrite & i_maint_status.busy &
-        ((sel inside {SEL_SHADOW, SEL_POOL_ID, SEL_MAINT_CMD, SEL_MAINT_ADDR_LO,
-                      SEL_MAINT_ADDR_HI, SEL_MAINT_PART, SEL_MAINT_WAY, SEL_MAINT_BANKS}) |
-         ((sel == SEL_COMMIT) & commit_go));
+        ((lockable & (sel != SEL_COMMIT)) | ((sel == SEL_COMMIT) & commit_go));
     err = (sel == SEL_NONE) | (i_pwrite & ~writable) | locked |
         (i_pwrite & (sel == SEL_COMMIT) & commit_go & check_fail) |
         (i_pwrite & (sel == SEL_MAINT_CMD) & wstrb[0] & ~maint_cmd_ok);
