@@ -31,10 +31,11 @@ module gyb_bank
 
 
   // PIPELINE REGISTERS
-  // Each stage carries the whole op and decision; the last stages read only part of them.
+  // B1 and B2 carry the whole op. From B3 on a stage keeps only what B3 and B4 read, and the
+  // tag writes of an op travel as one entry and a mask of emptied ways.
   /* verilator lint_off UNUSEDSIGNAL */
-  bank_op_t                       b4_op_r;
-  ctl_t                           b4_ctl_r;
+  op_late_t                       b4_op_r;
+  ctl_late_t                      b4_ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           b1_valid_r;
   logic                           b2_valid_r;
@@ -42,12 +43,8 @@ module gyb_bank
   logic                           b4_valid_r;
   bank_op_t                       b1_op_r;
   bank_op_t                       b2_op_r;
-  bank_op_t                       b3_op_r;
-  ctl_t                           b3_ctl_r;
-  way_mask_t                      b3_wmask_r;
-  way_mask_t                      b4_wmask_r;
-  tag_set_t                       b3_post_r;
-  tag_set_t                       b4_post_r;
+  op_late_t                       b3_op_r;
+  ctl_late_t                      b3_ctl_r;
 
   // B0 TAG READ
   tag_set_t                       ram_entry;
@@ -85,7 +82,9 @@ module gyb_bank
       .i_we            (tag_we),
       .i_wset          (fwd4.set),
       .i_wmask         (tag_wmask),
-      .i_wentry        (fwd4.entry),
+      .i_wway          (fwd4.way),
+      .i_went_on       (fwd4.ent_on),
+      .i_went          (fwd4.ent),
       .i_raw_we        (inj_tag_we4),
       .i_raw_wway      (b4_ctl_r.way),
       .i_raw_wentry    (b4_inj_raw_r)
@@ -137,7 +136,10 @@ module gyb_bank
   logic       lu_inj_young;
   logic       lu_inj_fwd;
   tag_data_t  lu_inj_entry;
+  // The turn-back flags of the decision are read only in B2.
+  /* verilator lint_off UNUSEDSIGNAL */
   ctl_t       lk_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
   way_mask_t  lk_wmask;
   tag_set_t   lk_post;
   logic       lk_alloc_valid;
@@ -164,7 +166,7 @@ module gyb_bank
       .i_claim_set         (b3_op_r.set),
       .i_claim_tag         (line_tag(b3_op_r.addr)),
       .i_claim_vic_valid   (b3_ctl_r.vic_valid),
-      .i_claim_vic_tag     (b3_ctl_r.vic_tag),
+      .i_claim_vic_tag     (b3_ctl_r.line_tag),
       .i_stage_free        (stage_free),
       .i_retired           (i_mctx.retired),
       .i_lost              (lost_hit),
@@ -230,17 +232,70 @@ module gyb_bank
 
   assign local_insert = b2_valid_r && (lk_ctl.tag_err.kind == ERR_TAG_LOST);
 
+  // B2 TO B3
+  // The victim, the written-back line and the checked line share the line fields. A claimed
+  // way never also takes an unconditional entry, so the claim entry is the op's one entry.
+  op_late_t  op2;
+  ctl_late_t ctl2;
+  logic      other_line2;
+
+  assign other_line2 = (lk_ctl.act == ACT_ALLOC) || (lk_ctl.act == ACT_WBACK);
+
+  always_comb begin
+    op2.op            = b2_op_r.op;
+    op2.addr          = b2_op_r.addr;
+    op2.part          = b2_op_r.part;
+    op2.set           = b2_op_r.set;
+    op2.way           = b2_op_r.way;
+    op2.port          = b2_op_r.port;
+    op2.rtag          = b2_op_r.rtag;
+    op2.replay        = b2_op_r.replay;
+    op2.full          = b2_op_r.full;
+    op2.strb          = b2_op_r.strb;
+    op2.data          = b2_op_r.data;
+    op2.mref          = b2_op_r.mref;
+    op2.poison        = b2_op_r.poison;
+    op2.resp          = b2_op_r.resp;
+    op2.prim_valid    = b2_op_r.prim_valid;
+    op2.word          = b2_op_r.word;
+    op2.target_tag    = b2_op_r.target_tag;
+    op2.flip          = b2_op_r.flip;
+    ctl2.act          = lk_ctl.act;
+    ctl2.kind         = lk_ctl.kind;
+    ctl2.way          = lk_ctl.way;
+    ctl2.is_write     = lk_ctl.is_write;
+    ctl2.hit_poison   = lk_ctl.hit_poison;
+    ctl2.vic_valid    = lk_ctl.vic_valid;
+    ctl2.vic_dirty    = lk_ctl.vic_dirty;
+    ctl2.stage_rsv    = lk_ctl.stage_rsv;
+    ctl2.touch        = lk_ctl.touch;
+    ctl2.touch_cond   = lk_ctl.touch_cond;
+    ctl2.claim        = lk_ctl.claim;
+    ctl2.rd_b3        = lk_ctl.rd_b3;
+    ctl2.wr_b3        = lk_ctl.wr_b3;
+    ctl2.merge_b5     = lk_ctl.merge_b5;
+    ctl2.tag_err      = lk_ctl.tag_err;
+    ctl2.tag_err.kept = lk_ctl.tag_err.valid && !lk_wmask[lk_ctl.tag_err.way];
+    ctl2.tag_fix_req  = lk_ctl.tag_fix_req;
+    ctl2.tag_fix_way  = lk_ctl.tag_fix_way;
+    ctl2.chk_line     = lk_ctl.chk_line;
+    ctl2.line_dirty   = lk_ctl.line_dirty;
+    ctl2.line_poison  = other_line2 ? lk_ctl.vic_poison : lk_ctl.line_poison;
+    ctl2.line_tag     = other_line2 ? lk_ctl.vic_tag : lk_ctl.line_tag;
+    ctl2.line_owner   = other_line2 ? lk_ctl.vic_owner : lk_ctl.line_owner;
+    ctl2.twr.mask     = lk_wmask;
+    ctl2.twr.way      = lk_ctl.way;
+    ctl2.twr.cond     = lk_ctl.claim;
+    ctl2.twr.ent      = lk_ctl.claim ? lk_ctl.claim_entry : lk_post[lk_ctl.way];
+  end
+
   always_ff @(posedge i_clk) begin
     b1_op_r         <= i_op;
     b2_op_r         <= b1_op_r;
-    b3_op_r         <= b2_op_r;
+    b3_op_r         <= op2;
     b4_op_r         <= b3_op_r;
-    b3_ctl_r        <= lk_ctl;
+    b3_ctl_r        <= ctl2;
     b4_ctl_r        <= b3_ctl_r;
-    b3_wmask_r      <= lk_wmask;
-    b4_wmask_r      <= b3_wmask_r;
-    b3_post_r       <= lk_post;
-    b4_post_r       <= b3_post_r;
     o_alloc         <= lk_alloc;
     o_mshr_free_idx <= b2_op_r.mref.idx;
   end
@@ -248,19 +303,20 @@ module gyb_bank
   // B3 FORWARDING
   // A miss in B3 is forwarded as if granted; its line and victim line are refused meanwhile.
   always_comb begin
-    fwd3.valid = b3_valid_r && ((b3_wmask_r != '0) || b3_ctl_r.claim);
-    fwd3.set   = b3_op_r.set;
-    fwd3.mask  = b3_wmask_r;
-    fwd3.entry = b3_post_r;
+    fwd3.valid  = b3_valid_r && ((b3_ctl_r.twr.mask != '0) || b3_ctl_r.claim);
+    fwd3.set    = b3_op_r.set;
+    fwd3.mask   = b3_ctl_r.twr.mask;
+    fwd3.way    = b3_ctl_r.twr.way;
+    fwd3.ent_on = 1'b1;
+    fwd3.ent    = b3_ctl_r.twr.ent;
     if (b3_ctl_r.claim) begin
-      fwd3.mask                = b3_wmask_r | way_bit(b3_ctl_r.way);
-      fwd3.entry[b3_ctl_r.way] = b3_ctl_r.claim_entry;
+      fwd3.mask = b3_ctl_r.twr.mask | way_bit(b3_ctl_r.way);
       // Until its answer a maintenance writeback shows its line pending, so that no younger
       // miss takes the way or drops the line as clean.
       if (b3_ctl_r.act == ACT_WBACK) begin
-        fwd3.entry[b3_ctl_r.way]         = '0;
-        fwd3.entry[b3_ctl_r.way].pending = 1'b1;
-        fwd3.entry[b3_ctl_r.way].tag     = b3_ctl_r.vic_tag;
+        fwd3.ent         = '0;
+        fwd3.ent.pending = 1'b1;
+        fwd3.ent.tag     = b3_ctl_r.line_tag;
       end
     end
     plru3.valid = b3_valid_r && b3_ctl_r.touch;
@@ -299,7 +355,7 @@ module gyb_bank
     inj_entry3 = b3_inj_entry_r;
     if (b3_inj_young_r && fwd4.valid && fwd4.mask[b3_op_r.way]) begin
       inj_fwd3   = 1'b1;
-      inj_entry3 = fwd4.entry[b3_op_r.way];
+      inj_entry3 = fwd_entry(fwd4, b3_op_r.way);
     end
     inj_raw3 = b3_inj_raw_r;
     if (inj_fwd3) begin
@@ -323,7 +379,7 @@ module gyb_bank
   logic                           b5_wr_r;
   row_t                           b5_row_r;
   word_mask_t                     b5_word_we_r;
-  line_t                          b5_wline_r;
+  line_t                          b5_line_r;
   logic                           b5_raw_r;
   logic           [WORD_CW_W-1:0] b5_raw_word_r;
 
@@ -342,7 +398,7 @@ module gyb_bank
       .i_wr5      (b5_wr_r),
       .i_row5     (b5_row_r),
       .i_word_we5 (b5_word_we_r),
-      .i_line5    (b5_wline_r),
+      .i_line5    (b5_line_r),
       .i_raw5     (b5_raw_r),
       .i_raw_word5(b5_raw_word_r)
   );
@@ -384,14 +440,16 @@ module gyb_bank
       (!b4_ctl_r.touch_cond || ((b4_ctl_r.kind == ALLOC_SECONDARY) ? park4 : grant4));
 
   // B4 TAG AND PLRU WRITE
-  // A recheck holds its set, so its late write needs no forwarding.
+  // A recheck holds its set, so its late write needs no forwarding. A refused claim leaves its
+  // way as it was, or empty when the lookup also wrote it invalid.
   always_comb begin
-    fwd4.set   = b4_op_r.set;
-    fwd4.mask  = b4_wmask_r;
-    fwd4.entry = b4_post_r;
+    fwd4.set    = b4_op_r.set;
+    fwd4.mask   = b4_ctl_r.twr.mask;
+    fwd4.way    = b4_ctl_r.twr.way;
+    fwd4.ent_on = !b4_ctl_r.twr.cond || claim4;
+    fwd4.ent    = b4_ctl_r.twr.ent;
     if (claim4) begin
-      fwd4.mask                = b4_wmask_r | way_bit(b4_ctl_r.way);
-      fwd4.entry[b4_ctl_r.way] = b4_ctl_r.claim_entry;
+      fwd4.mask = b4_ctl_r.twr.mask | way_bit(b4_ctl_r.way);
     end
     fwd4.valid       = b4_valid_r && (fwd4.mask != '0);
     plru4_spec.valid = touch4;
@@ -412,13 +470,16 @@ module gyb_bank
   assign inj_tag_we4 = b4_valid_r && (b4_op_r.op == OP_INJECT) && b4_op_r.target_tag;
   assign tag_wmask = fwd4_kept | (recheck_we4 ? way_bit(b4_ctl_r.way) : '0);
   assign tag_we = b4_valid_r && (tag_wmask != '0);
-  assign maint_poison4 = b4_ctl_r.vic_poison || (dd4 != '0);
+  assign maint_poison4 = b4_ctl_r.line_poison || (dd4 != '0);
 
   // B4 RESULT
   word_mask_t                  word_any4;
   word_mask_t                  bad_words4;
   logic                        rsp_valid4;
+  // The result line is registered apart.
+  /* verilator lint_off UNUSEDSIGNAL */
   bank_rsp_t                   rsp4;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_t                       line4;
   logic                        concl4;
   logic                        hit4;
@@ -625,18 +686,18 @@ module gyb_bank
   );
 
   // B5 REGISTERS
-  logic        b5_rsp_valid_r;
-  bank_rsp_t   b5_rsp_r;
-  line_t       b5_line_r;
-  stat_evt_t   b5_stat_r;
-  logic        b5_push_r;
-  stage_line_t b5_stage_r;
+  // A result line and a second-slot write line never meet in one op, so they share a register.
+  // The line is the last field of the result record.
+  localparam int unsigned RSP_HEAD_W = $bits(bank_rsp_t) - LINE_W;
+
+  logic                       b5_rsp_valid_r;
+  logic      [RSP_HEAD_W-1:0] b5_rsp_r;
+  stat_evt_t                  b5_stat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b5_rsp_valid_r <= 1'b0;
       b5_stat_r      <= '0;
-      b5_push_r      <= 1'b0;
       b5_wr_r        <= 1'b0;
       b5_raw_r       <= 1'b0;
       fwd5_r.valid   <= 1'b0;
@@ -649,7 +710,6 @@ module gyb_bank
       b5_stat_r.hit   <= concl4 && hit4;
       b5_stat_r.miss  <= concl4 && !hit4;
       b5_stat_r.evict <= concl4 && evict4;
-      b5_push_r       <= push4;
       b5_wr_r         <= wr4;
       b5_raw_r        <= raw4;
       fwd5_r.valid    <= fwd4.valid && (fwd4_kept != '0);
@@ -659,19 +719,21 @@ module gyb_bank
   end
 
   always_ff @(posedge i_clk) begin
-    b5_rsp_r      <= rsp4;
-    b5_line_r     <= line4;
-    b5_stage_r    <= stage4;
+    b5_rsp_r      <= rsp4[LINE_W+:RSP_HEAD_W];
+    b5_line_r     <= wr4 ? wline4 : line4;
     b5_row_r      <= {b4_op_r.set, b4_ctl_r.way};
     b5_word_we_r  <= word_we4;
-    b5_wline_r    <= wline4;
     b5_raw_word_r <= raw_word4;
     fwd5_r.set    <= fwd4.set;
     fwd5_r.mask   <= fwd4_kept;
-    fwd5_r.entry  <= fwd4.entry;
+    fwd5_r.way    <= fwd4.way;
+    fwd5_r.ent_on <= fwd4.ent_on;
+    fwd5_r.ent    <= fwd4.ent;
     fwd6_r.set    <= fwd5_r.set;
     fwd6_r.mask   <= fwd5_r.mask;
-    fwd6_r.entry  <= fwd5_r.entry;
+    fwd6_r.way    <= fwd5_r.way;
+    fwd6_r.ent_on <= fwd5_r.ent_on;
+    fwd6_r.ent    <= fwd5_r.ent;
     plru5_r.set   <= plru4.set;
     plru5_r.way   <= plru4.way;
   end
@@ -679,17 +741,17 @@ module gyb_bank
   // B5 OUTPUTS
   always_comb begin
     o_rsp_valid = b5_rsp_valid_r;
-    o_rsp       = b5_rsp_r;
-    o_rsp.data  = b5_line_r;
+    o_rsp       = bank_rsp_t'({b5_rsp_r, b5_line_r});
     o_stat      = b5_stat_r;
   end
 
   // VICTIM STAGING
+  // The victim line enters staging from the B4 decode.
   stage_line_t stage_in;
 
   always_comb begin
-    stage_in      = b5_stage_r;
-    stage_in.data = b5_line_r;
+    stage_in      = stage4;
+    stage_in.data = line4;
   end
 
   gyb_bank_stage u_stage (
@@ -698,7 +760,7 @@ module gyb_bank
       .o_free   (stage_free),
       .i_reserve(b2_valid_r && lk_ctl.stage_rsv),
       .i_release(b4_valid_r && b4_ctl_r.stage_rsv && !grant4),
-      .i_push   (b5_push_r),
+      .i_push   (push4),
       .i_line   (stage_in),
       .o_valid  (o_stage_valid),
       .o_line   (o_stage),
@@ -707,6 +769,10 @@ module gyb_bank
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic claim_in_mask2;
+
+  assign claim_in_mask2 = b2_op_r.alloc_mask[lk_ctl.way];
+
   a_no_op_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> !i_op_valid);
   a_answer_latency :
@@ -721,11 +787,14 @@ module gyb_bank
       alloc4 && (b4_ctl_r.kind inside {ALLOC_SECONDARY, ALLOC_VICPEND}) |->
       i_ans.ans != ANS_GRANT);
   a_second_slot_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b4_valid_r && wr4 |-> b4_op_r.second_slot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b4_valid_r && wr4 |-> $past(
+      b2_op_r.second_slot, 2
+  ));
   a_claim_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim4 && (b4_ctl_r.act == ACT_ALLOC) |-> b4_op_r.alloc_mask[b4_ctl_r.way]);
+      claim4 && (b4_ctl_r.act == ACT_ALLOC) |-> $past(
+      claim_in_mask2, 2
+  ));
   a_wake_only_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && o_rsp.wake |-> o_rsp.res
       inside {RES_NONE, RES_DONE});
@@ -748,8 +817,9 @@ module gyb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ue_hit4 |-> rsp4.res == RES_RETRY && !concl4 && !plru4.valid && !wr4);
   a_refused_write_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ue_write4 |-> b4_op_r.hold_set && !b4_op_r.full && !tag_wmask[b4_ctl_r.way]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ue_write4 |-> $past(
+      b2_op_r.hold_set, 2
+  ) && !b4_op_r.full && !tag_wmask[b4_ctl_r.way]);
   a_poison_write_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (act4 == ACT_HIT) && b4_ctl_r.is_write && b4_ctl_r.hit_poison |->
@@ -761,12 +831,50 @@ module gyb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b4_valid_r && (b4_op_r.op == OP_SCRUB) |-> !rsp_valid4 && !wr4 && !push4 && !touch4);
   a_late_tag_write_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (recheck_we4 || inj_tag_we4) |-> b4_op_r.hold_set && !(inj_tag_we4 && fwd4.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (recheck_we4 || inj_tag_we4) |-> $past(
+      b2_op_r.hold_set, 2
+  ) && !(inj_tag_we4 && fwd4.valid));
   a_stage_poison_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push4 && stage4.poison |=> o_err.valid);
   a_tag_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_we |-> !$isunknown(fwd4.mask));
+
+  // One record per op at a fixed distance, and no way into the pipeline but the arbiter's
+  a_record_per_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_op_valid && (i_op.op inside {OP_READ, OP_WRITE, OP_FILL}) |-> ##5 o_rsp_valid);
+  a_record_from_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> $past(
+      i_op_valid && (i_op.op inside {OP_READ, OP_WRITE, OP_FILL}), 5
+  ));
+  a_b1_from_arbiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b1_valid_r == ($past(
+      i_op_valid
+  ) && $past(
+      i_rst_n
+  )));
+  a_stage_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (b2_valid_r == $past(
+      b1_valid_r
+  )) && (b3_valid_r == $past(
+      b2_valid_r
+  )) && (b4_valid_r == $past(
+      b3_valid_r
+  )));
+  // The event order relies on the empty slot after every op with a second slot.
+  a_second_slot_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_op_valid && i_op.second_slot |-> ##2 !i_op_valid);
+  a_one_tag_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b2_valid_r |-> tag_writes_one_entry(
+      lk_wmask, lk_post, lk_ctl.way
+  ) && (!lk_ctl.claim || !lk_wmask[lk_ctl.way] || (lk_post[lk_ctl.way] == '0)));
+  a_line_register_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr4 && rsp_valid4 |-> rsp4.is_write || (rsp4.res != RES_DONE));
+  a_maint_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_maint_valid |-> !(o_maint.wb_done && o_maint.retry));
 `endif
 
 endmodule

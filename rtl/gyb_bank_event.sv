@@ -1,4 +1,4 @@
-// Error event of one bank: data errors found in B4 and the worst error of each op.
+// Error events of one bank: tag errors from B2 and data errors found in B4, one per cycle.
 module gyb_bank_event
   import gyb_pkg::*;
   import gyb_bank_pkg::*;
@@ -10,8 +10,8 @@ module gyb_bank_event
     input  logic           i_valid,
     // Only the address, set, owner and strobe fields of the op are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bank_op_t       i_op,
-    input  ctl_t           i_ctl,
+    input  op_late_t       i_op,
+    input  ctl_late_t      i_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  act_e           i_act,
     input  word_mask_t     i_double,
@@ -24,6 +24,10 @@ module gyb_bank_event
 );
 
   localparam bank_t BANK = bank_t'(BANK_INDEX);
+  // Only a write primary's fill reports two events, and the arbiter leaves the slot two cycles
+  // after it empty, so two waiting events are the most there can be.
+  localparam int unsigned SPILL = 2;
+  localparam int unsigned CANDS = SPILL + 2;
 
   word_mask_t word_any4;
 
@@ -31,10 +35,8 @@ module gyb_bank_event
 
   // DATA ERRORS
   err_evt_t   data_err4;
-  err_evt_t   err4;
   word_mask_t ue_words4;
   word_mask_t ce_words4;
-  tag_err_t   tag_err4;
 
   always_comb begin
     data_err4      = '0;
@@ -58,9 +60,9 @@ module gyb_bank_event
     end else if ((i_act == ACT_HIT) && i_ctl.is_write && (i_single != '0)) begin
       data_err4.kind = ERR_DATA_CE;
     end else if (((i_act == ACT_ALLOC) || (i_act == ACT_WBACK)) && i_vic_push) begin
-      data_err4.addr = {i_ctl.vic_tag, BANK};
+      data_err4.addr = {i_ctl.line_tag, BANK};
       if (i_act == ACT_WBACK) begin
-        data_err4.part = i_ctl.vic_owner;
+        data_err4.part = i_ctl.line_owner;
       end
       ue_words4 = i_double;
       if (i_poison) begin
@@ -106,40 +108,94 @@ module gyb_bank_event
     data_err4.valid = (data_err4.kind != ERR_NONE);
   end
 
+  // TAG ERROR
+  // An unreadable pending way that the op leaves as it is will be reported by the next lookup,
+  // so it yields to any other event.
+  err_evt_t tag_err4;
+  logic     tag_must4;
+  logic     tag_opt4;
+
   always_comb begin
-    tag_err4 = i_valid ? i_ctl.tag_err : '0;
-    err4     = data_err4;
-    if (tag_err4.valid && (err_rank(tag_err4.kind) >= err_rank(data_err4.kind))) begin
-      err4          = '0;
-      err4.valid    = 1'b1;
-      err4.kind     = tag_err4.kind;
-      err4.set      = i_op.set;
-      err4.way      = tag_err4.way;
-      err4.addr     = tag_err4.addr;
-      err4.syndrome = tag_err4.syndrome;
-      err4.part     = tag_err4.part;
+    tag_err4          = '0;
+    tag_err4.valid    = i_valid && i_ctl.tag_err.valid;
+    tag_err4.kind     = i_ctl.tag_err.kind;
+    tag_err4.set      = i_op.set;
+    tag_err4.way      = i_ctl.tag_err.way;
+    tag_err4.addr     = i_ctl.tag_err.addr;
+    tag_err4.syndrome = i_ctl.tag_err.syndrome;
+    tag_err4.part     = i_ctl.tag_err.part;
+  end
+
+  assign tag_must4 = tag_err4.valid && !i_ctl.tag_err.kept;
+  assign tag_opt4  = tag_err4.valid && i_ctl.tag_err.kept;
+
+  // ORDER
+  // Waiting events leave first, then this op's tag event, then its data event.
+  err_evt_t [SPILL-1:0] spill_r;
+  err_evt_t [SPILL-1:0] spill_nxt;
+  err_evt_t [CANDS-1:0] cand;
+  err_evt_t             out4;
+  logic                 overflow;
+
+  always_comb begin
+    int unsigned n;
+    cand[0]   = spill_r[0];
+    cand[1]   = spill_r[1];
+    cand[2]   = tag_must4 ? tag_err4 : '0;
+    cand[3]   = data_err4;
+    out4      = '0;
+    spill_nxt = '0;
+    overflow  = 1'b0;
+    n         = 0;
+    for (int unsigned c = 0; c < CANDS; c++) begin
+      if (cand[c].valid) begin
+        if (n == 0) begin
+          out4 = cand[c];
+        end else if (n <= SPILL) begin
+          spill_nxt[n-1] = cand[c];
+        end else begin
+          overflow = 1'b1;
+        end
+        n++;
+      end
     end
+    if ((n == 0) && tag_opt4) begin
+      out4 = tag_err4;
+    end
+    out4.tag_fix_req = i_valid && i_ctl.tag_fix_req;
+    out4.tag_fix_set = i_op.set;
+    out4.tag_fix_way = i_ctl.tag_fix_way;
   end
 
   // OUTPUT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_err <= '0;
+      o_err   <= '0;
+      spill_r <= '0;
     end else begin
-      o_err <= err4;
+      o_err   <= out4;
+      spill_r <= spill_nxt;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_spill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow);
   a_event_from_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err4.valid |-> i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tag_err4.valid || data_err4.valid) |-> i_valid);
   a_no_event_unread :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_err4.valid && !(i_act inside {ACT_ALLOC, ACT_WBACK}) |-> (i_double | i_single) != '0);
   a_recheck_valid_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_err4.recheck_req |-> data_err4.kind == ERR_DATA_UE);
+  a_two_events_fill_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_must4 && data_err4.valid |-> i_act == ACT_FILL);
+  a_spill_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_r[1].valid |-> spill_r[0].valid);
 `endif
 
 endmodule

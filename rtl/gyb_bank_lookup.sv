@@ -51,6 +51,7 @@ module gyb_bank_lookup
   logic is_recheck;
   logic is_correct;
   logic is_inject;
+  logic is_tagfix;
   logic first;
   logic merge;
 
@@ -62,13 +63,14 @@ module gyb_bank_lookup
   assign is_recheck = (i_op.op == OP_RECHECK);
   assign is_correct = (i_op.op == OP_CORRECT);
   assign is_inject  = (i_op.op == OP_INJECT);
+  assign is_tagfix  = (i_op.op == OP_TAGFIX);
   assign first      = !i_op.replay;
   assign merge      = i_op.prim_valid && i_op.prim_write;
 
   // TAG VIEW
   // Ways written by older ops still in B3 to B6 come from their write records, youngest
   // first. Only ways read from the array carry error flags. An injection reads raw entries
-  // and checks nothing.
+  // and checks nothing. A tag fix looks only at its own way.
   logic      [FWD_STAGES-1:0] fwd_set;
   way_mask_t                  fwd_way;
   way_mask_t                  fix;
@@ -89,12 +91,12 @@ module gyb_bank_lookup
       for (int s = FWD_STAGES - 1; s >= 0; s--) begin
         if (fwd_set[s] && i_fwd[s].mask[w]) begin
           fwd_way[w] = 1'b1;
-          fview[w]   = i_fwd[s].entry[w];
+          fview[w]   = fwd_entry(i_fwd[s], way_t'(w));
         end
       end
       view[w] = fview[w];
       fix[w]  = !fwd_way[w] && i_ram_single[w] && !is_inject;
-      dbl[w]  = !fwd_way[w] && i_ram_double[w] && !is_inject;
+      dbl[w]  = !fwd_way[w] && i_ram_double[w] && !is_inject && !is_tagfix;
       // A retired way holds nothing, and its tag errors are ignored.
       if (i_retired[w]) begin
         fix[w] = 1'b0;
@@ -115,36 +117,62 @@ module gyb_bank_lookup
   end
 
   // TAG ERROR
-  // One event per op: a lost line first, then any double-bit way, then a single-bit way, each
-  // the lowest. Only the reported unreadable way is written invalid, so that every one is
-  // reported; with several of them a port op replays.
+  // One tag event per op: a lost line first, then any double-bit way, each the lowest. Only
+  // the reported unreadable way is written invalid, so that every one is reported; with several
+  // of them a port op is turned back. Single-bit ways are rewritten by OP_TAGFIX alone, which
+  // reports the error; other ops only ask for it.
   tag_err_t  terr;
+  err_kind_e tkind;
+  way_t      tway;
   way_mask_t rep_kill;
+  logic      tag_kill;
   logic      multi;
+  logic      known;
+  set_t      known_mask;
 
   always_comb begin
-    terr      = '0;
-    terr.kind = ERR_NONE;
-    if (|lost) begin
-      terr.kind = ERR_TAG_LOST;
-      terr.way  = lowest_way(lost);
+    tkind = ERR_NONE;
+    tway  = '0;
+    if (is_tagfix) begin
+      if (fix[i_op.way]) begin
+        tkind = ERR_TAG_CE;
+        tway  = i_op.way;
+      end
+    end else if (|lost) begin
+      tkind = ERR_TAG_LOST;
+      tway  = lowest_way(lost);
     end else if (|dbl) begin
-      terr.kind = ERR_TAG_UE;
-      terr.way  = lowest_way(dbl);
-    end else if (|fix) begin
-      terr.kind = ERR_TAG_CE;
-      terr.way  = lowest_way(fix);
+      tkind = ERR_TAG_UE;
+      tway  = lowest_way(dbl);
     end
-    terr.valid    = (terr.kind != ERR_NONE);
-    terr.syndrome = i_ram_syndrome[terr.way];
-    terr.part     = (is_port || is_fill) ? i_op.part : i_ram_entry[terr.way].owner;
-    if (terr.kind == ERR_TAG_CE) begin
-      terr.addr = {i_ram_entry[terr.way].tag, BANK};
-    end
-    rep_kill = (terr.kind != ERR_TAG_CE) ? (kill & way_bit(terr.way)) : '0;
   end
 
-  assign multi = several(dbl);
+  // Domains whose regions share a set have disjoint way masks, and every line sits where its
+  // owner's domain places it. A failing way inside the lookup's own domain therefore holds a line
+  // of that domain, whose index bits under the domain's mask equal the set's. Otherwise, and for
+  // internal ops, only the bank is known.
+  assign known      = (is_port || is_fill) && i_op.alloc_mask[tway];
+  assign known_mask = known ? i_op.index_mask : '0;
+
+  always_comb begin
+    terr          = '0;
+    terr.kind     = tkind;
+    terr.way      = tway;
+    terr.valid    = (tkind != ERR_NONE);
+    terr.syndrome = i_ram_syndrome[tway];
+    if (tkind == ERR_TAG_CE) begin
+      terr.addr = {i_ram_entry[tway].tag, BANK};
+      terr.part = i_ram_entry[tway].owner;
+    end else begin
+      terr.addr[BANK_W+:SET_W] = i_op.set & known_mask;
+      terr.addr[BANK_W-1:0]    = BANK;
+      terr.part                = known ? i_op.domain : '0;
+    end
+    rep_kill = (tkind != ERR_TAG_CE) ? (kill & way_bit(tway)) : '0;
+  end
+
+  assign tag_kill = (rep_kill != '0);
+  assign multi    = several(dbl);
 
   // MATCH
   way_mask_t valid_w;
@@ -222,6 +250,7 @@ module gyb_bank_lookup
 
   // DECISION
   tag_data_t chk;
+  way_mask_t fix_left;
 
   assign chk = view[i_op.way];
 
@@ -231,9 +260,10 @@ module gyb_bank_lookup
     o_ctl.kind      = ALLOC_MISS;
     o_ctl.is_write  = is_write;
     o_ctl.tag_retry = (|fix) || multi;
+    o_ctl.tag_kill  = tag_kill;
     o_ctl.tag_err   = terr;
     o_post          = view;
-    o_wmask         = fix | rep_kill;
+    o_wmask         = rep_kill;
     o_alloc_valid   = 1'b0;
 
     if (is_fill) begin
@@ -323,16 +353,35 @@ module gyb_bank_lookup
           o_ctl.claim_entry.pending = 1'b1;
         end
       end
+      // A lookup that writes an unreadable entry invalid reads no data in the same pass, so that
+      // it reports one event.
+      if (tag_kill && o_ctl.rd_b3) begin
+        o_ctl           = '0;
+        o_ctl.act       = ACT_RETRY;
+        o_ctl.kind      = ALLOC_MISS;
+        o_ctl.is_write  = is_write;
+        o_ctl.tag_retry = (|fix) || multi;
+        o_ctl.tag_kill  = tag_kill;
+        o_ctl.tag_err   = terr;
+        o_wmask         = rep_kill;
+      end
       o_alloc_valid = (o_ctl.act == ACT_ALLOC);
+    end else if (is_tagfix) begin
+      o_ctl.way = i_op.way;
+      if (fix[i_op.way]) begin
+        o_wmask          = o_wmask | way_bit(i_op.way);
+        o_post[i_op.way] = view[i_op.way];
+      end
     end else if (is_scrub || is_recheck || is_correct || is_inject) begin
       o_ctl.way = i_op.way;
       o_ctl.line_dirty = chk.dirty;
       o_ctl.line_poison = chk.poison;
       o_ctl.line_tag = chk.tag;
       o_ctl.line_owner = chk.owner;
-      // Only a valid line's data is checked. A recheck acts only on the line it was asked
-      // about, and leaves a way with a tag single-bit error to the next read.
-      o_ctl.chk_line    = chk.valid &&
+      // Only a valid line's data is checked, and not in a pass that writes an unreadable tag
+      // invalid. A recheck acts only on the line it was asked about, and leaves a way with a
+      // tag single-bit error to the next read.
+      o_ctl.chk_line    = chk.valid && !tag_kill &&
           (is_scrub || (is_recheck && (chk.tag == tag) && !fix[i_op.way]));
       o_ctl.rd_b3 = is_correct || (is_inject && !i_op.target_tag) || o_ctl.chk_line;
       // The recheck's tag write is enabled in B4 once the data decode is known.
@@ -345,13 +394,19 @@ module gyb_bank_lookup
       end
     end
 
+    // The lowest single-bit way the op does not rewrite is left to a tag fix.
+    fix_left          = fix & ~o_wmask;
+    o_ctl.tag_fix_req = (fix_left != '0);
+    o_ctl.tag_fix_way = lowest_way(fix_left);
+
     if (!i_valid) begin
-      o_ctl.act       = ACT_NONE;
-      o_ctl.stage_rsv = 1'b0;
-      o_ctl.tag_err   = '0;
-      o_ctl.chk_line  = 1'b0;
-      o_wmask         = '0;
-      o_alloc_valid   = 1'b0;
+      o_ctl.act         = ACT_NONE;
+      o_ctl.stage_rsv   = 1'b0;
+      o_ctl.tag_err     = '0;
+      o_ctl.tag_fix_req = 1'b0;
+      o_ctl.chk_line    = 1'b0;
+      o_wmask           = '0;
+      o_alloc_valid     = 1'b0;
     end
   end
 
@@ -365,7 +420,7 @@ module gyb_bank_lookup
     for (int s = FWD_STAGES - 1; s > 0; s--) begin
       if (fwd_set[s] && i_fwd[s].mask[i_op.way]) begin
         o_inj_fwd   = 1'b1;
-        o_inj_entry = i_fwd[s].entry[i_op.way];
+        o_inj_entry = fwd_entry(i_fwd[s], i_op.way);
       end
     end
   end
@@ -401,23 +456,39 @@ module gyb_bank_lookup
       o_alloc_valid && (o_ctl.kind == ALLOC_VICPEND) |-> i_op.alloc_mask[o_ctl.way]);
   a_known_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> is_port || is_fill || (i_op.op
-      inside {OP_PROBE, OP_WBACK, OP_TINIT, OP_SCRUB, OP_RECHECK, OP_CORRECT, OP_INJECT}));
+      inside {OP_PROBE, OP_WBACK, OP_TINIT, OP_SCRUB, OP_RECHECK, OP_CORRECT, OP_INJECT, OP_TAGFIX}));
   a_fill_way_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && is_fill && i_op.install && !bad[i_op.way] |->
       view[i_op.way].pending && (view[i_op.way].tag == tag));
   a_wb_needs_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl.stage_rsv |-> i_stage_free);
-  a_replay_no_alloc :
+  a_turned_back_no_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && is_port && o_ctl.tag_retry |-> !o_alloc_valid && !o_ctl.touch);
+  a_kill_reads_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && tag_kill && (is_port || is_scrub || is_recheck) |-> !o_ctl.rd_b3);
+  a_fix_left_to_tagfix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !is_tagfix && !is_fill |-> (o_wmask & fix) == '0);
+  a_tagfix_own_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && is_tagfix |-> (o_wmask & ~way_bit(
+      i_op.way
+  )) == '0 && !o_alloc_valid && (!o_ctl.tag_err.valid || o_ctl.tag_err.kind == ERR_TAG_CE));
+  a_one_entry_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> tag_writes_one_entry(
+      o_wmask, o_post, o_ctl.way
+  ));
   a_one_unreadable_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_wmask & dbl & ~fwd_way
   ) || is_fill);
   a_inject_checks_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && is_inject |-> o_wmask == '0 && !o_ctl.tag_err.valid && !o_alloc_valid);
+      i_valid && is_inject |-> o_wmask == '0 && !o_ctl.tag_err.valid && !o_alloc_valid &&
+      !o_ctl.tag_fix_req);
   a_lost_no_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && (o_ctl.act == ACT_LOST) |-> !o_alloc_valid && !o_ctl.touch);

@@ -114,15 +114,19 @@ module gyb_bank_maint
   // WRITEBACK
   tag_data_t wb_line;
   logic      wb_cand;
+  logic      wb_hold;
   logic      wb_go;
   logic      wb_stall;
 
-  // A tag error that makes a port op replay makes a writeback retry and a probe revisit.
+  // A tag error that turns a port op back makes a writeback retry and a probe revisit. So does
+  // an unreadable entry that the lookup writes invalid, as that pass reads no data. A way that
+  // an older miss still claims is left alone: a full-line write claim forwards as valid and
+  // dirty, but its data is not in the array yet.
   assign wb_line = view[i_op.way];
   assign wb_cand = aff_dirty[i_op.way];
-  assign wb_go = is_wback && wb_cand && i_stage_free && !i_ctl.tag_retry;
-  assign wb_stall = is_wback &&
-      ((wb_cand && !i_stage_free) || claimed[i_op.way] || i_ctl.tag_retry);
+  assign wb_hold = i_ctl.tag_retry || i_ctl.tag_kill || claimed[i_op.way];
+  assign wb_go = is_wback && wb_cand && i_stage_free && !wb_hold;
+  assign wb_stall = is_wback && ((wb_cand && !i_stage_free) || wb_hold);
 
   // DECISION
   always_comb begin
@@ -133,12 +137,15 @@ module gyb_bank_maint
     o_alloc       = i_alloc;
 
     if (is_maint) begin
-      o_ctl         = '0;
-      o_ctl.act     = ACT_NONE;
-      o_ctl.kind    = ALLOC_FULLW;
-      o_ctl.way     = i_op.way;
-      o_ctl.tag_err = i_ctl.tag_err;
-      o_alloc_valid = 1'b0;
+      o_ctl             = '0;
+      o_ctl.act         = ACT_NONE;
+      o_ctl.kind        = ALLOC_FULLW;
+      o_ctl.way         = i_op.way;
+      o_ctl.tag_kill    = i_ctl.tag_kill;
+      o_ctl.tag_err     = i_ctl.tag_err;
+      o_ctl.tag_fix_req = i_ctl.tag_fix_req;
+      o_ctl.tag_fix_way = i_ctl.tag_fix_way;
+      o_alloc_valid     = 1'b0;
       if (is_probe && !i_ctl.tag_retry) begin
         o_wmask = i_wmask | inval;
         for (int w = 0; w < NUM_WAYS; w++) begin
@@ -270,6 +277,10 @@ module gyb_bank_maint
       track2.valid |-> (track2.dirty & ~aff_dirty) == '0);
   a_wback_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_go |-> i_stage_free);
+  a_wback_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(wb_go && wb_stall));
+  a_wback_not_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_go |-> !claimed[i_op.way]);
   a_result_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_maint_valid |-> !(o_maint.wb_done && o_maint.retry));

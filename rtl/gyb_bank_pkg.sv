@@ -35,9 +35,10 @@ package gyb_bank_pkg;
     logic [TAG_CHK_W-1:0] syndrome;
     line_addr_t addr;
     part_t part;
+    logic kept;  // the way is not rewritten, so the next lookup reports it again
   } tag_err_t;
 
-  // Lookup decision carried from B2 to B4
+  // Lookup decision of B2
   typedef struct packed {
     act_e act;
     alloc_kind_e kind;
@@ -57,8 +58,11 @@ package gyb_bank_pkg;
     logic rd_b3;
     logic wr_b3;
     logic merge_b5;  // fill of a write primary
-    logic tag_retry;  // tag single-bit or several double-bit ways: replay
+    logic tag_retry;  // tag single-bit or several double-bit ways: turned back
+    logic tag_kill;  // the op writes an unreadable entry invalid and reports it
     tag_err_t tag_err;
+    logic tag_fix_req;  // a way with a tag single-bit error is left for OP_TAGFIX
+    way_t tag_fix_way;
     logic chk_line;  // scrub or recheck: the way holds the line to check
     logic line_dirty;
     logic line_poison;
@@ -66,12 +70,73 @@ package gyb_bank_pkg;
     part_t line_owner;
   } ctl_t;
 
+  // Tag writes of one op after B2: every way in mask is written, way takes ent and the
+  // others are emptied. With cond set, way is written only on a granted allocation.
+  typedef struct packed {
+    way_mask_t mask;
+    way_t way;
+    logic cond;
+    tag_data_t ent;
+  } tag_wr_t;
+
+  // Decision fields read in B3 and B4. The victim, the written-back line and the checked line
+  // share the line fields, as an op reads at most one of them.
+  typedef struct packed {
+    act_e act;
+    alloc_kind_e kind;
+    way_t way;
+    logic is_write;
+    logic hit_poison;
+    logic vic_valid;
+    logic vic_dirty;
+    logic stage_rsv;
+    logic touch;
+    logic touch_cond;
+    logic claim;
+    logic rd_b3;
+    logic wr_b3;
+    logic merge_b5;
+    tag_err_t tag_err;
+    logic tag_fix_req;
+    way_t tag_fix_way;
+    logic chk_line;
+    logic line_dirty;
+    logic line_poison;
+    tag_t line_tag;
+    part_t line_owner;
+    tag_wr_t twr;
+  } ctl_late_t;
+
+  // Op fields read in B3 and B4
+  typedef struct packed {
+    op_e op;
+    line_addr_t addr;
+    part_t part;
+    set_t set;
+    way_t way;
+    port_t port;
+    req_tag_t rtag;
+    logic replay;
+    logic full;
+    strb_t strb;
+    line_t data;
+    mshr_ref_t mref;
+    logic poison;
+    axi_resp_e resp;
+    logic prim_valid;
+    logic [WORD_IDX_W-1:0] word;
+    logic target_tag;
+    logic [TAG_CW_W-1:0] flip;
+  } op_late_t;
+
   // Tag writes of one op, for forwarding
   typedef struct packed {
     logic valid;
     set_t set;
     way_mask_t mask;
-    tag_set_t entry;
+    way_t way;
+    logic ent_on;  // way takes ent, otherwise it is emptied like the others
+    tag_data_t ent;
   } tag_fwd_t;
 
   // PLRU touch of one op, for forwarding
@@ -80,6 +145,25 @@ package gyb_bank_pkg;
     set_t set;
     way_t way;
   } plru_fwd_t;
+
+  // Entry of way w after the writes of a forwarding record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tag_data_t fwd_entry(tag_fwd_t fwd, way_t w);
+    return (fwd.ent_on && (fwd.way == w)) ? fwd.ent : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Every written way but one is emptied, so one entry describes the writes.
+  function automatic logic tag_writes_one_entry(way_mask_t mask, tag_set_t post, way_t way);
+    logic ok;
+    ok = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (mask[w] && (way_t'(w) != way) && (post[w] != '0)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
 
   // PLRU TREE
   // Node n has children 2n+1 (lower ways) and 2n+2. A bit of 0 points the victim search left.

@@ -19,7 +19,9 @@ module gyb_bank_tag
     input  logic          i_we,
     input  set_t          i_wset,
     input  way_mask_t     i_wmask,
-    input  tag_set_t      i_wentry,
+    input  way_t          i_wway,
+    input  logic          i_went_on,
+    input  tag_data_t     i_went,
     input  logic          i_raw_we,
     input  way_t          i_raw_wway,
     input  tag_entry_t    i_raw_wentry
@@ -44,12 +46,18 @@ module gyb_bank_tag
   assign o_init_done = !init_busy_r;
 
   // WRITE PORT
-  // An injection writes one raw entry, bypassing the encoder.
-  logic      ram_we;
-  set_t      ram_wset;
-  way_mask_t ram_wmask;
-  way_mask_t ram_raw;
-  tag_set_t  ram_wdata;
+  // One op writes one entry and empties the other ways it names. An injection writes one raw
+  // entry, bypassing the encoder.
+  logic                       ram_we;
+  set_t                       ram_wset;
+  way_mask_t                  ram_wmask;
+  way_mask_t                  ram_raw;
+  way_mask_t                  ram_ent;
+  tag_data_t                  ent;
+  logic       [TAG_CHK_W-1:0] ent_check;
+  logic       [TAG_CHK_W-1:0] empty_check;
+  tag_entry_t                 ent_cw;
+  tag_entry_t                 empty_cw;
 
   always_comb begin
     if (init_busy_r) begin
@@ -57,14 +65,39 @@ module gyb_bank_tag
       ram_wset  = init_set_r;
       ram_wmask = '1;
       ram_raw   = '0;
-      ram_wdata = '0;
+      ram_ent   = '0;
+      ent       = '0;
     end else begin
       ram_we    = i_we || i_raw_we;
       ram_wset  = i_wset;
       ram_raw   = i_raw_we ? way_bit(i_raw_wway) : '0;
       ram_wmask = (i_we ? i_wmask : '0) | ram_raw;
-      ram_wdata = i_wentry;
+      ram_ent   = i_went_on ? way_bit(i_wway) : '0;
+      ent       = i_went;
     end
+  end
+
+  gyb_secded_enc #(
+      .DATA_W(TAG_DATA_W)
+  ) u_enc (
+      .i_data (ent),
+      .o_check(ent_check)
+  );
+
+  gyb_secded_enc #(
+      .DATA_W(TAG_DATA_W)
+  ) u_empty_enc (
+      .i_data ('0),
+      .o_check(empty_check)
+  );
+
+  always_comb begin
+    ent_cw.pending_shadow = ent.pending;
+    ent_cw.dirty_shadow   = ent.dirty;
+    ent_cw.check          = ent_check;
+    ent_cw.data           = ent;
+    empty_cw              = '0;
+    empty_cw.check        = empty_check;
   end
 
   // ARRAYS
@@ -76,20 +109,8 @@ module gyb_bank_tag
   syndrome_set_t                dec_syndrome;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
-    logic [TAG_CHK_W-1:0] check;
-
-    gyb_secded_enc #(
-        .DATA_W(TAG_DATA_W)
-    ) u_enc (
-        .i_data (ram_wdata[w]),
-        .o_check(check)
-    );
-
     always_comb begin
-      wentry[w].pending_shadow = ram_wdata[w].pending;
-      wentry[w].dirty_shadow   = ram_wdata[w].dirty;
-      wentry[w].check          = check;
-      wentry[w].data           = ram_wdata[w];
+      wentry[w] = ram_ent[w] ? ent_cw : empty_cw;
       if (ram_raw[w]) begin
         wentry[w] = i_raw_wentry;
       end

@@ -1,4 +1,4 @@
-// Error op queue of one bank: injection, recheck and correction requests, then scrub.
+// Error op queue of one bank: injection, then queued repair requests, then scrub.
 module gyb_err_opq
   import gyb_pkg::*;
 #(
@@ -27,8 +27,14 @@ module gyb_err_opq
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
+  typedef enum logic [1:0] {
+    FIX_CORRECT = 2'd0,
+    FIX_RECHECK = 2'd1,
+    FIX_TAG     = 2'd2
+  } fix_kind_e;
+
   typedef struct packed {
-    logic recheck;  // otherwise a correction
+    fix_kind_e kind;
     set_t set;
     way_t way;
     logic [WORD_IDX_W-1:0] word;
@@ -41,32 +47,45 @@ module gyb_err_opq
   logic               valid_r;
   iop_t               iop_r;
 
-  // REQUEST FROM THE BANK EVENT
-  logic               req_valid;
-  fix_t               req;
-  logic               dup;
+  // REQUESTS FROM THE BANK EVENT
+  // An event brings at most a data request and a tag fix request, queued in that order.
+  logic               data_valid;
+  fix_t               data_req;
+  logic               tag_valid;
+  fix_t               tag_req;
+  logic               data_dup;
+  logic               tag_dup;
 
-  assign req_valid = i_evt.valid && (i_evt.fix_req || i_evt.recheck_req);
+  assign data_valid = i_evt.valid && (i_evt.fix_req || i_evt.recheck_req);
+  assign tag_valid  = i_evt.tag_fix_req;
 
   always_comb begin
-    req.recheck = !i_evt.fix_req;
-    req.set     = i_evt.set;
-    req.way     = i_evt.way;
-    req.word    = i_evt.fix_req ? i_evt.word : '0;
-    req.addr    = i_evt.addr;
-    req.part    = i_evt.part;
+    data_req.kind = i_evt.fix_req ? FIX_CORRECT : FIX_RECHECK;
+    data_req.set  = i_evt.set;
+    data_req.way  = i_evt.way;
+    data_req.word = i_evt.fix_req ? i_evt.word : '0;
+    data_req.addr = i_evt.addr;
+    data_req.part = i_evt.part;
+    tag_req       = '0;
+    tag_req.kind  = FIX_TAG;
+    tag_req.set   = i_evt.tag_fix_set;
+    tag_req.way   = i_evt.tag_fix_way;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_fix(fix_t a, fix_t b);
-    return (a.recheck == b.recheck) && (a.set == b.set) && (a.way == b.way) && (a.word == b.word);
+    return (a.kind == b.kind) && (a.set == b.set) && (a.way == b.way) && (a.word == b.word);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic iop_t fix_iop(fix_t f);
     iop_t op;
-    op      = '0;
-    op.op   = f.recheck ? OP_RECHECK : OP_CORRECT;
+    op = '0;
+    unique case (f.kind)
+      FIX_RECHECK: op.op = OP_RECHECK;
+      FIX_TAG:     op.op = OP_TAGFIX;
+      default:     op.op = OP_CORRECT;
+    endcase
     op.cmo  = CMO_NONE;
     op.set  = f.set;
     op.way  = f.way;
@@ -79,29 +98,38 @@ module gyb_err_opq
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic fix_t iop_fix(iop_t op);
     fix_t f;
-    f.recheck = (op.op == OP_RECHECK);
-    f.set     = op.set;
-    f.way     = op.way;
-    f.word    = op.word;
-    f.addr    = op.addr;
-    f.part    = op.part;
+    f.kind = (op.op == OP_RECHECK) ? FIX_RECHECK : ((op.op == OP_TAGFIX) ? FIX_TAG : FIX_CORRECT);
+    f.set  = op.set;
+    f.way  = op.way;
+    f.word = op.word;
+    f.addr = op.addr;
+    f.part = op.part;
     return f;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A request already queued or on offer is dropped.
-  always_comb begin
-    dup = valid_r && (iop_r.op inside {OP_CORRECT, OP_RECHECK}) && same_fix(iop_fix(iop_r), req);
+  function automatic logic queued(fix_t f, logic offer_valid, iop_t offer, fix_t [DEPTH-1:0] q,
+                                  logic [COUNT_W-1:0] count);
+    logic found;
+    found = offer_valid && (offer.op inside {OP_CORRECT, OP_RECHECK, OP_TAGFIX}) &&
+        same_fix(iop_fix(offer), f);
     for (int i = 0; i < DEPTH; i++) begin
-      if (COUNT_W'(i) < count_r && same_fix(queue_r[i], req)) dup = 1'b1;
+      if (COUNT_W'(i) < count && same_fix(q[i], f)) found = 1'b1;
     end
-  end
+    return found;
+  endfunction
+
+  assign data_dup = queued(data_req, valid_r, iop_r, queue_r, count_r);
+  assign tag_dup  = queued(tag_req, valid_r, iop_r, queue_r, count_r);
 
   // OFFER
-  logic load;
-  logic pop;
-  logic push;
-  iop_t scrub_op;
+  logic               load;
+  logic               pop;
+  logic               push_data;
+  logic               push_tag;
+  logic [COUNT_W-1:0] kept;  // entries left after the pop
+  iop_t               scrub_op;
 
   always_comb begin
     scrub_op     = '0;
@@ -115,7 +143,10 @@ module gyb_err_opq
   assign o_inj_take      = load && i_inj_valid;
   assign pop             = load && !i_inj_valid && (count_r != '0);
   assign o_scrub_take    = load && !i_inj_valid && (count_r == '0) && i_scrub_due;
-  assign push            = req_valid && !dup && (count_r != COUNT_W'(DEPTH));
+  assign kept            = count_r - COUNT_W'(pop);
+  // Requests that find the queue full are dropped
+  assign push_data       = data_valid && !data_dup && (count_r != COUNT_W'(DEPTH));
+  assign push_tag        = tag_valid && !tag_dup && ((32'(count_r) + 32'(push_data)) < DEPTH);
 
   assign o_iop_valid     = valid_r;
   assign o_iop           = iop_r;
@@ -128,7 +159,7 @@ module gyb_err_opq
       count_r <= '0;
     end else begin
       if (load) valid_r <= i_inj_valid || (count_r != '0) || i_scrub_due;
-      count_r <= count_r - COUNT_W'(pop) + COUNT_W'(push);
+      count_r <= kept + COUNT_W'(push_data) + COUNT_W'(push_tag);
     end
   end
 
@@ -142,8 +173,10 @@ module gyb_err_opq
   // Entries shift toward the head, so valid entries are always 0 to count-1.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (push && COUNT_W'(i) == count_r - COUNT_W'(pop)) begin
-        queue_r[i] <= req;
+      if (push_data && COUNT_W'(i) == kept) begin
+        queue_r[i] <= data_req;
+      end else if (push_tag && COUNT_W'(i) == kept + COUNT_W'(push_data)) begin
+        queue_r[i] <= tag_req;
       end else if (pop && i < DEPTH - 1) begin
         queue_r[i] <= queue_r[i+1];
       end
@@ -171,7 +204,7 @@ module gyb_err_opq
 
   a_offer_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_iop_valid |-> o_iop.op inside {OP_INJECT, OP_CORRECT, OP_RECHECK, OP_SCRUB});
+      o_iop_valid |-> o_iop.op inside {OP_INJECT, OP_CORRECT, OP_RECHECK, OP_TAGFIX, OP_SCRUB});
 `endif
 
 endmodule

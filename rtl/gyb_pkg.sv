@@ -180,6 +180,7 @@ package gyb_pkg;
     OP_TINIT   = 4'd7,   // tag init or restore of a way
     OP_SCRUB   = 4'd8,   // read tag and data row of one (set, way), report errors, write nothing
     OP_RECHECK = 4'd9,   // after a data double-bit error: re-read, invalidate clean, poison dirty
+    OP_TAGFIX  = 4'd10,  // rewrite one tag entry whose single-bit error a lookup found
     OP_NONE    = 4'd15
   } op_e;
 
@@ -459,7 +460,7 @@ package gyb_pkg;
 
   typedef enum logic [3:0] {
     ERR_NONE        = 4'd0,
-    ERR_TAG_CE      = 4'd1,   // tag single-bit: corrected entries written back, op replayed
+    ERR_TAG_CE      = 4'd1,   // tag single-bit: entry rewritten corrected by OP_TAGFIX
     ERR_TAG_UE      = 4'd2,   // tag double-bit, clean or pending way: no data lost
     ERR_TAG_LOST    = 4'd3,   // tag double-bit with the dirty shadow set: lost-line record
     ERR_DATA_CE     = 4'd4,   // data single-bit: corrected on the way out, word rewritten
@@ -474,19 +475,22 @@ package gyb_pkg;
     ERR_WR_TIMEOUT  = 4'd13   // write timed out: data lost
   } err_kind_e;
 
-  // Error event of one bank, at most one per cycle (the first error of an op: lost before
-  // double before single, lowest way, then lowest word).
+  // Error event of one bank, at most one per cycle. An op reports its tag error and its data
+  // error as two events, the second one a cycle or two later.
   typedef struct packed {
     logic valid;
     err_kind_e kind;
     set_t set;  // physical set
     way_t way;
     logic [WORD_IDX_W-1:0] word;  // data errors
-    line_addr_t addr;  // line address when known (op address or readable tag), else 0
+    line_addr_t addr;  // line address; for unreadable tags only the bank and index bits known
     logic [TAG_CHK_W-1:0] syndrome;  // tag or data syndrome
-    part_t part;  // requester of the op, or the line's owner for internal ops
+    part_t part;  // requester or line owner; for unreadable tags the lookup's domain
     logic fix_req;  // data single-bit: queue OP_CORRECT (set, way, word)
     logic recheck_req;  // data double-bit on a valid line: queue OP_RECHECK (set, way)
+    logic tag_fix_req;  // queue OP_TAGFIX (tag_fix_set, tag_fix_way), also without valid
+    set_t tag_fix_set;
+    way_t tag_fix_way;
   } err_evt_t;
 
   // Error event of the MSHR unit or the writeback buffer.

@@ -40,6 +40,9 @@ module tb_bank;
   stat_evt_t   stat;
   err_evt_t    err;
   lost_tab_t   lost;
+  maint_ctx_t  mctx;
+  logic        maint_valid;
+  maint_rsp_t  maint;
 
   gyb_bank #(
       .BANK_INDEX(0)
@@ -61,9 +64,9 @@ module tb_bank;
       .o_rsp_valid      (rsp_valid),
       .o_rsp            (rsp),
       .o_stat           (stat),
-      .i_mctx           ('0),
-      .o_maint_valid    (),
-      .o_maint          (),
+      .i_mctx           (mctx),
+      .o_maint_valid    (maint_valid),
+      .o_maint          (maint),
       .o_err            (err),
       .i_lost           (lost)
   );
@@ -245,29 +248,32 @@ module tb_bank;
     line_addr_t line;
   } wbe_t;
 
-  mshr_t    mshr                                                    [NUM_MSHR];
-  wbe_t     wbe                                                     [  NUM_WB];
+  mshr_t mshr[NUM_MSHR];
+  wbe_t wbe[NUM_WB];
 
   // Internal ops waiting for the bank, as the error unit would queue them
-  bank_op_t iop_q                                                   [       $];
-  bit       eu_on;
-  bit       iop_last;
+  bank_op_t iop_q[$];
+  bit eu_on;
+  bit iop_last;
+  bit iop_skip_hold;  // the next internal op ignores the set hold, as a test asks
+  int last_iop_cycle;
+  maint_rsp_t maint_log[$];
 
   // Knobs set by each test
-  int       mshr_limit;
-  int       wb_limit;
-  int       refuse_next;  // forced RETRY answers to the next misses
-  int       p_refuse;
-  int       p_error;
-  int       p_fill_err;
-  int       p_poison;
-  int       fill_lat_min;
-  int       fill_lat_max;
-  bit       hold_fills;
-  int       stage_ready_pct;
-  int       retry_delay_min;
-  int       retry_delay_max;
-  int       max_cycles;
+  int mshr_limit;
+  int wb_limit;
+  int refuse_next;  // forced RETRY answers to the next misses
+  int p_refuse;
+  int p_error;
+  int p_fill_err;
+  int p_poison;
+  int fill_lat_min;
+  int fill_lat_max;
+  bit hold_fills;
+  int stage_ready_pct;
+  int retry_delay_min;
+  int retry_delay_max;
+  int max_cycles;
 
   function automatic int cam_find(line_addr_t a);
     for (int m = 0; m < NUM_MSHR; m++) if (mshr[m].busy && mshr[m].line == a) return m;
@@ -458,6 +464,7 @@ module tb_bank;
     o.set = mshr[m].set;
     o.way = mshr[m].way;
     o.index_mask = '1;
+    o.alloc_mask = '1;
     o.mref = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
     o.install = mshr[m].install;
     o.resp = chance(p_fill_err) ? RESP_SLVERR : RESP_OKAY;
@@ -554,8 +561,12 @@ module tb_bank;
       return;
     end
     // Internal ops take every other slot while port requests wait
-    if (iop_q.size() != 0 && !set_held(iop_q[0].set) && (!iop_last || !ports_waiting())) begin
-      iop_last = 1'b1;
+    if (iop_q.size() != 0 && (!set_held(
+            iop_q[0].set
+        ) || iop_skip_hold) && (!iop_last || !ports_waiting())) begin
+      iop_last       = 1'b1;
+      iop_skip_hold  = 1'b0;
+      last_iop_cycle = cyc;
       issue_op(iop_q.pop_front(), null, -1);
       return;
     end
@@ -622,8 +633,11 @@ module tb_bank;
     end else begin
       if (rsp_valid) fail("result without an op");
       if (stat.valid) fail("statistics event without a result");
-      if (err.valid) fail($sformatf("event %s without an op", err.kind.name()));
+      if (maint_valid) fail("maintenance outcome without an op");
+      exp_clear();
     end
+    event_step();
+    if (maint_valid) maint_log.push_back(maint);
     error_unit_step();
     if (inflight.size() != 0 && inflight[0].cycle < cyc - RECORD_STAGE) begin
       fail($sformatf("op issued at %0d gave no result", inflight[0].cycle));
@@ -676,12 +690,23 @@ module tb_bank;
     return o;
   endfunction
 
+  function automatic bit iop_queued(op_e kind, set_t set, way_t way);
+    foreach (iop_q[i])
+    if (iop_q[i].op == kind && iop_q[i].set == set && iop_q[i].way == way) return 1;
+    return 0;
+  endfunction
+
   function automatic void error_unit_step();
     if (err.valid && eu_on) begin
       if (err.fix_req)
         iop_q.push_back(mk_iop(OP_CORRECT, err.set, err.way, err.word, err.addr, 0, '0));
       if (err.recheck_req)
         iop_q.push_back(mk_iop(OP_RECHECK, err.set, err.way, 0, err.addr, 0, '0));
+    end
+    // A tag fix already waiting is not queued twice
+    if (err.tag_fix_req && eu_on && !iop_queued(OP_TAGFIX, err.tag_fix_set, err.tag_fix_way)) begin
+      iop_q.push_back(mk_iop(OP_TAGFIX, err.tag_fix_set, err.tag_fix_way, 0, '0, 0, '0));
+      n_tagfix_req++;
     end
     while (lost_rec_due.size() != 0 && lost_rec_due[0].due <= cyc) begin
       ldue_t d;
@@ -770,6 +795,8 @@ module tb_bank;
     max_cycles      = 200000;
     eu_on           = 1'b1;
     iop_last        = 1'b0;
+    iop_skip_hold   = 1'b0;
+    mctx            = '0;
     lost_delay      = 3;
     lost_mask_cfg   = '1;
     for (int p = 0; p < NUM_PORTS; p++) rtag_busy[p] = '0;
@@ -814,12 +841,16 @@ module tb_bank;
       "bank_err_write_ue": test_err_write_ue();
       "bank_err_fill_ue": test_err_fill_ue();
       "bank_err_random": test_err_random();
+      "bank_err_tag_ce_busy": test_err_tag_ce_busy();
+      "bank_err_two_events": test_err_two_events();
+      "bank_maint_wb_claim": test_maint_wb_claim();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
 
-    $display("events %0d, internal ops %0d, lost misses %0d, recheck actions %0d", n_events, n_iop,
-             n_lost_miss, n_recheck_act);
+    $display(
+        "events %0d, internal ops %0d, tag fixes asked %0d, lost misses %0d, recheck actions %0d",
+        n_events, n_iop, n_tagfix_req, n_lost_miss, n_recheck_act);
     if (errors == 0)
       $display("PASS %s seed %0d (%0d requests, %0d cycles)", test_name, seed, req_count, cyc);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);
@@ -847,7 +878,7 @@ module tb_bank;
     while (idle < 20) begin
       @(posedge clk);
       idle = (all_done() && inflight.size() == 0 && !stage_valid && !mshr_busy() &&
-              iop_q.size() == 0) ? idle + 1 : 0;
+              iop_q.size() == 0 && m_spill.size() == 0) ? idle + 1 : 0;
     end
     for (int e = 0; e < NUM_WB; e++)
       if (wbe[e].busy) fail($sformatf("writeback entry %0d open", e));

@@ -32,10 +32,19 @@ int lost_delay;
 set_t lost_mask_cfg;
 err_evt_t ev_log[$];
 
-// Event expected from the op being checked
-err_evt_t exp_err;
-bit exp_part_known;
+// Events expected from the op being checked: its tag event, which may be dropped when it is
+// kept in the array, and its data event. Events wait in order behind the bank's output.
+err_evt_t exp_tag;
+bit exp_tag_kept;
+err_evt_t exp_data;
+bit exp_fix_req;
+set_t exp_fix_set;
+way_t exp_fix_way;
+err_evt_t m_spill[$];
 int n_events;
+int n_tagfix_req;
+int n_tagfix;
+int n_two_events;
 
 // Tag check of one set
 bit tc_fix[NUM_WAYS];
@@ -47,6 +56,7 @@ err_kind_e tc_kind;
 int tc_way;
 bit tc_retry;
 bit tc_any_lost;
+bit tc_killed;
 
 // The op one cycle older than the op being decided. While its answer is unknown the bank
 // treats it as granted, and refuses lookups of its line and of its victim's line.
@@ -54,11 +64,13 @@ bit prev_valid;
 int prev_cycle;
 int prev_set;
 bit prev_claim;
+bit prev_wback;  // the claim is a maintenance writeback, shown pending until its answer
 bit prev_granted;
 int prev_way;
 bit prev_claim_full;
 part_t prev_part;
 tag_t prev_tag;
+tag_t prev_fwd_tag;
 bit prev_vic_valid;
 tag_t prev_vic_tag;
 bit prev_touch;
@@ -78,6 +90,7 @@ int n_stage_retry;
 int n_lost_miss;
 int n_iop;
 int n_recheck_act;
+int n_wback;
 
 typedef enum int {
   P_HIT,
@@ -99,10 +112,15 @@ function automatic void model_reset();
     end
   end
   prev_valid = 1'b0;
+  m_spill.delete();
+  exp_clear();
   m_dflip.delete();
   m_lost.delete();
   m_lost_over = 1'b0;
   n_events    = 0;
+  n_tagfix_req = 0;
+  n_tagfix    = 0;
+  n_two_events = 0;
   for (int s = 0; s < NUM_SETS; s++) for (int w = 0; w < NUM_WAYS; w++) m_tflip[s][w] = '0;
   n_hit         = 0;
   n_miss        = 0;
@@ -117,6 +135,7 @@ function automatic void model_reset();
   n_lost_miss   = 0;
   n_iop         = 0;
   n_recheck_act = 0;
+  n_wback       = 0;
 endfunction
 
 // Walk from the root: a way on the left of node n is under child 2n+1.
@@ -221,27 +240,28 @@ function automatic int rank(err_kind_e k);
   endcase
 endfunction
 
-// Single-bit ways are corrected and replayed; of the unreadable ways the lowest is reported,
-// a lost dirty line before any other.
-function automatic void tag_check(int s);
+// Way whose entry the bank takes from the older op's claim in B3, so its codeword is not read
+function automatic int claim_fwd_way(int issue_cycle, int s);
+  if (prev_valid && prev_cycle == issue_cycle - 1 && prev_set == s && prev_claim) return prev_way;
+  return -1;
+endfunction
+
+// Of the unreadable ways the lowest is reported, a lost dirty line before any other.
+// Single-bit ways are left to a tag fix op.
+function automatic void tag_check(int s, int skip);
   int nd;
   nd          = 0;
   tc_kind     = ERR_NONE;
   tc_way      = 0;
   tc_any_lost = 1'b0;
   for (int w = 0; w < NUM_WAYS; w++) begin
-    tc_fix[w]   = $countones(m_tflip[s][w]) == 1;
-    tc_dbl[w]   = $countones(m_tflip[s][w]) >= 2;
+    tc_fix[w]   = $countones(m_tflip[s][w]) == 1 && w != skip;
+    tc_dbl[w]   = $countones(m_tflip[s][w]) >= 2 && w != skip;
     tc_kill[w]  = tc_dbl[w] && !m_pending[s][w];
     tc_bad[w]   = tc_dbl[w] && m_pending[s][w];
     tc_lostw[w] = tc_kill[w] && m_dirty[s][w];
     nd += int'(tc_dbl[w]);
     tc_any_lost |= tc_lostw[w];
-  end
-  for (int w = NUM_WAYS - 1; w >= 0; w--)
-  if (tc_fix[w]) begin
-    tc_kind = ERR_TAG_CE;
-    tc_way  = w;
   end
   if (nd > 0)
     for (int w = NUM_WAYS - 1; w >= 0; w--)
@@ -255,14 +275,26 @@ function automatic void tag_check(int s);
       tc_kind = ERR_TAG_LOST;
       tc_way  = w;
     end
-  tc_retry = nd > 1;
+  tc_killed = tc_kind != ERR_NONE && tc_kill[tc_way];
+  tc_retry  = nd > 1;
   for (int w = 0; w < NUM_WAYS; w++) if (tc_fix[w]) tc_retry = 1'b1;
 endfunction
 
-// Corrected ways are written back; the reported unreadable way is written invalid.
+// The lowest single-bit way that the op does not rewrite is left to a tag fix.
+function automatic void expect_fix(int s, int written);
+  exp_fix_req = 1'b0;
+  for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+    if (tc_fix[w] && w != written) begin
+      exp_fix_req = 1'b1;
+      exp_fix_set = set_t'(s);
+      exp_fix_way = way_t'(w);
+    end
+  end
+endfunction
+
+// The reported unreadable way is written invalid.
 function automatic void tag_apply(int s);
-  for (int w = 0; w < NUM_WAYS; w++) if (tc_fix[w]) m_tflip[s][w] = '0;
-  if (tc_kind inside {ERR_TAG_LOST, ERR_TAG_UE} && tc_kill[tc_way]) begin
+  if (tc_killed) begin
     if (tc_kind == ERR_TAG_LOST) begin
       lrec_t r;
       r.mask = lost_mask_cfg;
@@ -275,89 +307,113 @@ function automatic void tag_apply(int s);
   end
 endfunction
 
-function automatic void expect_tag_err(int s, part_t part, bit part_known);
-  exp_err        = '0;
-  exp_err.valid  = 1'b1;
-  exp_err.kind   = tc_kind;
-  exp_err.set    = set_t'(s);
-  exp_err.way    = way_t'(tc_way);
-  exp_err.part   = part;
-  exp_part_known = part_known || tc_kind == ERR_TAG_CE;
-  if (tc_kind == ERR_TAG_CE) begin
-    exp_err.addr = {m_tag[s][tc_way], 2'b00};
-    if (!part_known) exp_err.part = m_owner[s][tc_way];
-  end
+// An unreadable line's known address bits: the bank and, when a request or fill finds it in a
+// way of its own domain, the index bits under the domain's mask (all of them in this bench).
+// PART is that domain.
+function automatic void expect_tag_err(int s, bit is_req, part_t domain, way_mask_t mask,
+                                       int written);
+  bit known;
+  if (tc_kind == ERR_NONE) return;
+  known         = is_req && mask[tc_way];
+  exp_tag       = '0;
+  exp_tag.valid = 1'b1;
+  exp_tag.kind  = tc_kind;
+  exp_tag.set   = set_t'(s);
+  exp_tag.way   = way_t'(tc_way);
+  exp_tag.part  = known ? domain : '0;
+  exp_tag.addr  = known ? {24'd0, 8'(s), 2'b00} : '0;
+  exp_tag_kept  = tc_bad[tc_way] && tc_way != written;
 endfunction
 
-// A data event replaces the tag event only when it is worse.
 function automatic void expect_data_err(err_kind_e k, int s, int w, int word, line_addr_t a,
                                         part_t part, bit fix, bit recheck);
   if (k == ERR_NONE) return;
-  if (exp_err.valid && rank(err_kind_e'(exp_err.kind)) >= rank(k)) return;
-  exp_err             = '0;
-  exp_err.valid       = 1'b1;
-  exp_err.kind        = k;
-  exp_err.set         = set_t'(s);
-  exp_err.way         = way_t'(w);
-  exp_err.word        = 4'(word);
-  exp_err.addr        = a;
-  exp_err.part        = part;
-  exp_err.fix_req     = fix;
-  exp_err.recheck_req = recheck;
-  exp_part_known      = 1'b1;
+  exp_data             = '0;
+  exp_data.valid       = 1'b1;
+  exp_data.kind        = k;
+  exp_data.set         = set_t'(s);
+  exp_data.way         = way_t'(w);
+  exp_data.word        = 4'(word);
+  exp_data.addr        = a;
+  exp_data.part        = part;
+  exp_data.fix_req     = fix;
+  exp_data.recheck_req = recheck;
 endfunction
 
-function automatic void check_err(string who);
-  if (err.valid != exp_err.valid) begin
+function automatic void exp_clear();
+  exp_tag      = '0;
+  exp_tag_kept = 1'b0;
+  exp_data     = '0;
+  exp_fix_req  = 1'b0;
+  exp_fix_set  = '0;
+  exp_fix_way  = '0;
+endfunction
+
+// The bank's event output this cycle: waiting events first, then the op's tag event, then its
+// data event; a tag event kept in the array goes out only when nothing else does.
+function automatic void event_step();
+  err_evt_t out;
+  if (exp_tag.valid && !exp_tag_kept) m_spill.push_back(exp_tag);
+  if (exp_data.valid) m_spill.push_back(exp_data);
+  if (exp_tag.valid && !exp_tag_kept && exp_data.valid) n_two_events++;
+  out = '0;
+  if (m_spill.size() != 0) out = m_spill.pop_front();
+  else if (exp_tag.valid) out = exp_tag;
+  if (m_spill.size() > 2) fail($sformatf("model: %0d events wait", m_spill.size()));
+  check_err(out);
+  if (err.tag_fix_req != exp_fix_req ||
+      (exp_fix_req && (err.tag_fix_set != exp_fix_set || err.tag_fix_way != exp_fix_way))) begin
     fail($sformatf(
-         "%s: event %0d %s, model %0d %s",
-         who,
-         err.valid,
-         err.kind.name(),
-         exp_err.valid,
-         exp_err.kind.name()
+         "tag fix request %0d set %0d way %0d, model %0d set %0d way %0d",
+         err.tag_fix_req,
+         err.tag_fix_set,
+         err.tag_fix_way,
+         exp_fix_req,
+         exp_fix_set,
+         exp_fix_way
          ));
+  end
+  exp_clear();
+endfunction
+
+function automatic void check_err(err_evt_t exp_err);
+  if (err.valid != exp_err.valid) begin
+    fail(
+        $sformatf(
+        "event %0d %s, model %0d %s", err.valid, err.kind.name(), exp_err.valid, exp_err.kind.name()
+        ));
     return;
   end
   if (!err.valid) return;
   n_events++;
   if (err.kind != exp_err.kind || err.set != exp_err.set || err.way != exp_err.way ||
       err.fix_req != exp_err.fix_req || err.recheck_req != exp_err.recheck_req ||
-      (exp_part_known && err.part != exp_err.part)) begin
+      err.part != exp_err.part || err.addr != exp_err.addr) begin
     fail($sformatf(
-         "%s: event %s set %0d way %0d fix %0d recheck %0d part %0d, model %s set %0d way %0d fix %0d recheck %0d part %0d",
-         who,
+         "event %s set %0d way %0d fix %0d recheck %0d part %0d addr %h, model %s set %0d way %0d fix %0d recheck %0d part %0d addr %h",
          err.kind.name(),
          err.set,
          err.way,
          err.fix_req,
          err.recheck_req,
          err.part,
+         err.addr,
          exp_err.kind.name(),
          exp_err.set,
          exp_err.way,
          exp_err.fix_req,
          exp_err.recheck_req,
-         exp_err.part
+         exp_err.part,
+         exp_err.addr
          ));
   end
-  if (err.kind inside {ERR_TAG_CE, ERR_DATA_CE, ERR_DATA_UE, ERR_DATA_INVAL, ERR_DATA_POISON} &&
-      (err.kind != ERR_TAG_CE || err.addr != exp_err.addr)) begin
-    if (err.kind != ERR_TAG_CE && (err.word != exp_err.word || err.addr != exp_err.addr))
-      fail($sformatf(
-           "%s: event word %0d addr %h, model %0d %h",
-           who,
-           err.word,
-           err.addr,
-           exp_err.word,
-           exp_err.addr
-           ));
-    if (err.kind == ERR_TAG_CE)
-      fail($sformatf("%s: event address %h, model %h", who, err.addr, exp_err.addr));
+  if (err.kind inside {ERR_DATA_CE, ERR_DATA_UE, ERR_DATA_INVAL, ERR_DATA_POISON} &&
+      err.word != exp_err.word) begin
+    fail($sformatf("event %s word %0d, model %0d", err.kind.name(), err.word, exp_err.word));
   end
   if (err.kind inside {ERR_TAG_CE, ERR_TAG_UE, ERR_TAG_LOST, ERR_DATA_CE, ERR_DATA_UE,
                        ERR_DATA_INVAL, ERR_DATA_POISON} && err.syndrome == '0) begin
-    fail($sformatf("%s: event %s without a syndrome", who, err.kind.name()));
+    fail($sformatf("event %s without a syndrome", err.kind.name()));
   end
   ev_log.push_back(err);
 endfunction
@@ -365,9 +421,8 @@ endfunction
 // One op leaves B5: port ops and fills with a result, internal ops without.
 function automatic void process_record();
   IssuedOp io;
-  io             = inflight.pop_front();
-  exp_err        = '0;
-  exp_part_known = 1'b1;
+  io = inflight.pop_front();
+  exp_clear();
   if (io.req != null || io.op.op == OP_FILL) begin
     if (!rsp_valid) begin
       fail($sformatf("op %s issued at %0d gave no result", io.op.op.name(), io.cycle));
@@ -380,7 +435,7 @@ function automatic void process_record();
     if (stat.valid) fail("statistics event for an internal op");
     model_iop(io);
   end
-  check_err($sformatf("op %s issued at %0d", io.op.op.name(), io.cycle));
+  if (maint_valid != (io.op.op == OP_WBACK)) fail("maintenance outcome");
 endfunction
 
 function automatic void model_port(IssuedOp io);
@@ -439,7 +494,7 @@ function automatic void model_port(IssuedOp io);
   end
   plru     = m_plru[s];
   conflict = 1'b0;
-  tag_check(s);
+  tag_check(s, claim_fwd_way(io.cycle, s));
   for (int w = 0; w < NUM_WAYS; w++) begin
     if (tc_kill[w]) begin
       vv[w]  = 1'b0;
@@ -457,13 +512,13 @@ function automatic void model_port(IssuedOp io);
   if (prev_valid && prev_cycle == io.cycle - 1 && prev_set == s) begin
     if (prev_claim) begin
       conflict = (prev_tag == t) || (prev_vic_valid && prev_vic_tag == t);
-      if (!prev_granted) begin
+      if (!prev_granted || prev_wback) begin
         vv[prev_way]  = prev_claim_full;
         vp[prev_way]  = !prev_claim_full;
         vd[prev_way]  = prev_claim_full;
         vpo[prev_way] = 1'b0;
         vo[prev_way]  = prev_part;
-        vt[prev_way]  = prev_tag;
+        vt[prev_way]  = prev_fwd_tag;
       end
     end
     if (prev_touch && !prev_touched) plru = ref_touch(plru, prev_way);
@@ -536,6 +591,16 @@ function automatic void model_port(IssuedOp io);
       end
     end
   end
+  // A lookup that writes an unreadable entry invalid reads no data in the same pass.
+  if (tc_killed && ((act == P_HIT && !(r.is_write && r.full)) ||
+                    (act == P_ALLOC && kind inside {ALLOC_MISS, ALLOC_FULLW} && vic_dirty))) begin
+    act        = P_RETRY;
+    kind       = ALLOC_MISS;
+    vic_valid  = 1'b0;
+    vic_dirty  = 1'b0;
+    vic_poison = 1'b0;
+    vic_tag    = '0;
+  end
   vic_line = {vic_tag, 2'b00};
   need_wb  = (act == P_ALLOC) &&
       ((kind inside {ALLOC_MISS, ALLOC_FULLW} && vic_dirty) || kind == ALLOC_BYPASS_WR);
@@ -584,7 +649,8 @@ function automatic void model_port(IssuedOp io);
   d2         = '0;
   d1         = '0;
   ue_w       = '0;
-  if (tc_kind != ERR_NONE) expect_tag_err(s, r.part, 1'b1);
+  expect_tag_err(s, 1'b1, r.part, r.mask, -1);
+  expect_fix(s, -1);
   case (act)
     P_HIT: begin
       eres  = RES_DONE;
@@ -763,6 +829,8 @@ function automatic void model_port(IssuedOp io);
   prev_claim_full = (kind == ALLOC_FULLW);
   prev_part = r.part;
   prev_tag = t;
+  prev_fwd_tag = t;
+  prev_wback = 1'b0;
   prev_vic_valid = vic_valid;
   prev_vic_tag = vic_tag;
   prev_touch      = first && (act == P_HIT ||
@@ -806,6 +874,7 @@ function automatic void model_fill(IssuedOp io);
   int                             w;
   tag_t                           t;
   bit                             owned;
+  int                             written;
   res_e                           eres;
   axi_resp_e                      eresp;
   bit                             found;
@@ -820,8 +889,11 @@ function automatic void model_fill(IssuedOp io);
   n_fill++;
   merge = o.prim_valid && o.prim_write;
   bad   = '0;
-  tag_check(s);
-  if (tc_kind != ERR_NONE) expect_tag_err(s, o.part, 1'b1);
+  tag_check(s, claim_fwd_way(io.cycle, s));
+  written = (o.install || (o.resp != RESP_OKAY && m_pending[s][w] && m_tag[s][w] == t &&
+                           !tc_bad[w])) ? w : -1;
+  expect_tag_err(s, 1'b1, o.part, o.alloc_mask, written);
+  expect_fix(s, written);
   // An unreadable pending way still belongs to this fill.
   owned = m_pending[s][w] && (m_tag[s][w] == t || tc_bad[w]);
   if (o.install && !owned) fail($sformatf("fill of %h to a way it does not own", o.addr));
@@ -905,12 +977,13 @@ function automatic void model_fill(IssuedOp io);
   prev_touch = 1'b0;
 endfunction
 
-// Scrub, recheck, correction and injection ops
+// Scrub, recheck, correction, tag fix, injection and maintenance writeback ops
 function automatic void model_iop(IssuedOp io);
   bank_op_t o;
   int s;
   int w;
   int k;
+  int cw;
   bit valid;
   bit cand;
   bit [WORDS_PER_LINE-1:0] d2;
@@ -919,6 +992,9 @@ function automatic void model_iop(IssuedOp io);
   s = int'(o.set);
   w = int'(o.way);
   n_iop++;
+  cw = claim_fwd_way(io.cycle, s);
+  prev_claim = 1'b0;
+  prev_wback = 1'b0;
   if (o.op == OP_INJECT) begin
     if (o.target_tag) begin
       m_tflip[s][w] ^= o.flip;
@@ -927,25 +1003,44 @@ function automatic void model_iop(IssuedOp io);
       m_dflip[k] = (m_dflip.exists(k) ? m_dflip[k] : '0) ^ o.flip[WORD_CW_W-1:0];
       if (m_dflip[k] == '0) m_dflip.delete(k);
     end
+  end else if (o.op == OP_TAGFIX) begin
+    // Only the fix's own way is looked at; unreadable ways are left to other lookups.
+    tag_check(s, cw);
+    if (tc_fix[w]) begin
+      exp_tag       = '0;
+      exp_tag.valid = 1'b1;
+      exp_tag.kind  = ERR_TAG_CE;
+      exp_tag.set   = set_t'(s);
+      exp_tag.way   = way_t'(w);
+      exp_tag.addr  = {m_tag[s][w], 2'b00};
+      exp_tag.part  = m_owner[s][w];
+      m_tflip[s][w] = '0;
+      n_tagfix++;
+    end
+    expect_fix(s, tc_fix[w] ? w : -1);
+  end else if (o.op == OP_WBACK) begin
+    model_wback(io, cw);
   end else begin
-    tag_check(s);
-    if (tc_kind != ERR_NONE) expect_tag_err(s, '0, 1'b0);
+    tag_check(s, cw);
+    expect_tag_err(s, 1'b0, '0, '0, -1);
+    expect_fix(s, -1);
     valid = m_valid[s][w] && !tc_dbl[w];
     d2    = dwords(s, w, 2);
     d1    = dwords(s, w, 1);
     case (o.op)
       OP_SCRUB: begin
-        if (valid && d2 != '0) begin
+        // A pass that writes an unreadable tag invalid checks no data.
+        if (valid && !tc_killed && d2 != '0) begin
           expect_data_err(ERR_DATA_UE, s, w, low_bit(d2), {m_tag[s][w], 2'b00}, m_owner[s][w], 1'b0,
                           !m_poison[s][w]);
-        end else if (valid && d1 != '0) begin
+        end else if (valid && !tc_killed && d1 != '0) begin
           expect_data_err(ERR_DATA_CE, s, w, low_bit(d1), {m_tag[s][w], 2'b00}, m_owner[s][w], 1'b1,
                           1'b0);
         end
         tag_apply(s);
       end
       OP_RECHECK: begin
-        cand = valid && m_tag[s][w] == line_tag(o.addr) && !tc_fix[w] && d2 != '0;
+        cand = valid && !tc_killed && m_tag[s][w] == line_tag(o.addr) && !tc_fix[w] && d2 != '0;
         if (cand) begin
           expect_data_err(m_dirty[s][w] ? ERR_DATA_POISON : ERR_DATA_INVAL, s, w, low_bit(d2),
                           o.addr, m_owner[s][w], 1'b0, 1'b0);
@@ -957,16 +1052,122 @@ function automatic void model_iop(IssuedOp io);
           else m_clear_way(s, w);
         end
       end
-      default: begin
+      OP_CORRECT: begin
         // Correction: a word still holding one flipped bit is rewritten.
         if (dcount(s, w, int'(o.word)) == 1) dclear(s, w, 16'(1) << o.word);
         tag_apply(s);
       end
+      default: fail($sformatf("model has no %s op", o.op.name()));
     endcase
   end
   prev_valid = 1'b1;
   prev_cycle = io.cycle;
   prev_set   = s;
-  prev_claim = 1'b0;
   prev_touch = 1'b0;
+endfunction
+
+// Maintenance writeback of one way under a by-way command. The way an older miss still claims
+// is left alone, and so is a way whose set turns port requests back.
+function automatic void model_wback(IssuedOp io, int cw);
+  bank_op_t o;
+  int s;
+  int w;
+  int e;
+  int load;
+  bit claimed;
+  bit vvalid;
+  bit vdirty;
+  bit cand;
+  bit hold;
+  bit go;
+  bit stall;
+  bit granted;
+  bit poison;
+  line_addr_t l;
+  bit [WORDS_PER_LINE-1:0] d2;
+  bit [WORDS_PER_LINE-1:0] d1;
+  o = io.op;
+  s = int'(o.set);
+  w = int'(o.way);
+  if (mctx.scope != MSCOPE_WAY) fail("model covers writebacks by way only");
+  tag_check(s, cw);
+  expect_tag_err(s, 1'b0, '0, '0, -1);
+  expect_fix(s, -1);
+  claimed = (cw == w);
+  vvalid  = claimed ? prev_claim_full : (m_valid[s][w] && !tc_dbl[w]);
+  vdirty  = claimed ? prev_claim_full : m_dirty[s][w];
+  cand    = int'(mctx.way) == w && vvalid && vdirty;
+  load    = at(load_at, io.cycle + 2);
+  hold    = tc_retry || tc_killed || claimed;
+  go      = cand && load < STAGE_SLOTS && !hold;
+  stall   = (cand && load >= STAGE_SLOTS) || hold;
+  l       = {m_tag[s][w], 2'b00};
+  granted = go && io.has_ans && io.ans.ans == ANS_GRANT;
+  d2      = dwords(s, w, 2);
+  d1      = dwords(s, w, 1);
+  poison  = m_poison[s][w] || d2 != '0;
+
+  if (go != io.alloc_seen) begin
+    fail($sformatf(
+         "writeback of set %0d way %0d: allocation request %0d, model %0d", s, w, io.alloc_seen, go
+         ));
+  end else if (go) begin
+    alloc_req_t a;
+    a = io.alloc;
+    if (a.kind != ALLOC_FULLW || a.addr != l || a.part != m_owner[s][w] || int'(a.set) != s ||
+        int'(a.way) != w || !a.need_wb || a.victim_addr != l) begin
+      fail($sformatf("writeback of set %0d way %0d: allocation request fields", s, w));
+    end
+  end
+  if (!maint_valid || maint.op != OP_WBACK || int'(maint.set) != s || int'(maint.way) != w ||
+      maint.wb_done != granted || maint.retry != (stall || (go && !granted)) ||
+      maint.poison != (granted && poison)) begin
+    fail($sformatf(
+         "writeback of set %0d way %0d: done %0d retry %0d poison %0d, model %0d %0d %0d",
+         s,
+         w,
+         maint.wb_done,
+         maint.retry,
+         maint.poison,
+         granted,
+         stall || (go && !granted),
+         granted && poison
+         ));
+  end
+  if (granted) begin
+    e = int'(io.ans.wb_idx);
+    stage_exp[e].valid = 1'b1;
+    stage_exp[e].bypass = 1'b0;
+    stage_exp[e].line = l;
+    stage_exp[e].data = golden_get(l);
+    stage_exp[e].strb = '1;
+    stage_exp[e].poison = poison;
+    if (poison) begin
+      expect_data_err(ERR_WB_POISON, s, w, low_bit(d2 != '0 ? d2 : d1), l, m_owner[s][w], 1'b0,
+                      1'b0);
+    end else if (d1 != '0) begin
+      expect_data_err(ERR_DATA_CE, s, w, low_bit(d1), l, m_owner[s][w], 1'b1, 1'b0);
+    end
+    n_wback++;
+  end
+  tag_apply(s);
+  if (granted) begin
+    if (o.cmo == CMO_CLEAN) begin
+      m_dirty[s][w] = 1'b0;
+      m_tflip[s][w] = '0;
+    end else begin
+      m_clear_way(s, w);
+    end
+  end
+  // Until its answer the way shows pending to the next lookup, whatever the answer.
+  prev_claim      = go;
+  prev_wback      = 1'b1;
+  prev_granted    = granted;
+  prev_way        = w;
+  prev_claim_full = 1'b0;
+  prev_part       = '0;
+  prev_tag        = line_tag(o.addr);
+  prev_fwd_tag    = l[LINE_ADDR_W-1:BANK_W];
+  prev_vic_valid  = 1'b1;
+  prev_vic_tag    = l[LINE_ADDR_W-1:BANK_W];
 endfunction

@@ -457,47 +457,227 @@ function automatic void clear_records();
   m_lost_over = 1'b0;
 endfunction
 
-// Tag single-bit: the op is refused and replays after the entry is rewritten.
+function automatic int count_ev(int mark, err_kind_e k, int set);
+  int n;
+  n = 0;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == k && int'(ev_log[i].set) == set) n++;
+  end
+  return n;
+endfunction
+
+// Tag single-bit: the lookup is turned back and asks for a tag fix op, which rewrites the entry
+// and reports the error; the re-issued request is served.
 task automatic test_err_tag_ce();
   localparam int S = 7;
   line_addr_t a;
   line_addr_t b;
   int mark;
+  int fixes;
   Req r;
   a = mk_line(1, S);
   b = mk_line(2, S);
   do_rd(0, a, r);
   do_rd(1, b, r);
-  mark = ev_log.size();
+  mark  = ev_log.size();
+  fixes = n_tagfix;
   flip_tag(a, 1);
   do_rd(0, a, r);
-  expect_true(res_at(r, 0) == RES_RETRY && res_at(r, 1) == RES_DONE, "read refused then served");
-  expect_true(r.concl_hit && r.final_resp == RESP_OKAY, "replayed read hits");
-  expect_true(saw(mark, ERR_TAG_CE, S), "tag CE reported");
+  expect_true(res_at(r, 0) == RES_RETRY && r.final_resp == RESP_OKAY, "read refused then served");
+  expect_true(r.concl_hit, "re-issued read hits");
+  wait_iops();
+  expect_true(count_ev(mark, ERR_TAG_CE, S) == 1 && n_tagfix == fixes + 1,
+              "one tag CE, reported by the fix op");
 
-  // Two ways at once: both rewritten by one refused op
+  // Two ways at once: each gets its own fix op and its own event
   flip_tag(a, 1);
   flip_tag(b, 1);
   mark = ev_log.size();
   do_rd(2, b, r);
-  expect_true(res_at(r, 0) == RES_RETRY && res_at(r, 1) == RES_DONE, "one replay fixes both");
+  expect_true(res_at(r, 0) == RES_RETRY && r.final_resp == RESP_OKAY && r.concl_hit,
+              "read served after the fixes");
+  wait_iops();
   do_rd(2, a, r);
-  expect_true(res_at(r, 0) == RES_DONE && r.concl_hit, "other way was corrected too");
+  expect_true(res_at(r, 0) == RES_DONE && r.concl_hit, "other way was fixed too");
+  expect_true(count_ev(mark, ERR_TAG_CE, S) == 2, "two tag CE events");
 
-  // A scrub corrects the entry, so the next read is not refused
+  // A scrub asks for the fix, so the next read is not refused
   flip_tag(b, 1);
   mark = ev_log.size();
   scrub(b);
-  expect_true(saw(mark, ERR_TAG_CE, S), "scrub reports tag CE");
+  expect_true(saw(mark, ERR_TAG_CE, S), "fix after a scrub reports tag CE");
   do_rd(3, b, r);
   expect_true(res_at(r, 0) == RES_DONE && r.concl_hit, "read after scrub hits first time");
 
-  // A fill passes a set with a single-bit way and corrects it
+  // A miss meets a single-bit way and is turned back
   flip_tag(a, 1);
   mark = ev_log.size();
   do_rd(0, mk_line(3, S), r);
   expect_true(res_at(r, 0) == RES_RETRY, "miss refused on tag CE");
-  expect_true(res_at(r, 1) == RES_MISS, "miss replays");
+  expect_true(res_at(r, r.res_log.size() - 1) == RES_MISS, "miss served after the fix");
+  expect_true(saw(mark, ERR_TAG_CE, S), "fix reported");
+endtask
+
+// Tag single-bit flips under traffic from four ports: every lookup that meets one is turned back
+// with one record, the fix ops rewrite the entries and each flip is reported once at most.
+task automatic test_err_tag_ce_busy();
+  localparam int SETS = 2;
+  int sets[SETS];
+  int n_upper;
+  int left[NUM_PORTS];
+  int busy;
+  int n_flip;
+  int mark;
+  int fixes;
+  int retries;
+  sets[0]         = 40;
+  sets[1]         = 41;
+  n_upper         = 10;
+  fill_lat_min    = 3;
+  fill_lat_max    = 20;
+  retry_delay_min = 0;
+  retry_delay_max = 2;
+  stage_ready_pct = 80;
+  max_cycles      = 400000;
+  n_flip          = 0;
+  mark            = ev_log.size();
+  fixes           = n_tagfix;
+  retries         = n_retry;
+  for (int p = 0; p < NUM_PORTS; p++) left[p] = 300;
+
+  do begin
+    @(posedge clk);
+    busy = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (left[p] > 0 && port_q[p].size() < 4 && chance(70)) begin
+        line_addr_t l;
+        l = mk_line(rnd_range(1, n_upper), sets[rnd_range(0, SETS-1)]);
+        if (chance(70)) void'(rd(p, 3'd0, ALL_WAYS, l));
+        else void'(wr(p, 3'd0, ALL_WAYS, l, chance(30)));
+        left[p]--;
+      end
+      busy += left[p];
+    end
+    // One flipped bit into a clean tag codeword of a valid way
+    if (!iops_busy() && chance(8)) begin
+      int s;
+      int w;
+      s = sets[rnd_range(0, SETS-1)];
+      w = rnd_range(0, NUM_WAYS - 1);
+      if (m_valid[s][w] && m_tflip[s][w] == '0) begin
+        iop_q.push_back(mk_iop(
+                        OP_INJECT, s, w, 0, '0, 1'b1, TAG_CW_W'(1) << rnd_range(0, TAG_CW_W - 1)));
+        n_flip++;
+      end
+    end
+  end while (busy > 0);
+
+  // Every line read back, which also meets the flips left in the sets
+  for (int i = 0; i < SETS; i++) begin
+    for (int u = 1; u <= n_upper; u++) begin
+      while (port_q[0].size() >= 4) @(posedge clk);
+      void'(rd(0, 3'd0, ALL_WAYS, mk_line(u, sets[i])));
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    while (port_q[p].size() != 0) @(posedge clk);
+  end
+  wait_iops();
+  for (int i = 0; i < SETS; i++) begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (m_valid[sets[i]][w] && $countones(m_tflip[sets[i]][w]) == 1) begin
+        run_iop(mk_iop(OP_SCRUB, sets[i], w, 0, '0, 1'b0, '0));
+      end
+    end
+  end
+  wait_iops();
+  $display("tag CE busy: %0d flips, %0d fix ops reported, %0d tag CE events, %0d retries", n_flip,
+           n_tagfix - fixes, count_ev(mark, ERR_TAG_CE, sets[0]) + count_ev(
+           mark, ERR_TAG_CE, sets[1]), n_retry - retries);
+  expect_true(n_flip >= 20, "enough flips injected");
+  expect_true(n_tagfix - fixes >= n_flip / 2, "most flips fixed by a fix op");
+  expect_true(n_tagfix - fixes <= n_flip, "no flip reported twice");
+  expect_true(count_ev(mark, ERR_TAG_CE, sets[0]) + count_ev(mark, ERR_TAG_CE, sets[1]
+              ) == n_tagfix - fixes, "one event per fix");
+  for (int i = 0; i < SETS; i++) begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      expect_true($countones(m_tflip[sets[i]][w]) != 1, "no single-bit tag error left");
+    end
+  end
+endtask
+
+// One op that finds a tag error and a data error reports both as events of their own.
+task automatic test_err_two_events();
+  localparam int S = 31;
+  line_addr_t p;
+  line_addr_t a;
+  line_addr_t c;
+  line_addr_t q;
+  int mark;
+  int wp;
+  int i_ue;
+  int i_ce;
+  int twos;
+  Req w;
+  Req r;
+  p = mk_line(1, S);
+  a = mk_line(2, S);
+  c = mk_line(3, S);
+  q = mk_line(4, S);
+
+  // Fill of a write primary: its own pending way lost its tag and a primary word has one flip
+  hold_fills = 1'b1;
+  w = wr_words(0, p, 16'h0003);
+  wait_state(w, ST_WAITFILL);
+  wp = way_of(p);
+  flip_data(p, 1, 1);
+  flip_tag(p, 2);
+  mark = ev_log.size();
+  twos = n_two_events;
+  release_fills();
+  wait_done(w);
+  repeat (4) @(posedge clk);
+  i_ue = -1;
+  i_ce = -1;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == ERR_TAG_UE && int'(ev_log[i].way) == wp && i_ue < 0) i_ue = i;
+    if (ev_log[i].kind == ERR_DATA_CE && int'(ev_log[i].way) == wp && i_ce < 0) i_ce = i;
+  end
+  expect_true(i_ue >= 0 && i_ce >= 0, "fill reports the tag error and the data error");
+  expect_true(i_ue < i_ce, "tag event first");
+  expect_true(n_two_events > twos, "one op gave two events");
+  expect_true(w.final_resp == RESP_OKAY, "write primary applied");
+  do_rd(1, p, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit, "merged line reads back");
+
+  // A read hit with a data single-bit error in a set with an unreadable pending way: the
+  // pending way is reported by a later lookup
+  do_rd(0, a, r);
+  hold_fills = 1'b1;
+  w = rd(1, 3'd0, ALL_WAYS, q);
+  wait_state(w, ST_WAITFILL);
+  flip_tag(q, 2);
+  flip_data(a, 3, 1);
+  mark = ev_log.size();
+  do_rd(2, a, r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit && res_at(r, 0) == RES_DONE,
+              "read served at once");
+  expect_true(saw(mark, ERR_DATA_CE, S), "data CE reported");
+  wait_iops();
+  scrub(a);
+  expect_true(saw(mark, ERR_TAG_UE, S), "pending way reported");
+  release_fills();
+  wait_done(w);
+
+  // A lookup that writes an unreadable clean way invalid reads no data in the same pass
+  do_rd(0, c, r);
+  flip_tag(c, 2);
+  flip_data(a, 5, 1);
+  mark = ev_log.size();
+  do_rd(3, a, r);
+  expect_true(res_at(r, 0) == RES_RETRY && r.final_resp == RESP_OKAY && r.concl_hit,
+              "read turned back once, then served");
+  expect_true(saw(mark, ERR_TAG_UE, S) && saw(mark, ERR_DATA_CE, S), "both errors reported");
 endtask
 
 // Tag double-bit: a clean way is dropped and refetched; a pending way stays owned.
@@ -1012,4 +1192,57 @@ task automatic test_err_random();
   end
   $display("random: injections %0d scrubs %0d hits %0d misses %0d retries %0d", n_inj, n_scrub,
            n_hit, n_miss, n_retry);
+endtask
+
+// A maintenance writeback right behind a full-line write miss that claims the same way sees the
+// claim as a valid dirty line, but its data is not in the array yet. The writeback must retry,
+// never both retry and hand a line over. The arbiter's set hold keeps this case away, so the
+// bench issues the writeback past the hold.
+task automatic test_maint_wb_claim();
+  localparam int S = 33;
+  line_addr_t a;
+  line_addr_t b;
+  int pops;
+  int wb_cycle;
+  Req r;
+  Req fw;
+  a          = mk_line(1, S);
+  b          = mk_line(2, S);
+  mctx       = '0;
+  mctx.scope = MSCOPE_WAY;
+  mctx.way   = '0;
+  do_rd(0, a, r, way_mask_t'(16'h0001));
+  do_wr(0, a, 1'b0, r, way_mask_t'(16'h0001));
+  repeat (10) @(posedge clk);
+  pops = stage_pops;
+  maint_log.delete();
+
+  fw = wr(1, 3'd0, way_mask_t'(16'h0001), b, 1'b1);
+  while (fw.state != ST_ISSUED) @(posedge clk);
+  iop_skip_hold = 1'b1;
+  iop_q.push_back(mk_iop(OP_WBACK, S, 0, 0, '0, 1'b0, '0));
+  iop_q[iop_q.size()-1].cmo = CMO_CLEAN;
+  wait_done(fw);
+  wait_iops();
+  wb_cycle = last_iop_cycle;
+  expect_true(wb_cycle == fw.issue_cycles[0] + 1, "writeback right behind the claim");
+  expect_true(fw.kind_log[0] == ALLOC_FULLW && res_at(fw, 0) == RES_DONE, "full write installed");
+  expect_true(maint_log.size() == 1 && maint_log[0].retry && !maint_log[0].wb_done,
+              "writeback of the claimed way retries");
+  repeat (10) @(posedge clk);
+  expect_true(stage_pops == pops + 1, "only the evicted line was staged");
+
+  // Issued again it writes the new line back and keeps it clean
+  maint_log.delete();
+  iop_q.push_back(mk_iop(OP_WBACK, S, 0, 0, '0, 1'b0, '0));
+  iop_q[iop_q.size()-1].cmo = CMO_CLEAN;
+  wait_iops();
+  repeat (10) @(posedge clk);
+  expect_true(maint_log.size() == 1 && maint_log[0].wb_done && !maint_log[0].retry,
+              "writeback done on re-issue");
+  expect_true(stage_pops == pops + 2 && dram.exists(b) && dram[b] == golden_get(b),
+              "new line written back");
+  do_rd(2, b, r, way_mask_t'(16'h0001));
+  expect_true(r.concl_hit && r.final_resp == RESP_OKAY, "line stays after a clean");
+  mctx = '0;
 endtask
