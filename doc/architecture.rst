@@ -93,11 +93,10 @@ victim staging when it is granted a writeback entry) is reserved at or before th
        read primary)
    * - B4
      - allocation answer registered; data SECDED decode and correction; tag and PLRU write
-       (corrected and invalidated entries included)
+       (invalidated entries included); victim line into staging
    * - B5
      - second data slot (partial or full write, write-primary fill merge, correction, recheck and
-       injection writes); result record to the crossbar; victim line into staging; statistics
-       and error events
+       injection writes); result record to the crossbar; statistics and error events
 
 The tag RAM returns old contents when it is read and written in the same cycle. An op's B0 read
 therefore misses the tag write of the op four places ahead, which is then in B4. By the time the
@@ -169,8 +168,9 @@ and starts the retirements the unit asks for.
        the bank, skipping retired ways
    * - op queue
      - one per bank; holds OP_CORRECT (set, way, word) for each event with a correction request,
-       OP_RECHECK (set, way, line address) for each event with a recheck request, the scrub probe
-       and the injection op, and offers them to the bank arbiter one at a time
+       OP_RECHECK (set, way, line address) for each event with a recheck request and OP_TAGFIX
+       (set, way) for each tag fix request, then the scrub probe and the injection op, and offers
+       them to the bank arbiter one at a time
    * - lost-line table
      - four records and an overflow flag per bank; on an ERR_TAG_LOST event it computes the mask
        of the smallest domain holding the failing (set, way) under the active table and drives
@@ -187,7 +187,8 @@ and starts the retirements the unit asks for.
        firmware command starts in the same cycle
 
 OP_CORRECT, OP_RECHECK and OP_INJECT hold their set and take the second data slot. OP_SCRUB holds
-nothing and uses the data array only at B3. All of them share the internal ops' limit of one
+nothing and uses the data array only at B3. OP_TAGFIX holds nothing and uses no data slot, as its
+tag write is forwarded like any other. All of them share the internal ops' limit of one
 arbitration slot in two while port requests wait.
 
 Error handling in the bank
@@ -203,14 +204,17 @@ Error handling in the bank
      - SECDED syndromes of the 16 tag codewords
    * - B2
      - Tag error decision, ignoring retired ways and ways whose entry is forwarded from an older
-       op. A single-bit error prepares the corrected codeword of every single-bit way for the B4
-       tag write and answers a port op RETRY, with no PLRU touch and no statistic. A maintenance
-       probe sees the retry and repeats. A double-bit error with the pending shadow set leaves the
-       way pending and matching nothing. With the dirty shadow set the way is written invalid at
-       B4, the event is ERR_TAG_LOST, and the set enters a short local list of lost sets. Without
-       either shadow the way is written invalid. A primary or bypass miss that matches a record
-       of the error unit's table, the local list, or a bank in overflow gets SLVERR and sends no
-       allocation request. Tag events leave the bank from this decision, registered.
+       op. A single-bit error answers a port op RETRY, with no PLRU touch and no statistic, and
+       the op asks for OP_TAGFIX on the lowest single-bit way that it does not rewrite itself.
+       Only OP_TAGFIX writes the corrected entry, and it reports ERR_TAG_CE. A maintenance probe
+       sees the retry and repeats, and a maintenance writeback retries. A double-bit error with
+       the pending shadow set leaves the way pending and matching nothing. With the dirty shadow
+       set the way is written invalid at B4, the event is ERR_TAG_LOST, and the set enters a
+       short local list of lost sets. Without either shadow the way is written invalid. An op
+       that writes an unreadable entry invalid reads no data: a port op that would is answered
+       RETRY, a scrub skips its data check, a recheck does not act and a writeback retries. A
+       primary or bypass miss that matches a record of the error unit's table, the local list,
+       or a bank in overflow gets SLVERR and sends no allocation request.
    * - B3
      - data row read for read hits, partial write hits, dirty victims, maintenance writebacks, scrub
        probes of valid ways, write-primary fill merges, correction and recheck ops and data
@@ -226,6 +230,10 @@ Error handling in the bank
    * - B5
      - OP_CORRECT writes back the word it re-read at B3, corrected, unless the re-read shows a
        double-bit error. OP_INJECT writes a data word XOR its mask (a tag entry is written at B4).
+       The tag event and the data event of an op leave in that order, one per cycle. Only the
+       fill of a write primary has both, and the arbiter leaves the slot two cycles after it
+       empty, so at most two events wait. An unreadable pending way left as it is is reported
+       only when the op reports nothing else.
 
 OP_RECHECK re-reads the tag entry and the data row. When the tag still holds its line and a
 double-bit error remains, it writes the tag invalid for a clean line or poisoned for a dirty one.
@@ -250,9 +258,11 @@ plan (see Design review). It is built with these differences.
   record arrives with its own list.
 * A poisoned line ignores data errors. Otherwise a dirty line with a double-bit error would turn
   its reads back forever, because each read would find the error and ask for another recheck.
-* A tag single-bit error replays the op by answering it RETRY, and the port re-issues it.
-* An op reports one event, the worst error it finds. Further uncorrectable ways of the same set are
-  reported by later lookups of the set.
+* A tag single-bit error turns a port op back, and the correction is a separate tag fix op from
+  the error unit's queue, so no op passes the pipeline twice and every result leaves B5 five
+  cycles after its B0.
+* An op reports its tag error and its data error as two events. Further uncorrectable ways of the
+  same set are reported by later lookups of the set.
 * Injection takes any bit mask, not only one or two bits.
 * A retirement asked for by the error unit runs as the RETIRE command that firmware also uses,
   started by the registers unit when the maintenance engine is free.

@@ -232,8 +232,9 @@ miss:
 
 A lookup is not conclusive when the request is turned back (RETRY) for lack of an MSHR, a writeback
 entry or a staging place, because an older miss of the same set is still waiting for its allocation
-answer, or because the lookup met a tag single-bit error or a data double-bit error in a line that
-is not poisoned (see Errors). It is not conclusive either when its chosen victim way is pending. The
+answer, or because the lookup met a tag single-bit error, several uncorrectable tag entries, an
+uncorrectable tag entry while it would read data, or a data double-bit error in a line that is not
+poisoned (see Errors). It is not conclusive either when its chosen victim way is pending. The
 request then waits for that fill and looks up again as a new request. Waits and re-issues are not
 visible at the port except as latency.
 
@@ -678,12 +679,59 @@ A codeword is checked whenever the block reads it.
 
 An error in a codeword that is replaced before anything reads it is gone and is never reported.
 
-One op reports at most one event, the worst error it finds (a lost line before an uncorrectable
-error before a corrected one), in the lowest way and then the lowest word. Further single-bit
-errors found by the same op are corrected in what it uses, and tag entries are rewritten, but they
-raise no event. A data word left with a single-bit error is reported by a later read or probe. A
-set that holds uncorrectable tag entries in several ways still gets one event per way, over as
-many lookups of the set as that takes.
+A lookup reports at most one uncorrectable tag entry, a lost line before any other, in the
+lowest way. Only that way is written invalid, so a set that holds uncorrectable tag entries in
+several ways still gets one event per way, over as many lookups of the set as that takes. An
+uncorrectable entry with the pending shadow set is not rewritten, and it is reported only by a
+lookup that reports nothing else, because every later lookup of the set finds it again.
+
+A tag single-bit error is corrected and reported by a tag fix op, which the error unit queues
+for the lowest such way of the set that the lookup does not rewrite itself. The lookup that finds
+it reports no event for it. The fix op rewrites the entry corrected when the entry still holds
+its error, and then reports TAG_CE, so one flipped tag bit gives one event however many lookups
+meet it first. An entry rewritten by another op before the fix op runs is not reported.
+
+A data error is reported as an event of its own, in the lowest failing word. A lookup that
+writes an uncorrectable tag entry invalid reads no data in the same pass: a line request that
+would read data (a hit other than a full-line write, or a miss with a dirty victim) is turned
+back, a scrub probe skips its data check, a recheck op does not act and a maintenance writeback
+is retried. The fill of a write primary is the one op that can report two events, its tag event
+and then its data event. A data word left with a single-bit error is reported by a later read or
+probe.
+
+Each bank event names its bank, physical set and way. The line address bits that it carries are
+these, and the others read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - event
+     - valid address bits
+     - PART
+   * - TAG_UE, TAG_LOST found by a line request or a fill in a way of its allocation mask
+     - the bank bits [7:6], and the index bits [15:8] under the index mask m of PART's region
+       (addr[15:8] & m = set & m)
+     - the domain the lookup used: the requester's, or for a fill the owner's
+   * - TAG_UE, TAG_LOST found in any other way, or by an internal op (scrub, maintenance,
+       correction, recheck)
+     - the bank bits [7:6]
+     - 0
+   * - TAG_CE
+     - [39:6], from the corrected entry
+     - the entry's owner
+   * - DATA_CE, DATA_UE, DATA_INVAL, DATA_POISON, WB_POISON
+     - [39:6]: the request's line, the victim, or the line checked or written back
+     - the requester, or the line's owner for an internal op
+   * - MSHR unit and writeback buffer events
+     - [39:6]
+     - the partition of the access
+
+Domains whose regions share a set have disjoint way masks, and every line sits where its owner's
+domain places it, so a way of the lookup's own allocation mask holds a line of that domain. For
+any other way the bank does not know the domain, as it holds no partition table. The lost-line
+record of a TAG_LOST event is made from the active table instead (see Lost lines), so its mask
+can be finer than what the log entry gives.
 
 What requests see
 ~~~~~~~~~~~~~~~~~
@@ -704,23 +752,25 @@ and the error costs it latency only. The last column is the event logged (see Lo
      - event
    * - tag single-bit, in any way of the set
      - Turned back. The re-issued lookup decides the response, data, hit flag and counters, and
-       the error leaves no other trace.
-     - every way of the set with a single-bit error is rewritten corrected
-     - TAG_CE
+       the error leaves no other trace. A lookup before the tag fix op has run is turned back
+       again.
+     - a tag fix op rewrites the entry corrected, one op per way
+     - TAG_CE, from the fix op
    * - tag double-bit, pending shadow set
      - The way matches no request. A request for the line being filled there misses, finds the
        MSHR by its line address and is answered from the fill, hit flag 0. For victim choice the
        way is still pending, so a request whose PLRU victim it is waits for its fill.
-     - Entry kept until its fill rewrites it. Every lookup of the set reports it until then.
+     - Entry kept until its fill rewrites it. Every lookup of the set that reports nothing else
+       reports it until then.
      - TAG_UE
    * - tag double-bit, both shadows clear
      - The way counts as invalid. A request for the clean line that was there misses and gets
-       DRAM's data with OKAY, hit flag 0.
+       DRAM's data with OKAY, hit flag 0. A lookup that would also read data is turned back once.
      - entry written invalid
      - TAG_UE
    * - tag double-bit, dirty shadow set, pending shadow clear
      - The way counts as invalid and its dirty data is lost. Misses answer SLVERR as given under
-       Lost lines, hit flag 0.
+       Lost lines, hit flag 0. A lookup that would also read data is turned back once.
      - entry written invalid, lost-line record made
      - TAG_LOST
    * - data single-bit
@@ -878,9 +928,10 @@ that the block reads before the codeword is replaced produces at least one UE ev
 bank, set and way, and data events also name the lowest failing word of the line. The event is in
 the log unless the log was full, in which case the overflow count shows it. One error can produce
 several events, for example DATA_UE and then DATA_INVAL, a DATA_UE from each read that meets it
-before its recheck runs, a TAG_UE from each lookup of a pending way, or one from each scrub pass
-over a poisoned line that keeps it. Single-bit errors are counted the same way, so one flipped bit
-read again before its correction op has run is counted again.
+before its recheck runs, a TAG_UE from lookups of a pending way, or one from each scrub pass over a
+poisoned line that keeps it. Data single-bit errors are counted the same way, so one flipped data
+bit read again before its correction op has run is counted again. A tag single-bit error is
+counted once, by its fix op.
 
 Correction counts and way retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -324,7 +324,7 @@ buffer. The log kinds are these.
 ==== ================= ====== ===================================================================
 KIND Name              Class  Event
 ==== ================= ====== ===================================================================
-1    TAG_CE            CE     tag single-bit error, entries corrected and the op replayed
+1    TAG_CE            CE     tag single-bit error, entry rewritten corrected by a tag fix op
 2    TAG_UE            UE     tag double-bit error in a clean or pending way
 3    TAG_LOST          UE     tag double-bit error in a dirty way, lost-line record made
 4    DATA_CE           CE     data single-bit error, corrected and the word rewritten
@@ -357,8 +357,8 @@ in that cycle can take it. LOG_HEAD0 to LOG_SYNDROME show the oldest entry and r
 the log is empty. A LOG_POP of an empty log does nothing.
 
 A bank entry holds the bank, the physical set and the way of the error, the word of a data
-error, the line address when the bank knows it (else 0), the syndrome and the partition (the
-requester, or the line's owner for an internal op). An entry of the MSHR unit or writeback
+error, the line address bits that the bank knows (given per kind in the specification, Errors,
+Where errors are found), the syndrome and the partition. An entry of the MSHR unit or writeback
 buffer holds the line address, the partition and the bank of that address, and reads 0 in
 SET, WAY, WORD and LOG_SYNDROME.
 
@@ -369,12 +369,14 @@ Each bank has one op slot toward its arbiter, holding at most one offered op unt
 takes it. When the slot is free or its op is taken, the next op is chosen in this order:
 
 1. the pending injection of this bank;
-2. the oldest queued correction or recheck request;
+2. the oldest queued correction, recheck or tag fix request;
 3. a scrub op, when one is due.
 
 A DATA_CE event with a correction request queues OP_CORRECT (set, way, word) and a DATA_UE
 event with a recheck request queues OP_RECHECK (set, way, line address), both for the bank that
-reported it. The queue of each bank holds four requests besides the one on offer. A request
+reported it. A tag fix request, which a bank sends with or without an event, queues OP_TAGFIX
+(set, way). When one cycle brings a data request and a tag fix request, the data request is
+queued first. The queue of each bank holds four requests besides the one on offer. A request
 equal to one that is queued or on offer (same op, set and way, and same word for a correction)
 is dropped, and so is a request that finds four queued. Nothing is lost by a drop, because the
 scrubber finds the error again. A request reported in cycle c can be offered from cycle c + 3.

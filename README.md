@@ -47,13 +47,14 @@ and an APB4 register port. It targets 384 MHz on ASAP7.
   runs a repartition sweep under traffic that writes back and invalidates every line the new
   table no longer places where it is, then swaps the tables at one cycle boundary; way retirement
   with fallback to the pool and to bypass, and restore of a retired way.
-- Error unit: a scrubber per bank (interval programmable, 64 cycles after reset), tag
-  correct-and-replay, correction ops that rewrite a corrected data word, a recheck after a data
-  double-bit error that invalidates a clean line (refetched) or poisons a dirty one, poison
-  carried to DRAM in WUSER and taken from RUSER, a lost-line table for dirty lines whose tag is
-  unreadable, an eight-entry error log with CE and UE counters, register-driven injection into
-  any tag or data codeword, and per-way correction counters that retire a way at a programmed
-  threshold. See the Errors section of doc/interface.rst.
+- Error unit: a scrubber per bank (interval programmable, 64 cycles after reset), tag fix ops
+  that rewrite a tag entry while the request that met its error is re-issued, correction ops that
+  rewrite a corrected data word, a recheck after a data double-bit error that invalidates a
+  clean line (refetched) or poisons a dirty one, poison carried to DRAM in WUSER and taken from
+  RUSER, a lost-line table for dirty lines whose tag is unreadable, an eight-entry error log
+  with CE and UE counters, register-driven injection into any tag or data codeword, and per-way
+  correction counters that retire a way at a programmed threshold. See the Errors section of
+  doc/interface.rst.
 - APB4 registers: shadow and active partition tables with checked atomic commit, 48-bit hit,
   miss and eviction counters per partition, event counters and interrupts. The C header is
   include/gyb_l2_regs.h.
@@ -96,11 +97,17 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   minutes because of that unrolling.
 - A DRAM error response on a write loses the written data: the error is logged and counted, but
   later reads of the line return what DRAM holds, with OKAY. The architecture accepts this.
-- Error handling details that the tests do not reach: a single-bit error found by the same op as
-  a worse tag error raises no event of its own; tag double-bit events carry address 0; when a set
-  holds unreadable tags in several ways, port ops to it are refused until each has been handled
-  one per lookup. The error unit's register read path to PRDATA and the new bank logic have not
-  been synthesized or timed.
+- Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
+  refused until each has been handled one per lookup; an unreadable tag found by an internal op
+  (scrub, maintenance, correction, recheck) or in a way outside the lookup's own domain is logged
+  with the bank bits only and partition 0, because the bank does not hold the partition table; a
+  tag single-bit error whose entry another op rewrites before the tag fix op runs is never
+  logged. The error unit's register read path to PRDATA and the bank logic have not been
+  synthesized or timed.
+- test_err_inject_regs checks that a TAG_UE or TAG_LOST log entry holds the full line address or
+  0. The specification now gives those entries the bank bits and the index bits under the
+  domain's mask (Errors, Where errors are found), so the test fails on its two address checks
+  until the testbench follows; its other checks pass.
 - The maintenance engine has one writeback in flight per bank.
 - The SymbiYosys proof that a sweep loses no dirty line (`make formal`, outside CI) is bounded:
   a two-set walk to depth 24 with one watched (set, way), the other ways arbitrary and the bank
@@ -108,10 +115,6 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   minutes. MSHR line uniqueness and the one-internal-slot-in-two rule of the bank arbiter are
   checked by assertions and unit tests in simulation only, not proven. The sweep run took 228 s
   of its 300 s limit on a loaded machine. No coverage is collected.
-- Found by reading, not by a test: in the bank's maintenance writeback decision a claim by an
-  older op on the same way is not checked, so a writeback could report both done and retry;
-  tag forwarding should make this unreachable during a sweep, and the sweep proof's harness
-  excludes it.
 - Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with
   40% input and output budgets): the full design did not finish synthesis within the machine's
   budget (stopped after 40 minutes in gate mapping), so only unit figures exist, after two
