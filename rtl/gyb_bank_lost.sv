@@ -15,20 +15,11 @@ module gyb_bank_lost
   typedef logic [$clog2(LOCAL_LIFE+1)-1:0] life_t;
 
   // RECORDS
-  // Records are matched in B1 by address under their own index mask.
+  // Masked and exact records are matched in B1, by the same function as at AR issue.
   logic lost_rec1;
   logic lost_rec2_r;
 
-  always_comb begin
-    lost_rec1 = i_lost.overflow;
-    for (int r = 0; r < LOST_RECS; r++) begin
-      if (i_lost.rec[r].valid && ((line_index(
-              i_addr1
-          ) & i_lost.rec[r].mask) == i_lost.rec[r].idx)) begin
-        lost_rec1 = 1'b1;
-      end
-    end
-  end
+  assign lost_rec1 = lost_match(i_lost, i_addr1);
 
   always_ff @(posedge i_clk) begin
     lost_rec2_r <= lost_rec1;

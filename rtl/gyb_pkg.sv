@@ -152,7 +152,7 @@ package gyb_pkg;
   // Firmware pulses from the register unit.
   typedef struct packed {
     logic release_rd_orphans;  // drop every orphaned read ID
-    logic release_wr_holds;    // drop every timed-out write hold
+    logic release_wr_holds;    // move every write hold into an exact lost-line record
   } cfg_cmd_t;
 
   // PORT TO BANK REQUEST
@@ -413,7 +413,7 @@ package gyb_pkg;
     FWD_NONE = 2'd0,  // read DRAM
     FWD_DATA = 2'd1,  // a full line follows on the forward channel
     FWD_WAIT = 2'd2,  // write of the line in flight: ask again after a done event
-    FWD_HELD = 2'd3   // timed-out write hold: complete with SLVERR
+    FWD_HELD = 2'd3   // failed or timed-out write hold: complete with SLVERR
   } fwd_ans_e;
 
   typedef struct packed {
@@ -453,6 +453,7 @@ package gyb_pkg;
 
   // ERRORS
   localparam int unsigned LOST_RECS = 4;  // lost-line records per bank
+  localparam int unsigned LOST_EXACT = 4;  // exact lost-line records per bank
   localparam int unsigned ERR_LOG_DEPTH = 8;
   localparam int unsigned SCRUB_INTERVAL_W = 16;
   localparam int unsigned SCRUB_INTERVAL_RESET = 64;  // cycles between scrub probes, 0 disables
@@ -504,10 +505,34 @@ package gyb_pkg;
     set_t idx;
   } lost_rec_t;
 
+  // Exact record: a released write hold, matched by its whole line address.
+  typedef struct packed {
+    logic valid;
+    line_addr_t addr;
+  } lost_exact_t;
+
   typedef struct packed {
     logic overflow;  // every miss in the bank answers SLVERR
     lost_rec_t [LOST_RECS-1:0] rec;
+    lost_exact_t [LOST_EXACT-1:0] exact;
   } lost_tab_t;
+
+  // WRITE HOLD RELEASE
+  // One held line at a time from the writeback buffer to the error unit, answered once.
+  typedef struct packed {
+    logic valid;
+    line_addr_t addr;
+  } hold_rel_t;
+
+  typedef struct packed {
+    logic valid;
+    logic accept;  // exact record made or already present; 0: the bank's records are full
+  } hold_rel_ans_t;
+
+  typedef struct packed {
+    logic busy;  // release command still working
+    logic [NUM_WB-1:0] held;  // entries holding a line
+  } hold_status_t;
 
   // Access to the error unit's registers (0x408 to 0x5FF), one cycle in the APB access phase.
   typedef struct packed {
@@ -561,6 +586,20 @@ package gyb_pkg;
     e = cfg.table_active[p];
     if (!e.pooled && |(e.way_mask & ~cfg.retired[b])) return p;
     return cfg.pool_id;
+  endfunction
+
+  // A miss to addr in the table's bank answers SLVERR: overflow, a masked record of its index
+  // bits, or an exact record of its line.
+  function automatic logic lost_match(lost_tab_t tab, line_addr_t addr);
+    logic hit;
+    hit = tab.overflow;
+    for (int r = 0; r < LOST_RECS; r++) begin
+      if (tab.rec[r].valid && ((line_index(addr) & tab.rec[r].mask) == tab.rec[r].idx)) hit = 1'b1;
+    end
+    for (int r = 0; r < LOST_EXACT; r++) begin
+      if (tab.exact[r].valid && (tab.exact[r].addr == addr)) hit = 1'b1;
+    end
+    return hit;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
