@@ -13,6 +13,10 @@ module gyb_err
     input  dram_err_evt_t                 i_wbuf_err,
     // LOST LINES TO THE BANKS
     output lost_tab_t     [NUM_BANKS-1:0] o_lost,
+    // WRITE HOLD RELEASE
+    input  hold_rel_t                     i_hold_rel,
+    output hold_rel_ans_t                 o_hold_rel_ans,
+    input  hold_status_t                  i_hold_status,
     // OPS TO THE BANK ARBITERS
     output logic          [NUM_BANKS-1:0] o_iop_valid,
     output iop_t          [NUM_BANKS-1:0] o_iop,
@@ -35,40 +39,73 @@ module gyb_err
   dram_err_evt_t                 mshr_evt_r;
   dram_err_evt_t                 wbuf_evt_r;
 
+  hold_rel_t                     rel_r;
+  hold_status_t                  hold_status_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_evt_r <= '0;
-      mshr_evt_r <= '0;
-      wbuf_evt_r <= '0;
+      bank_evt_r    <= '0;
+      mshr_evt_r    <= '0;
+      wbuf_evt_r    <= '0;
+      rel_r         <= '0;
+      hold_status_r <= '0;
     end else begin
-      bank_evt_r <= i_bank_err;
-      mshr_evt_r <= i_mshr_err;
-      wbuf_evt_r <= i_wbuf_err;
+      bank_evt_r    <= i_bank_err;
+      mshr_evt_r    <= i_mshr_err;
+      wbuf_evt_r    <= i_wbuf_err;
+      rel_r         <= i_hold_rel;
+      hold_status_r <= i_hold_status;
     end
   end
 
+  // RELEASE ANSWER
+  logic          [NUM_BANKS-1:0] rel_bank;
+  logic          [NUM_BANKS-1:0] rel_accept;
+  hold_rel_ans_t                 rel_ans_r;
+  logic                          rel_refused;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rel_bank[b] = rel_r.valid && (line_bank(rel_r.addr) == bank_t'(b));
+    end
+  end
+
+  assign rel_refused = rel_r.valid && ((rel_accept & rel_bank) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_ans_r <= '0;
+    end else begin
+      rel_ans_r.valid  <= rel_r.valid;
+      rel_ans_r.accept <= rel_r.valid && !rel_refused;
+    end
+  end
+
+  assign o_hold_rel_ans = rel_ans_r;
+
   // REGISTER FILE
-  logic           [SCRUB_INTERVAL_W-1:0]                                 scrub_interval;
-  logic           [ RETIRE_THRESH_W-1:0]                                 retire_thresh;
-  err_log_entry_t                                                        log_head;
-  logic           [     LOG_COUNT_W-1:0]                                 log_count;
-  logic           [  LOG_OVERFLOW_W-1:0]                                 log_overflow;
-  logic           [     ERR_COUNT_W-1:0]                                 ce_count;
-  logic           [     ERR_COUNT_W-1:0]                                 ue_count;
-  logic                                                                  log_pop;
-  logic                                                                  log_clear_overflow;
-  logic                                                                  clear_ce;
-  logic                                                                  clear_ue;
-  logic           [       NUM_BANKS-1:0]                                 lost_clear;
-  logic           [       NUM_BANKS-1:0][NUM_WAYS-1:0][CORR_COUNT_W-1:0] corr_count;
-  logic                                                                  corr_clear;
-  bank_t                                                                 corr_clear_bank;
-  way_t                                                                  corr_clear_way;
-  logic                                                                  inj_valid;
-  bank_t                                                                 inj_bank;
-  iop_t                                                                  inj;
-  logic           [       NUM_BANKS-1:0]                                 inj_take;
-  logic           [       NUM_BANKS-1:0]                                 inj_granted;
+  logic           [SCRUB_INTERVAL_W-1:0]                                   scrub_interval;
+  logic           [ RETIRE_THRESH_W-1:0]                                   retire_thresh;
+  err_log_entry_t                                                          log_head;
+  logic           [     LOG_COUNT_W-1:0]                                   log_count;
+  logic           [  LOG_OVERFLOW_W-1:0]                                   log_overflow;
+  logic           [     ERR_COUNT_W-1:0]                                   ce_count;
+  logic           [     ERR_COUNT_W-1:0]                                   ue_count;
+  logic                                                                    log_pop;
+  logic                                                                    log_clear_overflow;
+  logic                                                                    clear_ce;
+  logic                                                                    clear_ue;
+  logic           [       NUM_BANKS-1:0]                                   lost_clear;
+  logic           [       NUM_BANKS-1:0][LOST_EXACT-1:0]                   exact_clear;
+  logic           [       NUM_BANKS-1:0][  NUM_WAYS-1:0][CORR_COUNT_W-1:0] corr_count;
+  logic                                                                    corr_clear;
+  bank_t                                                                   corr_clear_bank;
+  way_t                                                                    corr_clear_way;
+  logic                                                                    inj_valid;
+  bank_t                                                                   inj_bank;
+  iop_t                                                                    inj;
+  logic           [       NUM_BANKS-1:0]                                   inj_take;
+  logic           [       NUM_BANKS-1:0]                                   inj_granted;
 
   gyb_err_regs u_regs (
       .i_clk               (i_clk),
@@ -88,6 +125,9 @@ module gyb_err
       .o_clear_ue          (clear_ue),
       .i_lost              (o_lost),
       .o_lost_clear        (lost_clear),
+      .o_exact_clear       (exact_clear),
+      .i_hold_status       (hold_status_r),
+      .i_rel_refused       (rel_refused),
       .i_corr_count        (corr_count),
       .o_corr_clear        (corr_clear),
       .o_corr_clear_bank   (corr_clear_bank),
@@ -143,12 +183,16 @@ module gyb_err
     gyb_err_lost #(
         .BANK_INDEX(b)
     ) u_lost (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_cfg  (i_cfg),
-        .i_evt  (i_bank_err[b]),
-        .i_clear(lost_clear[b]),
-        .o_tab  (o_lost[b])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_cfg        (i_cfg),
+        .i_evt        (i_bank_err[b]),
+        .i_clear      (lost_clear[b]),
+        .i_exact_clear(exact_clear[b]),
+        .i_rel_valid  (rel_bank[b]),
+        .i_rel_addr   (rel_r.addr),
+        .o_rel_accept (rel_accept[b]),
+        .o_tab        (o_lost[b])
     );
   end
 
@@ -191,6 +235,9 @@ module gyb_err
 `ifndef SYNTHESIS
   a_one_injection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_take));
+
+  a_one_release_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rel_bank));
 
   a_ereg_write_only_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ereg.slverr |-> i_ereg.valid);

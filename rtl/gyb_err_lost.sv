@@ -4,15 +4,20 @@ module gyb_err_lost
 #(
     parameter int unsigned BANK_INDEX = 0
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // Only the table, pool, retired ways and the lost event's place are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t      i_cfg,
-    input  err_evt_t  i_evt,
+    input  cfg_t                        i_cfg,
+    input  err_evt_t                    i_evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      i_clear,
-    output lost_tab_t o_tab
+    input  logic                        i_clear,        // masked records and overflow
+    input  logic       [LOST_EXACT-1:0] i_exact_clear,
+    // Released write hold of this bank, answered in the same cycle
+    input  logic                        i_rel_valid,
+    input  line_addr_t                  i_rel_addr,
+    output logic                        o_rel_accept,
+    output lost_tab_t                   o_tab
 );
 
   typedef logic [REGION_SIZE_W-1:0] size_t;
@@ -92,7 +97,10 @@ module gyb_err_lost
     logic placed;
     tab_nxt = tab_r;
     placed  = 1'b0;
-    if (i_clear) tab_nxt = '0;
+    if (i_clear) begin
+      tab_nxt.overflow = 1'b0;
+      tab_nxt.rec      = '0;
+    end
     dup = 1'b0;
     for (int r = 0; r < LOST_RECS; r++) begin
       if (tab_nxt.rec[r].valid && tab_nxt.rec[r].mask == rec.mask && tab_nxt.rec[r].idx == rec.idx)
@@ -107,6 +115,26 @@ module gyb_err_lost
       end
       if (!placed) tab_nxt.overflow = 1'b1;
     end
+
+    // Exact records never overflow into the bank: a full table refuses the release
+    for (int r = 0; r < LOST_EXACT; r++) begin
+      if (i_exact_clear[r]) tab_nxt.exact[r] = '0;
+    end
+    dup = 1'b0;
+    for (int r = 0; r < LOST_EXACT; r++) begin
+      if (tab_nxt.exact[r].valid && (tab_nxt.exact[r].addr == i_rel_addr)) dup = 1'b1;
+    end
+    placed = dup;
+    if (i_rel_valid && !dup) begin
+      for (int r = 0; r < LOST_EXACT; r++) begin
+        if (!placed && !tab_nxt.exact[r].valid) begin
+          tab_nxt.exact[r].valid = 1'b1;
+          tab_nxt.exact[r].addr  = i_rel_addr;
+          placed                 = 1'b1;
+        end
+      end
+    end
+    o_rel_accept = placed;
   end
 
   always_ff @(posedge i_clk) begin
@@ -132,7 +160,41 @@ module gyb_err_lost
       !tab_r.overflow && tab_nxt.overflow && !i_clear |-> &rec_valid);
 
   a_clear_empties :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && !a_valid_r |=> o_tab == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear && !a_valid_r |=> !o_tab.overflow && o_tab.rec == '0);
+
+  a_exact_in_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> line_bank(
+      i_rel_addr
+  ) == bank_t'(BANK_INDEX));
+
+  a_accept_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid && o_rel_accept |=> lost_match(
+      o_tab, $past(i_rel_addr)
+  ));
+
+  logic [LOST_EXACT-1:0] exact_valid;
+  logic                  exact_dup;
+
+  always_comb begin
+    exact_dup = 1'b0;
+    for (int r = 0; r < LOST_EXACT; r++) begin
+      exact_valid[r] = tab_r.exact[r].valid;
+      for (int q = r + 1; q < LOST_EXACT; q++) begin
+        if (tab_r.exact[r].valid && tab_r.exact[q].valid &&
+            (tab_r.exact[r].addr == tab_r.exact[q].addr))
+          exact_dup = 1'b1;
+      end
+    end
+  end
+
+  a_refuse_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid && !o_rel_accept |-> &(exact_valid & ~i_exact_clear));
+
+  a_exact_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !exact_dup);
 `endif
 
 endmodule

@@ -23,6 +23,10 @@ module gyb_err_regs
     // LOST LINES
     input lost_tab_t [NUM_BANKS-1:0] i_lost,
     output logic [NUM_BANKS-1:0] o_lost_clear,
+    output logic [NUM_BANKS-1:0][LOST_EXACT-1:0] o_exact_clear,
+    // WRITE HOLDS
+    input hold_status_t i_hold_status,
+    input logic i_rel_refused,
     // CORRECTION COUNTERS
     input logic [NUM_BANKS-1:0][NUM_WAYS-1:0][CORR_COUNT_W-1:0] i_corr_count,
     output logic o_corr_clear,
@@ -55,10 +59,14 @@ module gyb_err_regs
     ESEL_LOST_CLEAR,
     ESEL_LOST_STATUS,
     ESEL_LOST_REC,
+    ESEL_LOST_EXACT_STATUS,
+    ESEL_HOLD_STATUS,
+    ESEL_LOST_EXACT,
     ESEL_CORR_COUNT
   } esel_e;
 
   localparam int unsigned LOST_REC_W = $clog2(LOST_RECS);
+  localparam int unsigned LOST_EXACT_W = $clog2(LOST_EXACT);
 
   reg_addr_t                        word_addr;
   esel_e                            sel;
@@ -67,6 +75,10 @@ module gyb_err_regs
   reg_data_t                        rdata;
   logic                             writable;
   logic                             start;
+  logic                             slverr_nxt;
+  logic                             slverr_r;
+  reg_data_t                        rdata_r;
+  logic                             refused_r;
 
   logic      [SCRUB_INTERVAL_W-1:0] interval_r;
   logic      [ RETIRE_THRESH_W-1:0] thresh_r;
@@ -84,24 +96,28 @@ module gyb_err_regs
   always_comb begin
     sel = ESEL_NONE;
     case (word_addr)
-      REG_SCRUB_INTERVAL: sel = ESEL_SCRUB_INTERVAL;
-      REG_CE_COUNT:       sel = ESEL_CE_COUNT;
-      REG_UE_COUNT:       sel = ESEL_UE_COUNT;
-      REG_LOG_STATUS:     sel = ESEL_LOG_STATUS;
-      REG_LOG_POP:        sel = ESEL_LOG_POP;
-      REG_LOG_HEAD0:      sel = ESEL_LOG_HEAD0;
-      REG_LOG_ADDR_LO:    sel = ESEL_LOG_ADDR_LO;
-      REG_LOG_ADDR_HI:    sel = ESEL_LOG_ADDR_HI;
-      REG_LOG_SYNDROME:   sel = ESEL_LOG_SYNDROME;
-      REG_INJ_LOC:        sel = ESEL_INJ_LOC;
-      REG_INJ_FLIP_LO:    sel = ESEL_INJ_FLIP_LO;
-      REG_INJ_FLIP_HI:    sel = ESEL_INJ_FLIP_HI;
-      REG_INJ_CMD:        sel = ESEL_INJ_CMD;
-      REG_RETIRE_THRESH:  sel = ESEL_RETIRE_THRESH;
-      REG_LOST_CLEAR:     sel = ESEL_LOST_CLEAR;
-      REG_LOST_STATUS:    sel = ESEL_LOST_STATUS;
+      REG_SCRUB_INTERVAL:    sel = ESEL_SCRUB_INTERVAL;
+      REG_CE_COUNT:          sel = ESEL_CE_COUNT;
+      REG_UE_COUNT:          sel = ESEL_UE_COUNT;
+      REG_LOG_STATUS:        sel = ESEL_LOG_STATUS;
+      REG_LOG_POP:           sel = ESEL_LOG_POP;
+      REG_LOG_HEAD0:         sel = ESEL_LOG_HEAD0;
+      REG_LOG_ADDR_LO:       sel = ESEL_LOG_ADDR_LO;
+      REG_LOG_ADDR_HI:       sel = ESEL_LOG_ADDR_HI;
+      REG_LOG_SYNDROME:      sel = ESEL_LOG_SYNDROME;
+      REG_INJ_LOC:           sel = ESEL_INJ_LOC;
+      REG_INJ_FLIP_LO:       sel = ESEL_INJ_FLIP_LO;
+      REG_INJ_FLIP_HI:       sel = ESEL_INJ_FLIP_HI;
+      REG_INJ_CMD:           sel = ESEL_INJ_CMD;
+      REG_RETIRE_THRESH:     sel = ESEL_RETIRE_THRESH;
+      REG_LOST_CLEAR:        sel = ESEL_LOST_CLEAR;
+      REG_LOST_STATUS:       sel = ESEL_LOST_STATUS;
+      REG_LOST_EXACT_STATUS: sel = ESEL_LOST_EXACT_STATUS;
+      REG_HOLD_STATUS:       sel = ESEL_HOLD_STATUS;
       default: begin
         if (word_addr >= REG_LOST_REC && word_addr <= REG_LOST_REC_LAST) sel = ESEL_LOST_REC;
+        else if (word_addr >= REG_LOST_EXACT && word_addr <= REG_LOST_EXACT_LAST)
+          sel = ESEL_LOST_EXACT;
         else if (word_addr >= REG_CORR_COUNT && word_addr <= REG_CORR_COUNT_LAST)
           sel = ESEL_CORR_COUNT;
       end
@@ -109,27 +125,43 @@ module gyb_err_regs
   end
 
   // RESPONSE
+  // The answer is worked out every cycle from the address, which APB holds stable from the
+  // setup phase, and registered. The access phase then drives PRDATA and PSLVERR from flops.
   assign start = i_ereg.wdata[INJ_CMD_START] && i_ereg.strb[0];
 
   always_comb begin
     writable = sel inside {ESEL_SCRUB_INTERVAL, ESEL_CE_COUNT, ESEL_UE_COUNT, ESEL_LOG_POP,
                            ESEL_INJ_LOC, ESEL_INJ_FLIP_LO, ESEL_INJ_FLIP_HI, ESEL_INJ_CMD,
-                           ESEL_RETIRE_THRESH, ESEL_LOST_CLEAR, ESEL_CORR_COUNT};
-    o_ereg.slverr = i_ereg.valid && i_ereg.write &&
-        (!writable || (sel == ESEL_INJ_CMD && start && inj_busy_r));
+                           ESEL_RETIRE_THRESH, ESEL_LOST_CLEAR, ESEL_LOST_EXACT_STATUS,
+                           ESEL_HOLD_STATUS, ESEL_CORR_COUNT};
+    slverr_nxt = i_ereg.write && (!writable || (sel == ESEL_INJ_CMD && start && inj_busy_r));
   end
 
-  assign write = i_ereg.valid && i_ereg.write && !o_ereg.slverr;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slverr_r <= 1'b0;
+    else slverr_r <= slverr_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    rdata_r <= i_ereg.write ? '0 : rdata;
+  end
+
+  assign o_ereg.slverr = i_ereg.valid && slverr_r;
+  assign o_ereg.rdata = (i_ereg.valid && !i_ereg.write) ? rdata_r : '0;
+
+  assign write = i_ereg.valid && i_ereg.write && !slverr_r;
 
   always_comb begin
-    bank_t                      rd_bank;
-    logic      [LOST_REC_W-1:0] rd_rec;
-    way_t                       rd_way;
-    lost_rec_t                  rec;
+    bank_t                        rd_bank;
+    logic        [LOST_REC_W-1:0] rd_rec;
+    way_t                         rd_way;
+    lost_rec_t                    rec;
+    lost_exact_t                  exact;
     rd_bank = word_addr[2+LOST_REC_W+:BANK_W];
     rd_rec  = word_addr[2+:LOST_REC_W];
     rd_way  = word_addr[2+:WAY_W];
     rec     = i_lost[rd_bank].rec[rd_rec];
+    exact   = i_lost[word_addr[2+LOST_EXACT_W+:BANK_W]].exact[word_addr[2+:LOST_EXACT_W]];
     rdata   = '0;
     case (sel)
       ESEL_SCRUB_INTERVAL: rdata = APB_DATA_W'(interval_r);
@@ -168,10 +200,23 @@ module gyb_err_regs
         rdata[LOST_REC_MASK+:SET_W] = rec.mask;
         rdata[LOST_REC_VALID]       = rec.valid;
       end
+      ESEL_LOST_EXACT_STATUS: begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          for (int r = 0; r < LOST_EXACT; r++) begin
+            rdata[LOST_EXACT*b+r] = i_lost[b].exact[r].valid;
+          end
+        end
+      end
+      ESEL_HOLD_STATUS: begin
+        rdata[HOLD_STATUS_HELD+:NUM_WB] = i_hold_status.held;
+        rdata[HOLD_STATUS_BUSY]         = i_hold_status.busy;
+        rdata[HOLD_STATUS_REFUSED]      = refused_r;
+      end
+      // The bank bits of the line are the record's place, so the word holds addr[39:8]
+      ESEL_LOST_EXACT:     rdata = exact.valid ? APB_DATA_W'(line_tag(exact.addr)) : '0;
       ESEL_CORR_COUNT:     rdata = APB_DATA_W'(i_corr_count[word_addr[2+WAY_W+:BANK_W]][rd_way]);
       default:             rdata = '0;
     endcase
-    o_ereg.rdata = (i_ereg.valid && !i_ereg.write) ? rdata : '0;
   end
 
   // SETTINGS
@@ -221,8 +266,30 @@ module gyb_err_regs
   assign o_lost_clear = (write && sel == ESEL_LOST_CLEAR && i_ereg.strb[0]) ?
       i_ereg.wdata[NUM_BANKS-1:0] : '0;
   assign o_corr_clear = write && sel == ESEL_CORR_COUNT;
+
+  // Exact records and the refusal flag clear by writing 1
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int r = 0; r < LOST_EXACT; r++) begin
+        o_exact_clear[b][r] = write && (sel == ESEL_LOST_EXACT_STATUS) &&
+            i_ereg.wdata[LOST_EXACT*b+r] && i_ereg.strb[(LOST_EXACT*b+r)/8];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= 1'b0;
+    end else begin
+      if (write && (sel == ESEL_HOLD_STATUS) && i_ereg.wdata[HOLD_STATUS_REFUSED] &&
+          i_ereg.strb[HOLD_STATUS_REFUSED/8]) begin
+        refused_r <= 1'b0;
+      end
+      if (i_rel_refused) refused_r <= 1'b1;
+    end
+  end
   assign o_corr_clear_bank = word_addr[2+WAY_W+:BANK_W];
-  assign o_corr_clear_way = word_addr[2+:WAY_W];
+  assign o_corr_clear_way  = word_addr[2+:WAY_W];
 
   // INJECTION
   // The op is taken from the location and flip registers when INJ_CMD starts it, and busy
@@ -279,6 +346,14 @@ module gyb_err_regs
 
   a_no_read_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ereg.write |-> !o_ereg.slverr);
+
+  // An access repeats the address and direction of the cycle before it
+  a_setup_before_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ereg.valid |-> $stable(
+      i_ereg.addr
+  ) && $stable(
+      i_ereg.write
+  ));
 `endif
 
 endmodule

@@ -221,6 +221,9 @@ module gyb_l2_top
   logic                                                retire_valid;
   retire_req_t                                         retire;
   logic                                                retire_ack;
+  hold_rel_t                                           hold_rel;
+  hold_rel_ans_t                                       hold_rel_ans;
+  hold_status_t                                        hold_status;
 
   gyb_err u_err (
       .i_clk         (i_clk),
@@ -231,6 +234,9 @@ module gyb_l2_top
       .i_mshr_err    (mshr_err),
       .i_wbuf_err    (wbuf_err),
       .o_lost        (lost),
+      .i_hold_rel    (hold_rel),
+      .o_hold_rel_ans(hold_rel_ans),
+      .i_hold_status (hold_status),
       .o_iop_valid   (err_iop_valid),
       .o_iop         (err_iop),
       .i_iop_ready   (err_iop_ready),
@@ -460,6 +466,9 @@ module gyb_l2_top
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
       .o_wb_done       (wb_done),
+      .o_hold_rel      (hold_rel),
+      .i_hold_rel_ans  (hold_rel_ans),
+      .o_hold_status   (hold_status),
       .i_rd_valid      (dram_rd_valid),
       .i_rd            (dram_rd),
       .o_rd_ready      (dram_rd_ready),

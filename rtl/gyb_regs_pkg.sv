@@ -182,8 +182,12 @@ package gyb_regs_pkg;
   localparam reg_addr_t REG_RETIRE_THRESH = 12'h440;
   localparam reg_addr_t REG_LOST_CLEAR = 12'h444;
   localparam reg_addr_t REG_LOST_STATUS = 12'h448;
+  localparam reg_addr_t REG_LOST_EXACT_STATUS = 12'h44C;
+  localparam reg_addr_t REG_HOLD_STATUS = 12'h450;
   localparam reg_addr_t REG_LOST_REC = 12'h480;  // (bank, record) words
   localparam reg_addr_t REG_LOST_REC_LAST = 12'h4BC;
+  localparam reg_addr_t REG_LOST_EXACT = 12'h4C0;  // (bank, record) words
+  localparam reg_addr_t REG_LOST_EXACT_LAST = 12'h4FC;
   localparam reg_addr_t REG_CORR_COUNT = 12'h500;  // (bank, way) words
   localparam reg_addr_t REG_CORR_COUNT_LAST = 12'h5FC;
 
@@ -211,6 +215,9 @@ package gyb_regs_pkg;
   localparam int unsigned LOST_REC_MASK = 8;
   localparam int unsigned LOST_REC_VALID = 31;
   localparam int unsigned LOST_STATUS_OVERFLOW = 16;
+  localparam int unsigned HOLD_STATUS_HELD = 0;
+  localparam int unsigned HOLD_STATUS_BUSY = 16;
+  localparam int unsigned HOLD_STATUS_REFUSED = 17;
   localparam int unsigned ERR_COUNT_W = APB_DATA_W;
   localparam int unsigned CORR_COUNT_W = 16;
   localparam int unsigned RETIRE_THRESH_W = 16;

@@ -1,4 +1,4 @@
-// Writeback entry table: line order, forwarding answers, write timeout and entry release.
+// Writeback entry table: line order, forwarding answers, write timeout and write holds.
 module gyb_wb_entries
   import gyb_pkg::*;
 #(
@@ -12,6 +12,11 @@ module gyb_wb_entries
     // Only the write hold release is used here
     input cfg_cmd_t i_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // HOLD RELEASE
+    output hold_rel_t     o_hold_rel,
+    input  hold_rel_ans_t i_hold_rel_ans,
+    output hold_status_t  o_hold_status,
 
     // ENTRY OPEN
     input  logic     [NUM_BANKS-1:0] i_open_valid,
@@ -63,7 +68,7 @@ module gyb_wb_entries
     ST_FREE   = 3'd0,
     ST_OPEN   = 3'd1,  // waiting for data, an older write of the line, or the regulator
     ST_ISSUED = 3'd2,  // write sent downstream, waiting for B
-    ST_HELD   = 3'd3,  // timed out: data given up, line and ID kept until the late B
+    ST_HELD   = 3'd3,  // failed or timed out: data given up, line hold and orphaned ID
     ST_DONE   = 3'd4   // write finished, kept for a forward or an unsent W line
   } wb_state_e;
 
@@ -85,6 +90,15 @@ module gyb_wb_entries
   logic       [NUM_WB-1:0]                tail_nxt;
   logic       [NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
   logic       [NUM_WB-1:0]                timer_on_r;
+  logic       [NUM_WB-1:0]                hold_r;  // line held: misses answer an error
+  logic       [NUM_WB-1:0]                hold_nxt;
+  logic       [NUM_WB-1:0]                orphan_r;  // timed out, late B still due
+  logic       [NUM_WB-1:0]                orphan_nxt;
+  logic       [NUM_WB-1:0][   NUM_WB-1:0] older_r;  // entries of the line live at the open
+  logic       [NUM_WB-1:0][   NUM_WB-1:0] older_nxt;
+  logic       [NUM_WB-1:0]                covered_r;  // a younger write of all 64 bytes is in
+  logic                                   cover_r;  // line of all 64 bytes arrived
+  wb_idx_t                                cover_idx_r;
   logic       [NUM_WB-1:0][TIMEOUT_W-1:0] timer_r;
   wb_idx_t                                wr_ptr_r;
 
@@ -99,20 +113,24 @@ module gyb_wb_entries
   logic       [NUM_WB-1:0]                wr_pending;
   logic       [NUM_WB-1:0]                wr_ready;
   logic       [NUM_WB-1:0]                held;
+  logic       [NUM_WB-1:0]                holding;
 
+  // A held entry keeps later writes of its line waiting until both its hold and its
+  // orphaned ID have ended. A released entry still answers for its line until it is free.
   always_comb begin
     for (int e = 0; e < NUM_WB; e++) begin
       live[e]       = (state_r[e] != ST_FREE);
       held[e]       = (state_r[e] == ST_HELD);
+      holding[e]    = live[e] && hold_r[e];
       wr_pending[e] = (state_r[e] == ST_OPEN) || (state_r[e] == ST_ISSUED) || held[e];
       wr_ready[e]   = (state_r[e] == ST_OPEN) && data_valid_r[e] && !dep_valid_r[e];
     end
   end
 
   // FORWARDING ANSWERS
-  // The youngest entry of the line decides: a full line is forwarded, a partial write makes
-  // the miss wait for its B, and a hold answers an error. An entry opened in this same cycle
-  // is younger than every stored one.
+  // The youngest entry of the line decides: a full line is forwarded, a hold answers an error
+  // and a partial write makes the miss wait for its B. An entry opened in this same cycle is
+  // younger than every stored one.
   logic [WB_QUERY_PORTS-1:0][NUM_WB-1:0] fwd_hit_mask;
   logic [        NUM_WB-1:0]             fwd_new_hit;
 
@@ -137,12 +155,12 @@ module gyb_wb_entries
         match[e] = live[e] && (addr_r[e] == i_fwdq[q].addr);
         if (match[e] && tail_r[e]) begin
           tail_any     = 1'b1;
-          tail_full    = !partial_r[e] && !held[e];
+          tail_full    = !partial_r[e] && !held[e] && !hold_r[e];
           tail_pending = wr_pending[e];
           tail_idx     = wb_idx_t'(e);
         end
       end
-      held_any     = |(match & held);
+      held_any     = |(match & holding);
 
       open_any     = 1'b0;
       open_partial = 1'b0;
@@ -238,7 +256,7 @@ module gyb_wb_entries
     b_late      = '0;
     if (i_b_valid && (gen_r[b_idx] == b_gen)) begin
       b_ontime[b_idx] = (state_r[b_idx] == ST_ISSUED);
-      b_late[b_idx]   = held[b_idx];
+      b_late[b_idx]   = held[b_idx] && orphan_r[b_idx];
     end
     o_w_strb   = strb_r[i_w_read_entry];
     o_w_poison = poison_r[i_w_read_entry];
@@ -276,18 +294,49 @@ module gyb_wb_entries
 
   assign timeout_now = timeout_any ? (NUM_WB'(1) << timeout_idx) : '0;
 
-  // ENTRY RELEASE
+  // HOLDS
+  // An error response or a timeout starts a hold. A line of all 64 bytes entering the buffer
+  // ends the holds of the older entries of its line, one cycle after its data arrived, and
+  // keeps those that fail later from starting one.
+  logic [NUM_WB-1:0] b_fail;
+  logic [NUM_WB-1:0] cover_mask;
+  logic [NUM_WB-1:0] covered;
+  logic [NUM_WB-1:0] hold_start;
   logic [NUM_WB-1:0] released;
+
+  assign b_fail     = b_error ? b_ontime : '0;
+  assign cover_mask = cover_r ? older_r[cover_idx_r] : '0;
+  assign covered    = covered_r | cover_mask;
+  assign hold_start = (timeout_now | b_fail) & ~covered;
+
+  gyb_wb_hold u_hold (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_cmd.release_wr_holds),
+      .i_hold       (held & hold_r),
+      .i_orphan_only(held & ~hold_r & orphan_r),
+      .i_addr       (addr_r),
+      .o_release    (released),
+      .o_rel        (o_hold_rel),
+      .i_rel_ans    (i_hold_rel_ans),
+      .o_busy       (o_hold_status.busy)
+  );
+
+  assign o_hold_status.held = held & hold_r;
+
+  // ENTRY RELEASE
   logic [NUM_WB-1:0] done_now;
   logic [NUM_WB-1:0] free_now;
 
   always_comb begin
-    released = i_cmd.release_wr_holds ? held : '0;
-    done_now = b_ontime | b_late | released;
+    orphan_nxt = (orphan_r | timeout_now) & ~b_late & ~released;
+    hold_nxt   = (hold_r | hold_start) & ~(cover_mask & held);
+    done_now   = (b_ontime & ~(b_fail & ~covered)) | released | (held & ~hold_nxt & ~orphan_nxt);
     for (int e = 0; e < NUM_WB; e++) begin
       if (state_r[e] == ST_DONE) done_now[e] = 1'b1;
     end
     free_now = done_now & ~i_fwd_busy & ~fwd_new_hit & ~(w_pend_r & ~w_read_now);
+    hold_nxt = hold_nxt & ~free_now;
   end
 
   // NEXT STATE
@@ -302,21 +351,26 @@ module gyb_wb_entries
     tail_nxt    = tail_r & ~free_now;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (i_open_valid[b]) begin
+        open_now[i_open[b].idx] = 1'b1;
+        tail_nxt[i_open[b].idx] = 1'b1;
+      end
+    end
+    for (int x = 0; x < NUM_WB; x++) older_nxt[x] = older_r[x] & ~open_now;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_open_valid[b]) begin
+        older_nxt[i_open[b].idx] = '0;
         for (int e = 0; e < NUM_WB; e++) begin
-          if (live[e] && tail_r[e] && (addr_r[e] == i_open[b].addr)) begin
-            tail_nxt[e] = 1'b0;
-            if (wr_pending[e]) begin
-              dep_set[i_open[b].idx]     = 1'b1;
-              dep_set_idx[i_open[b].idx] = wb_idx_t'(e);
+          if (live[e] && (addr_r[e] == i_open[b].addr)) begin
+            older_nxt[i_open[b].idx][e] = 1'b1;
+            if (tail_r[e]) begin
+              tail_nxt[e] = 1'b0;
+              if (wr_pending[e]) begin
+                dep_set[i_open[b].idx]     = 1'b1;
+                dep_set_idx[i_open[b].idx] = wb_idx_t'(e);
+              end
             end
           end
         end
-      end
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        open_now[i_open[b].idx] = 1'b1;
-        tail_nxt[i_open[b].idx] = 1'b1;
       end
     end
 
@@ -328,7 +382,7 @@ module gyb_wb_entries
         state_nxt[e] = ST_FREE;
       end else if (done_now[e]) begin
         state_nxt[e] = ST_DONE;
-      end else if (timeout_now[e]) begin
+      end else if (timeout_now[e] || b_fail[e]) begin
         state_nxt[e] = ST_HELD;
       end else if (wr_take[e]) begin
         state_nxt[e] = ST_ISSUED;
@@ -348,6 +402,12 @@ module gyb_wb_entries
       w_pend_r      <= '0;
       timer_on_r    <= '0;
       timer_r       <= '0;
+      hold_r        <= '0;
+      orphan_r      <= '0;
+      older_r       <= '0;
+      covered_r     <= '0;
+      cover_r       <= 1'b0;
+      cover_idx_r   <= '0;
       wr_ptr_r      <= '0;
       wb_free_r     <= '0;
       wb_done_r     <= 1'b0;
@@ -356,6 +416,12 @@ module gyb_wb_entries
     end else begin
       state_r   <= state_nxt;
       tail_r    <= tail_nxt;
+      hold_r    <= hold_nxt & ~open_now;
+      orphan_r  <= orphan_nxt & ~open_now;
+      older_r   <= older_nxt;
+      covered_r <= covered & ~open_now;
+      cover_r   <= i_stage_we && (!partial_r[i_stage_idx] || (i_stage_strb == '1));
+      if (i_stage_we) cover_idx_r <= i_stage_idx;
       wb_free_r <= free_now;
       wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
       timeout_evt_r <= timeout_any;

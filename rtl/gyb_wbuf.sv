@@ -32,6 +32,11 @@ module gyb_wbuf
     output logic                        o_rbeat_valid,
     output dram_rbeat_t                 o_rbeat,
 
+    // WRITE HOLDS
+    output hold_rel_t     o_hold_rel,
+    input  hold_rel_ans_t i_hold_rel_ans,
+    output hold_status_t  o_hold_status,
+
     // EVENTS
     output logic o_wr_timeout_evt,
     output logic o_wr_error_evt,
@@ -164,6 +169,9 @@ module gyb_wbuf
       .i_b_valid       (b_valid),
       .i_b_id          (b_id),
       .i_b_resp        (b_resp),
+      .o_hold_rel      (o_hold_rel),
+      .i_hold_rel_ans  (i_hold_rel_ans),
+      .o_hold_status   (o_hold_status),
       .o_wb_done       (o_wb_done),
       .o_wr_timeout_evt(o_wr_timeout_evt),
       .o_wr_error_evt  (o_wr_error_evt),

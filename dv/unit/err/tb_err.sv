@@ -19,12 +19,16 @@ module tb_err;
   localparam logic [11:0] A_RETIRE_THRESH = 12'h440;
   localparam logic [11:0] A_LOST_CLEAR = 12'h444;
   localparam logic [11:0] A_LOST_STATUS = 12'h448;
+  localparam logic [11:0] A_LOST_EXACT_STATUS = 12'h44C;
+  localparam logic [11:0] A_HOLD_STATUS = 12'h450;
   localparam logic [11:0] A_LOST_REC = 12'h480;
+  localparam logic [11:0] A_LOST_EXACT = 12'h4C0;
   localparam logic [11:0] A_CORR_COUNT = 12'h500;
 
   localparam int LOG_DEPTH = 8;
   localparam int QUEUE_DEPTH = 4;
   localparam int RECS = 4;
+  localparam int EXACTS = 4;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   // DUT
@@ -41,6 +45,9 @@ module tb_err;
   logic          [NUM_BANKS-1:0] iop_ready;
   ereg_req_t                     ereg;
   ereg_rsp_t                     ereg_rsp;
+  hold_rel_t                     hold_rel;
+  hold_rel_ans_t                 hold_rel_ans;
+  hold_status_t                  hold_status;
   logic                          ce_evt;
   logic                          ue_evt;
   logic                          retire_valid;
@@ -61,6 +68,9 @@ module tb_err;
       .i_mshr_err    (mshr_err),
       .i_wbuf_err    (wbuf_err),
       .o_lost        (lost),
+      .i_hold_rel    (hold_rel),
+      .o_hold_rel_ans(hold_rel_ans),
+      .i_hold_status (hold_status),
       .o_iop_valid   (iop_valid),
       .o_iop         (iop),
       .i_iop_ready   (iop_ready),
@@ -150,6 +160,19 @@ module tb_err;
   int            scrub_way_m   [NUM_BANKS];
 
   rec_m_t        rec_m         [NUM_BANKS] [RECS];
+  bit            exact_v_m     [NUM_BANKS] [EXACTS];
+  line_addr_t    exact_m       [NUM_BANKS] [EXACTS];
+  hold_rel_t     rel_d1;
+  hold_rel_ans_t ans_m;
+  bit            refused_m;
+  hold_status_t  hold_d1;
+  bit            ereg_setup;  // the tb drives a setup phase in this cycle
+  logic   [31:0] exp_rdata;
+  logic          exp_slverr;
+  int            n_exact;
+  int            n_refused;
+  int            n_exact_dup;
+  int            n_match_checks;
   bit            overflow_m    [NUM_BANKS];
   bit            stash_v_m     [NUM_BANKS];
   rec_m_t        stash_m       [NUM_BANKS];
@@ -207,6 +230,10 @@ module tb_err;
       stash_v_m[b]   = 0;
       bank_d1[b]     = '0;
       for (int r = 0; r < RECS; r++) rec_m[b][r] = '{0, 0, 0};
+      for (int r = 0; r < EXACTS; r++) begin
+        exact_v_m[b][r] = 0;
+        exact_m[b][r]   = '0;
+      end
       for (int w = 0; w < NUM_WAYS; w++) begin
         corr_m[b][w]  = 0;
         fired_m[b][w] = 0;
@@ -225,7 +252,23 @@ module tb_err;
     pres_v_m   = 0;
     pres_b_m   = 0;
     pres_w_m   = 0;
+    rel_d1     = '0;
+    ans_m      = '0;
+    refused_m  = 0;
+    hold_d1    = '0;
+    exp_rdata  = '0;
+    exp_slverr = 0;
   endtask
+
+  // Independent model of the lost-line match: overflow, masked records, exact records
+  function automatic bit model_match(int b, line_addr_t a);
+    if (line_bank(a) != bank_t'(b)) return 0;
+    if (overflow_m[b]) return 1;
+    for (int r = 0; r < RECS; r++)
+    if (rec_m[b][r].valid && ((int'(a[9:2]) & rec_m[b][r].mask) == rec_m[b][r].idx)) return 1;
+    for (int r = 0; r < EXACTS; r++) if (exact_v_m[b][r] && exact_m[b][r] == a) return 1;
+    return 0;
+  endfunction
 
   // MODEL HELPERS
   function automatic bit is_ce(int kind);
@@ -329,7 +372,8 @@ module tb_err;
   // Expected register answer from the model state of this cycle.
   function automatic logic writable(logic [11:0] a);
     if (a inside {A_SCRUB_INTERVAL, A_CE_COUNT, A_UE_COUNT, A_LOG_POP, A_INJ_LOC, A_INJ_FLIP_LO,
-                  A_INJ_FLIP_HI, A_INJ_CMD, A_RETIRE_THRESH, A_LOST_CLEAR})
+                  A_INJ_FLIP_HI, A_INJ_CMD, A_RETIRE_THRESH, A_LOST_CLEAR, A_LOST_EXACT_STATUS,
+                  A_HOLD_STATUS})
       return 1;
     return a >= A_CORR_COUNT && a <= 12'h5FC;
   endfunction
@@ -365,6 +409,16 @@ module tb_err;
         for (int r = 0; r < RECS; r++) d[4*b+r] = rec_m[b][r].valid;
         d[16+b] = overflow_m[b];
       end
+    end else if (a == A_LOST_EXACT_STATUS) begin
+      for (int b = 0; b < NUM_BANKS; b++)
+      for (int r = 0; r < EXACTS; r++) d[EXACTS*b+r] = exact_v_m[b][r];
+    end else if (a == A_HOLD_STATUS) begin
+      d = {14'h0, refused_m, hold_d1.busy, hold_d1.held};
+    end else if (a >= A_LOST_EXACT && a <= 12'h4FC) begin
+      int b, r;
+      b = (a - A_LOST_EXACT) / 16;
+      r = ((a - A_LOST_EXACT) / 4) % 4;
+      d = exact_v_m[b][r] ? exact_m[b][r][33:2] : '0;
     end else if (a >= A_LOST_REC && a <= 12'h4BC) begin
       int b, r;
       b = (a - A_LOST_REC) / 16;
@@ -390,25 +444,60 @@ module tb_err;
     end
   end
 
+  // The answer to an access is the model's at its setup phase
   task automatic model_check();
     logic [11:0] a;
     a = {ereg.addr[11:2], 2'b00};
     if (ereg.valid) begin
-      logic exp_err;
-      exp_err = ereg.write &&
-          (!writable(a) || (a == A_INJ_CMD && ereg.wdata[0] && ereg.strb[0] && inj_busy_m));
-      if (ereg_rsp.slverr !== exp_err)
+      if (ereg_rsp.slverr !== exp_slverr)
         fail($sformatf(
              "ereg 0x%03h write %0b slverr %0b, expected %0b",
              a,
              ereg.write,
              ereg_rsp.slverr,
-             exp_err
+             exp_slverr
              ));
-      if (!ereg.write && ereg_rsp.rdata !== model_read(a))
-        fail($sformatf("read 0x%03h = 0x%08h, expected 0x%08h", a, ereg_rsp.rdata, model_read(a)));
+      if (!ereg.write && ereg_rsp.rdata !== exp_rdata)
+        fail($sformatf("read 0x%03h = 0x%08h, expected 0x%08h", a, ereg_rsp.rdata, exp_rdata));
     end else if (ereg_rsp.slverr !== 1'b0) begin
       fail("slverr without an access");
+    end
+    if (ereg_setup) begin
+      exp_slverr = ereg.write &&
+          (!writable(a) || (a == A_INJ_CMD && ereg.wdata[0] && ereg.strb[0] && inj_busy_m));
+      exp_rdata = model_read(a);
+    end
+
+    // Release answers and exact records
+    if (hold_rel_ans !== ans_m)
+      fail($sformatf("release answer %0b/%0b, expected %0b/%0b", hold_rel_ans.valid,
+                     hold_rel_ans.accept, ans_m.valid, ans_m.accept));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int r = 0; r < EXACTS; r++) begin
+        if (lost[b].exact[r].valid !== exact_v_m[b][r] ||
+            (exact_v_m[b][r] && lost[b].exact[r].addr !== exact_m[b][r]))
+          fail($sformatf("bank %0d exact record %0d: %0b %h, expected %0b %h", b, r,
+                         lost[b].exact[r].valid, lost[b].exact[r].addr, exact_v_m[b][r],
+                         exact_m[b][r]));
+      end
+    end
+
+    // The shared match function against the model, on held lines, near misses and random lines
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      line_addr_t probe[$];
+      for (int r = 0; r < EXACTS; r++) begin
+        probe.push_back(exact_m[b][r]);
+        probe.push_back(exact_m[b][r] ^ (line_addr_t'(1) << $urandom_range(2, LINE_ADDR_W - 1)));
+      end
+      probe.push_back(line_addr_t'({$urandom(), $urandom()}));
+      foreach (probe[i]) begin
+        line_addr_t x;
+        x = {probe[i][LINE_ADDR_W-1:2], 2'(b)};
+        if (lost_match(lost[b], x) !== model_match(b, x))
+          fail($sformatf("lost_match bank %0d line %h = %0b, expected %0b", b, x,
+                         lost_match(lost[b], x), model_match(b, x)));
+        n_match_checks++;
+      end
     end
 
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -480,6 +569,8 @@ module tb_err;
     logic [11:0] a;
     bit          wr;
     bit          lost_clear [NUM_BANKS];
+    bit          exact_clear[NUM_BANKS][EXACTS];
+    bit          refused_clear;
     bit          corr_clear;
     int cc_b, cc_w;
     bit inj_start;
@@ -493,6 +584,8 @@ module tb_err;
     a = {ereg.addr[11:2], 2'b00};
     wr = ereg.valid && ereg.write && !ereg_rsp.slverr;
     foreach (lost_clear[b]) lost_clear[b] = 0;
+    foreach (exact_clear[b, r]) exact_clear[b][r] = 0;
+    refused_clear = 0;
     corr_clear = 0;
     cc_b = 0;
     cc_w = 0;
@@ -518,6 +611,11 @@ module tb_err;
       if (a == A_UE_COUNT) clear_ue = 1;
       if (a == A_LOST_CLEAR && ereg.strb[0])
         for (int b = 0; b < NUM_BANKS; b++) lost_clear[b] = ereg.wdata[b];
+      if (a == A_LOST_EXACT_STATUS)
+        for (int b = 0; b < NUM_BANKS; b++)
+        for (int r = 0; r < EXACTS; r++)
+        if (ereg.wdata[EXACTS*b+r] && ereg.strb[(EXACTS*b+r)/8]) exact_clear[b][r] = 1;
+      if (a == A_HOLD_STATUS && ereg.wdata[17] && ereg.strb[2]) refused_clear = 1;
       if (a >= A_CORR_COUNT) begin
         corr_clear = 1;
         cc_b = (a - A_CORR_COUNT) / 64;
@@ -757,6 +855,38 @@ module tb_err;
       if (stash_v_m[b]) stash_m[b] = lost_record(b, bank_err[b].set, bank_err[b].way);
     end
 
+    // Exact records: clears of this cycle, then the release taken in the cycle before
+    foreach (exact_clear[b, r]) if (exact_clear[b][r]) exact_v_m[b][r] = 0;
+    if (refused_clear) refused_m = 0;
+    ans_m = '0;
+    if (rel_d1.valid) begin
+      int  b;
+      bit  dup;
+      int  free;
+      b    = rel_d1.addr[1:0];
+      dup  = 0;
+      free = -1;
+      for (int r = 0; r < EXACTS; r++) begin
+        if (exact_v_m[b][r] && exact_m[b][r] == rel_d1.addr) dup = 1;
+        if (!exact_v_m[b][r] && free < 0) free = r;
+      end
+      ans_m.valid = 1;
+      if (dup) begin
+        ans_m.accept = 1;
+        n_exact_dup++;
+      end else if (free >= 0) begin
+        exact_v_m[b][free] = 1;
+        exact_m[b][free]   = rel_d1.addr;
+        ans_m.accept       = 1;
+        n_exact++;
+      end else begin
+        refused_m = 1;
+        n_refused++;
+      end
+    end
+    rel_d1  = hold_rel;
+    hold_d1 = hold_status;
+
     for (int b = 0; b < NUM_BANKS; b++) bank_d1[b] = bank_err[b];
     mshr_d1 = mshr_err;
     wbuf_d1 = wbuf_err;
@@ -766,11 +896,16 @@ module tb_err;
   task automatic ereg_access(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                              input logic [3:0] strb, output logic [31:0] rdata,
                              output logic slverr);
-    ereg.valid = 1'b1;
+    // Setup phase: address and data only
+    ereg.valid = 1'b0;
     ereg.write = write;
     ereg.addr  = addr;
     ereg.wdata = wdata;
     ereg.strb  = write ? strb : 4'h0;
+    ereg_setup = 1'b1;
+    next_cycle();
+    ereg_setup = 1'b0;
+    ereg.valid = 1'b1;
     @(negedge clk);
     rdata  = ereg_rsp.rdata;
     slverr = ereg_rsp.slverr;
@@ -844,6 +979,9 @@ module tb_err;
     mshr_err     = '0;
     wbuf_err     = '0;
     ereg         = '0;
+    ereg_setup   = 1'b0;
+    hold_rel     = '0;
+    hold_status  = '0;
     ack_enable   = 1'b0;
     ready_enable = '0;
     idle(3);
@@ -1012,11 +1150,19 @@ module tb_err;
     expect_read(A_LOST_STATUS, 32'h0001_010F, "fifth record overflows bank 0");
     expect_read(A_LOST_REC + 12'h20, 32'h8000_FF21, "bank 2 record");
 
-    // Clear of bank 0 in the cycle its next record goes in
+    // Clear of bank 0 in the cycle its next record goes in: the event comes in the setup phase
     bank_err[0] = make_evt(ERR_TAG_LOST, 8'h44, 9, 0);
+    ereg.write  = 1'b1;
+    ereg.addr   = A_LOST_CLEAR;
+    ereg.wdata  = 32'h1;
+    ereg.strb   = 4'hF;
+    ereg_setup  = 1'b1;
     next_cycle();
     bank_err[0] = '0;
-    reg_write(A_LOST_CLEAR, 32'h1);
+    ereg_setup  = 1'b0;
+    ereg.valid  = 1'b1;
+    next_cycle();
+    ereg = '0;
     idle(2);
     expect_read(A_LOST_STATUS, 32'h0000_0101, "clear with a new record");
     expect_read(A_LOST_REC, 32'h8000_FF44, "record after clear");
@@ -1261,6 +1407,8 @@ module tb_err;
           ), $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, 1)) : '0;
       mshr_err = ($urandom_range(0, 30) == 0) ? make_dram(err_kind_e'($urandom_range(9, 11))) : '0;
       wbuf_err = ($urandom_range(0, 30) == 0) ? make_dram(err_kind_e'($urandom_range(12, 13))) : '0;
+      hold_rel = ($urandom_range(0, 15) == 0) ?
+          '{valid: 1'b1, addr: held_line($urandom_range(0, 3), $urandom_range(0, 7))} : '0;
       if ($urandom_range(0, 200) == 0) begin
         int p;
         p                                 = $urandom_range(0, 7);
@@ -1283,15 +1431,20 @@ module tb_err;
         5:
         if ($urandom_range(0, 9) == 0) reg_write(A_LOST_CLEAR, $urandom());
         else next_cycle();
+        6:
+        if ($urandom_range(0, 4) == 0) reg_write(A_LOST_EXACT_STATUS, $urandom());
+        else next_cycle();
         default: next_cycle();
       endcase
     end
     bank_err     = '0;
     mshr_err     = '0;
     wbuf_err     = '0;
+    hold_rel     = '0;
     ready_enable = '1;
     ack_enable   = 1'b1;
     idle(50);
+    if (n_exact == 0 || n_refused == 0) fail("random releases reached no record or no refusal");
     if (n_correct == 0 || n_recheck == 0 || n_inject == 0 || n_retire == 0 || n_dup == 0 ||
         n_lost_rec == 0 || n_log_drop == 0 || n_scrub[0] == 0)
       fail($sformatf(
@@ -1305,6 +1458,129 @@ module tb_err;
            n_log_drop,
            n_scrub[0]
            ));
+  endtask
+
+
+  // RELEASED WRITE HOLDS
+  task automatic release_line(line_addr_t a, output bit accept);
+    hold_rel = '{valid: 1'b1, addr: a};
+    next_cycle();
+    hold_rel = '0;
+    next_cycle();
+    @(negedge clk);
+    if (!hold_rel_ans.valid) fail("release not answered two cycles after its request");
+    accept = hold_rel_ans.accept;
+    next_cycle();
+  endtask
+
+  function automatic line_addr_t held_line(int b, int k);
+    return line_addr_t'({24'h3C_0000 + 24'(k), 8'h5A, 2'(b)});
+  endfunction
+
+  task automatic test_hold_release();
+    bit          acc;
+    bit          recorded;
+    logic [31:0] d;
+    init_done = 1'b1;
+    reg_write(A_SCRUB_INTERVAL, 32'd0);
+
+    // Four lines of bank 1 fill its exact records
+    for (int k = 0; k < EXACTS; k++) begin
+      release_line(held_line(1, k), acc);
+      if (!acc) fail($sformatf("release %0d refused with room", k));
+    end
+    expect_read(A_LOST_EXACT_STATUS, 32'h0000_00F0, "four exact records in bank 1");
+    expect_read(A_LOST_EXACT + 12'h14, held_line(1, 1)[33:2], "record 1 of bank 1");
+    release_line(held_line(1, 2), acc);
+    if (!acc) fail("release of a line already recorded refused");
+    expect_read(A_HOLD_STATUS, 32'h0, "no refusal yet");
+
+    // A full table refuses: nothing widens to the bank
+    release_line(held_line(1, 7), acc);
+    if (acc) fail("fifth line of bank 1 accepted");
+    if (lost[1].overflow || lost[1].rec[0].valid) fail("a refused release widened the records");
+    for (int i = 0; i < 400; i++) begin
+      line_addr_t x;
+      x = line_addr_t'({$urandom(), $urandom()});
+      x[1:0] = 2'd1;
+      if (i < 8) x = held_line(1, 4 + i);
+      recorded = 0;
+      for (int k = 0; k < EXACTS; k++) if (x == held_line(1, k)) recorded = 1;
+      if (lost_match(lost[1], x) !== recorded)
+        fail($sformatf("line %h of bank 1 matched %0b", x, lost_match(lost[1], x)));
+    end
+    expect_read(A_HOLD_STATUS, 32'h0002_0000, "refusal shown");
+    reg_write(A_HOLD_STATUS, 32'h0002_0000, 4'h3);
+    expect_read(A_HOLD_STATUS, 32'h0002_0000, "refusal clear needs PSTRB[2]");
+    reg_write(A_HOLD_STATUS, 32'h0002_0000);
+    expect_read(A_HOLD_STATUS, 32'h0, "refusal cleared");
+
+    // Other banks keep their own room
+    release_line(held_line(2, 7), acc);
+    if (!acc) fail("bank 2 refused because bank 1 is full");
+
+    // Masked records and LOST_CLEAR leave exact records alone
+    pulse_bank(1, make_evt(ERR_TAG_LOST, 8'h25, 2, 0));
+    idle(3);
+    reg_write(A_LOST_CLEAR, 32'hF);
+    expect_read(A_LOST_EXACT_STATUS, 32'h0000_01F0, "exact records kept by LOST_CLEAR");
+
+    // Firmware clears one record and the next release takes its place
+    reg_write(A_LOST_EXACT_STATUS, 32'h0000_0040, 4'h2);
+    expect_read(A_LOST_EXACT_STATUS, 32'h0000_01F0, "clear needs its byte strobe");
+    reg_write(A_LOST_EXACT_STATUS, 32'h0000_0040);
+    expect_read(A_LOST_EXACT_STATUS, 32'h0000_01B0, "record 2 of bank 1 cleared");
+    expect_read(A_LOST_EXACT + 12'h18, 32'h0, "cleared record reads 0");
+    release_line(held_line(1, 7), acc);
+    if (!acc) fail("release refused after a clear");
+    expect_read(A_LOST_EXACT + 12'h18, held_line(1, 7)[33:2], "new record in the cleared place");
+
+    // A clear in the cycle the release is decided frees the place first
+    hold_rel   = '{valid: 1'b1, addr: held_line(1, 9)};
+    ereg.write = 1'b1;
+    ereg.addr  = A_LOST_EXACT_STATUS;
+    ereg.wdata = 32'h0000_0010;
+    ereg.strb  = 4'hF;
+    ereg_setup = 1'b1;
+    next_cycle();
+    hold_rel   = '0;
+    ereg_setup = 1'b0;
+    ereg.valid = 1'b1;
+    next_cycle();
+    ereg = '0;
+    @(negedge clk);
+    if (!hold_rel_ans.valid || !hold_rel_ans.accept) fail("release with a same-cycle clear");
+    next_cycle();
+    expect_read(A_LOST_EXACT + 12'h10, held_line(1, 9)[33:2], "same-cycle clear and record");
+
+    // Hold status of the writeback buffer
+    hold_status = '{busy: 1'b1, held: 16'hA501};
+    idle(2);
+    expect_read(A_HOLD_STATUS, 32'h0001_A501, "held entries and busy");
+    hold_status = '0;
+    idle(2);
+    ereg_access(1'b1, A_LOST_EXACT, 32'h0, 4'hF, d, acc);
+    if (!acc) fail("write to an exact record accepted");
+
+    // Random releases, clears and reads
+    for (int i = 0; i < 4000; i++) begin
+      if ($urandom_range(0, 3) == 0)
+        hold_rel = '{valid: 1'b1, addr: held_line($urandom_range(0, 3), $urandom_range(0, 9))};
+      hold_status = '{busy: 1'($urandom()), held: 16'($urandom())};
+      case ($urandom_range(0, 9))
+        0: reg_write(A_LOST_EXACT_STATUS, $urandom(), 4'($urandom()));
+        1: reg_read(A_LOST_EXACT + 12'(4 * $urandom_range(0, 15)), d);
+        2: reg_read(A_LOST_EXACT_STATUS, d);
+        3: reg_write(A_HOLD_STATUS, $urandom(), 4'($urandom()));
+        4: reg_read(A_HOLD_STATUS, d);
+        default: next_cycle();
+      endcase
+      hold_rel = '0;
+    end
+    idle(4);
+    if (n_exact < 40 || n_refused < 20 || n_exact_dup < 20)
+      fail($sformatf("release cases: %0d records, %0d refused, %0d duplicates", n_exact, n_refused,
+                     n_exact_dup));
   endtask
 
   // MAIN
@@ -1323,6 +1599,10 @@ module tb_err;
     n_retire = 0;
     n_lost_rec = 0;
     n_overflow = 0;
+    n_exact = 0;
+    n_refused = 0;
+    n_exact_dup = 0;
+    n_match_checks = 0;
     foreach (n_scrub[b]) n_scrub[b] = 0;
     foreach (min_scrub_gap[b]) min_scrub_gap[b] = 1 << 30;
     reset_cfg();
@@ -1337,6 +1617,7 @@ module tb_err;
       "err_inject": test_inject();
       "err_retire": test_retire();
       "err_random": test_random();
+      "err_hold_release": test_hold_release();
       default: fail({"unknown test ", test});
     endcase
     idle(5);

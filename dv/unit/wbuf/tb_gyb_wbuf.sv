@@ -35,6 +35,9 @@ module tb_gyb_wbuf;
   logic                               wr_timeout_evt;
   logic                               wr_error_evt;
   dram_err_evt_t                      err_rec;
+  hold_rel_t                          hold_rel;
+  hold_rel_ans_t                      hold_rel_ans;
+  hold_status_t                       hold_status;
   logic                               m_awvalid;
   logic                               m_awready;
   logic          [        M_ID_W-1:0] m_awid;
@@ -86,6 +89,9 @@ module tb_gyb_wbuf;
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
       .o_wb_done       (wb_done),
+      .o_hold_rel      (hold_rel),
+      .i_hold_rel_ans  (hold_rel_ans),
+      .o_hold_status   (hold_status),
       .i_rd_valid      (rd_valid),
       .i_rd            (rd),
       .o_rd_ready      (rd_ready),
@@ -204,8 +210,11 @@ module tb_gyb_wbuf;
     longint     aw_cycle;
     bit         w_done;
     bit         b_done;       // B delivered on time or late
-    bit         held;
-    bit         released;
+    bit         timed_out;
+    bit         hold;         // line held: queries answer HELD until the entry is free
+    bit         orphan;       // timed out, B not yet delivered
+    bit         covered;      // a younger write of all 64 bytes of the line has arrived
+    bit         released;     // hold or orphan released by firmware
     int         fwd_waiting;  // DATA answers not yet delivered
     fate_e      fate;
     longint     free_cycle;
@@ -244,11 +253,17 @@ module tb_gyb_wbuf;
     return ent[e].busy && !ent[e].b_done && !ent[e].released;
   endfunction
 
+  // Held and not yet released: the entry the release command works on
+  function automatic bit holding(int e);
+    return ent[e].busy && ent[e].hold && !ent[e].released;
+  endfunction
+
   function automatic longint this_young_seq(line_addr_t a);
     return young_seq[a];
   endfunction
 
-  // Expected answer from the youngest entry of the line
+  // Expected answer from the youngest entry of the line. A released hold still answers until
+  // its entry is free.
   function automatic fwd_ans_e model_answer(line_addr_t a, output int data_entry);
     int     young;
     longint seq;
@@ -257,9 +272,7 @@ module tb_gyb_wbuf;
     any_held   = 0;
     data_entry = -1;
     for (int e = 0; e < NUM_WB; e++) begin
-      if (ent[e].busy && ent[e].addr == a) begin
-        if (ent[e].held && !ent[e].b_done && !ent[e].released) any_held = 1;
-      end
+      if (ent[e].busy && ent[e].addr == a && ent[e].hold) any_held = 1;
     end
     // Once the youngest write of the line is gone, DRAM holds the newest data
     if (young_entry.exists(a)) begin
@@ -267,9 +280,8 @@ module tb_gyb_wbuf;
       seq   = this_young_seq(a);
       if (!ent[young].busy || ent[young].seq != seq) young = -1;
     end
-    if (young < 0) return FWD_NONE;
-    if (!ent[young].partial && !(ent[young].held && !ent[young].b_done &&
-                                 !ent[young].released)) begin
+    if (young < 0) return any_held ? FWD_HELD : FWD_NONE;
+    if (!ent[young].partial && !ent[young].hold) begin
       data_entry = young;
       return FWD_DATA;
     end
@@ -322,6 +334,24 @@ module tb_gyb_wbuf;
   part_t exp_err_part;
   int timeouts_seen;
 
+  // Error unit model for hold releases, and the holds firmware asked to release
+  int cover_q[$];
+  bit rel_expect[NUM_WB];
+  bit rel_pend;
+  int rel_cur_entry;
+  longint rel_ans_cycle;
+  bit rel_ans_accept;
+  int unsigned p_rel_accept;
+  int unsigned p_release;  // per mille of cycles with a release command
+  logic [NUM_WB-1:0] exp_held;
+  logic [NUM_WB-1:0] hold_now;
+  logic [NUM_WB-1:0] hold_prev;
+  bit rel_busy_prev;
+  int n_cover_end = 0;
+  int n_release = 0;
+  int n_rel_req = 0;
+  int n_rel_refused = 0;
+
   // TRAFFIC KNOBS
   int unsigned p_open;
   int unsigned p_partial;
@@ -354,6 +384,9 @@ module tb_gyb_wbuf;
   line_addr_t forced_open_line;
   bit forced_open_valid;
   bit forced_open_partial;
+  bit forced_open_full_strb;
+  bit [NUM_PARTS-1:0] slverr_parts;  // every write of these partitions fails
+  int n_held_ans_part[NUM_PARTS];
   int aw_count[NUM_PARTS];
   int ar_count[NUM_PARTS];
 
@@ -392,9 +425,35 @@ module tb_gyb_wbuf;
     b_cur_valid = 0;
     exp_done_pulse = 0;
     exp_err_pulse = 0;
+    cover_q.delete();
+    for (int e = 0; e < NUM_WB; e++) rel_expect[e] = 0;
+    rel_pend = 0;
+    rel_busy_prev = 0;
+    hold_now = '0;
+    hold_prev = '0;
     // Writes in flight at reset are lost with the controller
     mem_exp = mem;
   endtask
+
+  // A released write's B never comes: the controller has given it up
+  task automatic release_entry(int e);
+    ent[e].released = 1;
+    ent[e].orphan   = 0;
+    if (ent[e].fate == FATE_RELEASE) drop_withheld(e);
+  endtask
+
+  // Firmware may release once no timed-out write still has its B on the way
+  function automatic bit release_safe();
+    for (int i = 0; i < b_q.size(); i++) begin
+      if (b_q[i].withheld && ent[b_q[i].entry].fate == FATE_LATE) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit any_held();
+    for (int e = 0; e < NUM_WB; e++) if (holding(e) || (ent[e].busy && ent[e].orphan)) return 1;
+    return 0;
+  endfunction
 
   // PER-CYCLE CHECKS (values of the cycle that ends at this edge)
   task automatic sample ();
@@ -407,8 +466,8 @@ module tb_gyb_wbuf;
         if (!ent[e].busy) fail($sformatf("free of idle entry %0d", e));
         else begin
           if (ent[e].fwd_waiting != 0) fail($sformatf("entry %0d freed with a forward pending", e));
-          if (!ent[e].b_done && !ent[e].released)
-            fail($sformatf("entry %0d freed before its write finished", e));
+          if (!ent[e].released && (!ent[e].b_done || (ent[e].hold && !ent[e].covered)))
+            fail($sformatf("entry %0d freed before its write finished or its hold ended", e));
           if (!ent[e].w_done) fail($sformatf("entry %0d freed before its W beats", e));
         end
         ent[e].busy = 0;
@@ -442,7 +501,7 @@ module tb_gyb_wbuf;
       int cand;
       cand = -1;
       for (int e = 0; e < NUM_WB; e++) begin
-        if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].held &&
+        if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].timed_out &&
             (cycle - ent[e].aw_cycle >= longint'(i_cfg.wr_timeout)) &&
             (cycle - ent[e].aw_cycle <= longint'(i_cfg.wr_timeout) + 6) &&
             err_rec.valid && (ent[e].addr == err_rec.addr)) begin
@@ -455,18 +514,24 @@ module tb_gyb_wbuf;
         fail($sformatf("timeout record of line %h is no expired write", err_rec.addr));
       else begin
         if (err_rec.part != ent[cand].charge) fail("timeout record partition");
-        ent[cand].held = 1;
+        ent[cand].timed_out = 1;
+        ent[cand].orphan    = 1;
+        ent[cand].hold      = !ent[cand].covered;
         n_rec_timeout++;
       end
       timeouts_seen++;
     end
     if (i_cfg.wr_timeout != 0) begin
       for (int e = 0; e < NUM_WB; e++) begin
-        if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].held &&
+        if (ent[e].busy && ent[e].aw_done && !ent[e].b_done && !ent[e].timed_out &&
             (cycle - ent[e].aw_cycle > longint'(i_cfg.wr_timeout) + 7))
           fail($sformatf("entry %0d missed its write timeout", e));
       end
     end
+
+    // Holds in force in this cycle and the one before
+    hold_prev = hold_now;
+    for (int e = 0; e < NUM_WB; e++) hold_now[e] = holding(e);
 
     // Opens driven in this cycle
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -488,10 +553,14 @@ module tb_gyb_wbuf;
         ent[e].aw_done           = 0;
         ent[e].w_done            = 0;
         ent[e].b_done            = 0;
-        ent[e].held              = 0;
+        ent[e].timed_out         = 0;
+        ent[e].hold              = 0;
+        ent[e].orphan            = 0;
+        ent[e].covered           = 0;
         ent[e].released          = 0;
         ent[e].staged            = 0;
         ent[e].fwd_waiting       = 0;
+        rel_expect[e]            = 0;
         if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
           mem_exp[ent[e].addr] = merge(mem_exp_read(ent[e].addr), ent[e].data, ent[e].strb);
       end
@@ -503,6 +572,8 @@ module tb_gyb_wbuf;
       if (fwdq_valid[q]) begin
         exp_ans = model_answer(fwdq[q].addr, de);
         n_ans[exp_ans]++;
+        if (part_lines && fwd_ans[q] == FWD_HELD && fwdq[q].addr[33:30] != 0)
+          n_held_ans_part[fwdq[q].addr[33:30]-1]++;
         for (int b = 0; b < NUM_BANKS; b++)
         if (wb_open_valid[b] && wb_open[b].addr == fwdq[q].addr) n_open_query_same_cycle++;
         if (fwd_ans[q] != exp_ans)
@@ -526,12 +597,69 @@ module tb_gyb_wbuf;
       end
     end
 
-    // Firmware release of holds
-    if (i_cmd.release_wr_holds) begin
-      for (int e = 0; e < NUM_WB; e++) begin
-        if (ent[e].busy && ent[e].held && !ent[e].b_done) ent[e].released = 1;
+    // Held entries shown to firmware
+    for (int f = 0; f < NUM_WB; f++) exp_held[f] = holding(f);
+    if (hold_status.held != exp_held)
+      fail($sformatf("held entries %04h, expected %04h", hold_status.held, exp_held));
+
+    // Release requests and answers of the error unit model
+    if (hold_rel_ans.valid) begin
+      int e;
+      e = rel_cur_entry;
+      if (hold_rel_ans.accept && ent[e].busy && !ent[e].released &&
+          (ent[e].hold || ent[e].orphan)) begin
+        release_entry(e);
+        n_release++;
       end
     end
+    if (hold_rel_ans.valid) rel_pend = 0;
+    // A request was chosen from the holds of the cycle before
+    if (hold_rel.valid) begin
+      int e;
+      e = -1;
+      for (int f = 0; f < NUM_WB; f++) if (hold_prev[f] && ent[f].addr == hold_rel.addr) e = f;
+      if (e < 0) fail($sformatf("release request for line %h, which no entry holds", hold_rel.addr));
+      else if (!rel_expect[e]) fail($sformatf("release request for entry %0d not asked for", e));
+      if (rel_pend) fail("second release request before the answer");
+      if (e >= 0) begin
+        rel_expect[e] = 0;
+        rel_pend = 1;
+        rel_cur_entry = e;
+        rel_ans_cycle = cycle + 1;
+        rel_ans_accept = chance(p_rel_accept);
+        n_rel_req++;
+      end
+    end
+
+    // Every hold of a command is sent before the release engine goes idle
+    if (rel_busy_prev && !hold_status.busy) begin
+      for (int e = 0; e < NUM_WB; e++)
+      if (rel_expect[e] && holding(e)) fail($sformatf("hold of entry %0d never sent", e));
+    end
+    rel_busy_prev = hold_status.busy;
+
+    // Firmware release: lone orphans drop at once, holds go one by one to the error unit
+    if (i_cmd.release_wr_holds) begin
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (ent[e].busy && ent[e].orphan && !ent[e].hold && !ent[e].released) release_entry(e);
+        if (holding(e)) rel_expect[e] = 1;
+      end
+    end
+
+    // Lines of all 64 bytes that arrived in the cycle before end the holds of the older
+    // entries of their line, and keep those from starting one
+    foreach (cover_q[i]) begin
+      int f;
+      f = cover_q[i];
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (e != f && ent[e].busy && ent[e].addr == ent[f].addr && ent[e].seq < ent[f].seq) begin
+          ent[e].covered = 1;
+          if (ent[e].hold) n_cover_end++;
+          ent[e].hold = 0;
+        end
+      end
+    end
+    cover_q.delete();
 
     // Staging drain
     if (!$onehot0(stage_ready)) fail("more than one staging line taken");
@@ -541,6 +669,7 @@ module tb_gyb_wbuf;
         int e;
         e = stage_q[b].pop_front();
         ent[e].staged = 1;
+        if (!ent[e].partial || ent[e].strb == '1) cover_q.push_back(e);
       end
     end
 
@@ -681,13 +810,17 @@ module tb_gyb_wbuf;
         mem[ent[e].addr] = merge(
             mem_read(ent[e].addr), ent[e].data, ent[e].partial ? ent[e].strb : '1
         );
+      // An error response starts a hold unless a younger write of all 64 bytes is in. A late
+      // B ends only the orphaned ID, never the hold.
       if (!ent[e].released) begin
         ent[e].b_done  = 1;
         exp_done_pulse = 1;
-        exp_err_pulse  = (ent[e].fate == FATE_SLVERR) && !ent[e].held;
+        exp_err_pulse  = (ent[e].fate == FATE_SLVERR) && !ent[e].timed_out;
         exp_err_addr   = ent[e].addr;
         exp_err_part   = ent[e].charge;
         if (exp_err_pulse) n_slverr++;
+        if (exp_err_pulse && !ent[e].covered) ent[e].hold = 1;
+        ent[e].orphan = 0;
       end
       b_cur_valid = 0;
     end
@@ -705,6 +838,7 @@ module tb_gyb_wbuf;
     used = '0;
     wb_open_valid <= '0;
     if (in_reset) begin
+      hold_rel_ans <= '0;
       stage_valid <= '0;
       fwdq_valid <= '0;
       rd_valid <= '0;
@@ -721,6 +855,7 @@ module tb_gyb_wbuf;
         int e;
         int k;
         int p;
+        bit full_strb;
         e = -1;
         k = rnd() % NUM_WB;
         for (int j = 0; j < NUM_WB; j++) begin
@@ -739,9 +874,11 @@ module tb_gyb_wbuf;
           used[e]  = 1;
           o.idx    = wb_idx_t'(e);
           o.charge = part_t'(p);
+          full_strb = chance(10);
           if (forced_open_valid && b == forced_open_line[1:0]) begin
             o.addr    = forced_open_line;
             o.partial = forced_open_partial;
+            full_strb = forced_open_full_strb;
             forced_open_valid = 0;
           end else begin
             o.addr = footprint_line(b);
@@ -751,9 +888,10 @@ module tb_gyb_wbuf;
           end
           used_line[b]  = o.addr;
           ent[e].data   = rnd_line();
-          ent[e].strb   = o.partial ? strb_t'({rnd(), rnd()}) : '1;
+          // A bypass write with all 64 strobes also ends holds of its line
+          ent[e].strb   = (o.partial && !full_strb) ? strb_t'({rnd(), rnd()}) : '1;
           ent[e].poison = chance(5);
-          ent[e].fate   = chance(p_slverr) ? FATE_SLVERR : FATE_OK;
+          ent[e].fate   = (chance(p_slverr) || slverr_parts[p]) ? FATE_SLVERR : FATE_OK;
           if (ent[e].fate == FATE_OK && p_late != 0 && chance(p_late)) ent[e].fate = FATE_LATE;
           if (forced_open_poison && o.addr == forced_open_line) begin
             ent[e].poison = 1'b1;
@@ -831,6 +969,18 @@ module tb_gyb_wbuf;
           end
         end
       end
+    end
+
+    // Firmware releases now and then
+    if (p_release != 0 && rnd() % 1000 < p_release && release_safe() && any_held())
+      i_cmd.release_wr_holds <= 1'b1;
+
+    // Release answers, two cycles after the request as from the error unit
+    hold_rel_ans <= '0;
+    if (rel_pend && cycle == rel_ans_cycle) begin
+      hold_rel_ans.valid  <= 1'b1;
+      hold_rel_ans.accept <= rel_ans_accept;
+      if (!rel_ans_accept) n_rel_refused++;
     end
 
     // DRAM ready signals
@@ -931,8 +1081,8 @@ module tb_gyb_wbuf;
       reset_end_pending = 0;
       rst_n <= 1'b1;
     end
-    drive();
     i_cmd <= '0;
+    drive();
   end
 
   task automatic step();
@@ -946,19 +1096,23 @@ module tb_gyb_wbuf;
   function automatic bit all_idle();
     for (int e = 0; e < NUM_WB; e++) if (ent[e].busy) return 0;
     for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) return 0;
-    return (rd_outstanding == 0) && (rd_expect_q.size() == 0) && (rd_valid == '0);
+    return (rd_outstanding == 0) && (rd_expect_q.size() == 0) && (rd_valid == '0) && !rel_pend;
   endfunction
 
+  // Holds end only by firmware here, once every late B has landed
   task automatic drain(int limit);
     int n;
     traffic_on = 0;
     queries_on = 0;
     n = 0;
     while (!all_idle() && n < limit) begin
+      if (n % 64 == 63 && release_safe() && any_held() && !hold_status.busy)
+        i_cmd.release_wr_holds = 1'b1;
       step();
       n++;
     end
     if (!all_idle()) fail("buffer did not drain");
+    if (hold_status != '0) fail("hold status not clear after the drain");
     run(4);
   endtask
 
@@ -995,6 +1149,10 @@ module tb_gyb_wbuf;
     p_arready = 70;
     p_rvalid = 70;
     p_slverr = 3;
+    p_rel_accept = 100;
+    p_release = 3;
+    slverr_parts = '0;
+    forced_open_full_strb = 0;
     p_late = 0;
     late_after = 0;
     forced_open_poison = 0;
@@ -1050,6 +1208,7 @@ module tb_gyb_wbuf;
 
     $display("timeout: late B must not overwrite a later write of the line");
     knobs_default();
+    p_release = 0;
     p_open = 0;
     p_read = 0;
     p_query = 0;
@@ -1106,7 +1265,7 @@ module tb_gyb_wbuf;
     traffic_on = 1;
     run(120);
     first = find_entry(line_b);
-    if (first < 0 || !ent[first].held) fail("write of line B not held");
+    if (first < 0 || !ent[first].hold) fail("write of line B not held");
     forced_open_valid = 1;
     forced_open_line = line_b;
     forced_open_partial = 1;
@@ -1280,6 +1439,8 @@ module tb_gyb_wbuf;
     if (ea >= 0) release_late_b(ea);
     run(40);
     if (n_rec_timeout != t0 + 1 || n_rec_resp != r0) fail("late B made a record");
+    if (!ent[ea].hold) fail("late B ended the hold");
+    release_all();
 
     // Poisoned line: WUSER on both beats
     p0 = n_poison_beat[0];
@@ -1327,6 +1488,7 @@ module tb_gyb_wbuf;
              ));
       release_late_b(ea);
       run(20);
+      release_all();
     end
     b_lat_min = 2;
     b_lat_max = 6;
@@ -1352,6 +1514,271 @@ module tb_gyb_wbuf;
     if (n_rec_resp < 100 || n_rec_timeout < 50 || n_poison_beat[0] < 20)
       fail("too few error records or poisoned lines");
     if (n_poison_beat[0] != n_poison_beat[1]) fail("poison on one beat of a line only");
+  endtask
+
+
+  // WRITE HOLDS (design review rows 15 and 16)
+  // Open one write of a line and wait until it is in the buffer
+  task automatic open_write(line_addr_t a, bit partial, bit full_strb, fate_e fate);
+    traffic_on            = 1;
+    withhold_valid        = 1;
+    withhold_line         = a;
+    withhold_fate         = fate;
+    forced_open_valid     = 1;
+    forced_open_line      = a;
+    forced_open_partial   = partial;
+    forced_open_full_strb = full_strb;
+    while (forced_open_valid) step();
+    step();
+  endtask
+
+  task automatic expect_answer(line_addr_t a, fwd_ans_e exp, string what);
+    fwd_ans_e ans;
+    query_line(a, ans);
+    if (ans != exp) fail($sformatf("%s: line %h answered %s, expected %s", what, a, ans.name(),
+                                   exp.name()));
+  endtask
+
+  task automatic wait_until_b(int e, int limit);
+    int n;
+    n = 0;
+    while (!ent[e].b_done && n < limit) begin
+      step();
+      n++;
+    end
+    if (!ent[e].b_done) fail($sformatf("B of entry %0d never came", e));
+  endtask
+
+  task automatic wait_until_timeout(int e, int limit);
+    int n;
+    n = 0;
+    while (!ent[e].timed_out && n < limit) begin
+      step();
+      n++;
+    end
+    if (!ent[e].timed_out) fail($sformatf("write of entry %0d did not time out", e));
+  endtask
+
+  task automatic wait_release_idle(int limit);
+    int n;
+    n = 0;
+    do begin
+      step();
+      n++;
+    end while ((hold_status.busy || rel_pend) && n < limit);
+    if (hold_status.busy) fail("release never finished");
+  endtask
+
+  task automatic release_all();
+    if (!release_safe()) fail("release asked for while a late B is on its way");
+    i_cmd.release_wr_holds = 1'b1;
+    wait_release_idle(200);
+    run(4);
+  endtask
+
+  task automatic test_holds();
+    line_addr_t x;
+    line_addr_t y;
+    line_addr_t z;
+    line_addr_t w;
+    line_addr_t v;
+    line_addr_t u;
+    int         ex;
+    int         ey;
+    int         ez;
+    int         ew;
+    int         ev;
+    int         eu;
+    int         f;
+    int         r0;
+
+    $display("holds: failed and timed-out writes hold their line");
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    b_lat_min = 30;
+    b_lat_max = 30;
+    i_cfg.wr_timeout = 16'd64;
+    x = line_addr_t'({24'h0B_0001, 8'h10, 2'd0});
+    y = line_addr_t'({24'h0B_0002, 8'h20, 2'd1});
+    z = line_addr_t'({24'h0B_0003, 8'h30, 2'd2});
+    w = line_addr_t'({24'h0B_0004, 8'h40, 2'd3});
+    v = line_addr_t'({24'h0B_0005, 8'h50, 2'd0});
+    u = line_addr_t'({24'h0B_0006, 8'h60, 2'd1});
+    run(10);
+
+    // SLVERR on a strobed bypass write while a miss of the line waits for it
+    r0 = n_rec_resp;
+    open_write(x, 1, 0, FATE_SLVERR);
+    ex = find_entry(x);
+    run(6);
+    expect_answer(x, FWD_WAIT, "bypass write in flight");
+    wait_until_b(ex, 200);
+    run(2);
+    expect_answer(x, FWD_HELD, "after its error response");
+    if (n_rec_resp != r0 + 1) fail("error response not recorded as lost data");
+    if (!hold_status.held[ex]) fail("hold not shown in the status");
+    run(200);
+    if (!ent[ex].busy) fail("held entry freed without a full write or a release");
+    expect_answer(x, FWD_HELD, "200 cycles later");
+
+    // Dropped B on a strobed bypass write
+    open_write(y, 1, 0, FATE_RELEASE);
+    ey = find_entry(y);
+    run(6);
+    expect_answer(y, FWD_WAIT, "bypass write waiting for its B");
+    wait_until_timeout(ey, 200);
+    run(2);
+    expect_answer(y, FWD_HELD, "after its timeout");
+
+    // A full line ends the error hold and goes out at once
+    open_write(x, 0, 0, FATE_OK);
+    f = find_entry(x);
+    expect_answer(x, FWD_DATA, "full write behind an error hold");
+    run(20);
+    if (ent[ex].busy) fail("error hold not ended by a full write");
+    if (!ent[f].aw_done) fail("full write did not go out after ending the hold");
+    wait_until_b(f, 200);
+    run(4);
+    expect_answer(x, FWD_NONE, "after the full write");
+    if (mem_read(x) != ent[f].data) fail("full write after a hold not in DRAM");
+
+    // A full line ends the timeout hold but waits for the orphaned ID
+    open_write(y, 0, 0, FATE_OK);
+    f = find_entry(y);
+    run(10);
+    if (hold_status.held[ey]) fail("timeout hold not ended by a full write");
+    expect_answer(y, FWD_DATA, "full write behind an orphaned write");
+    run(100);
+    if (ent[f].aw_done) fail("full write issued while the old write's ID is orphaned");
+    i_cmd.release_wr_holds = 1'b1;
+    step();
+    run(20);
+    if (ent[ey].busy) fail("lone orphan not dropped by the release command");
+    if (!ent[f].aw_done) fail("full write did not go out after the orphan release");
+    wait_until_b(f, 200);
+
+    // A full line that arrives before the older write fails keeps a hold from starting
+    b_lat_min = 60;
+    b_lat_max = 60;
+    open_write(z, 0, 0, FATE_SLVERR);
+    ez = find_entry(z);
+    run(8);
+    if (!ent[ez].aw_done) fail("first write of line z not issued");
+    open_write(z, 0, 0, FATE_OK);
+    b_lat_min = 30;
+    b_lat_max = 30;
+    open_write(z, 1, 0, FATE_OK);
+    wait_until_b(ez, 200);
+    run(2);
+    if (hold_status.held[ez]) fail("hold started behind a younger full write");
+    expect_answer(z, FWD_WAIT, "partial write behind a covered failure");
+    drain(2000);
+    expect_answer(z, FWD_NONE, "after the writes of line z");
+
+    // A bypass write with all 64 strobes ends a hold, a partial one waits behind it
+    b_lat_min = 4;
+    b_lat_max = 8;
+    open_write(w, 0, 0, FATE_SLVERR);
+    ew = find_entry(w);
+    wait_until_b(ew, 200);
+    run(2);
+    open_write(w, 1, 0, FATE_OK);
+    f = find_entry(w);
+    run(50);
+    expect_answer(w, FWD_HELD, "partial write behind a hold");
+    if (ent[f].aw_done) fail("partial write issued behind a hold");
+    open_write(w, 1, 1, FATE_OK);
+    run(60);
+    if (ent[ew].busy) fail("hold not ended by a bypass write of all 64 strobes");
+    if (!ent[f].b_done) fail("partial write still waiting after the hold ended");
+    drain(2000);
+
+    // Release into an exact record, refused once, then accepted
+    open_write(v, 0, 0, FATE_SLVERR);
+    ev = find_entry(v);
+    open_write(u, 0, 0, FATE_SLVERR);
+    eu = find_entry(u);
+    wait_until_b(ev, 200);
+    wait_until_b(eu, 200);
+    run(2);
+    r0 = n_rel_refused;
+    p_rel_accept = 0;
+    i_cmd.release_wr_holds = 1'b1;
+    wait_release_idle(100);
+    if (n_rel_refused != r0 + 2) fail("two refused release requests expected");
+    if (!ent[ev].busy || !ent[eu].busy || !hold_status.held[ev] || !hold_status.held[eu])
+      fail("refused release ended a hold");
+    expect_answer(v, FWD_HELD, "after a refused release");
+    p_rel_accept = 100;
+    r0 = n_release;
+    i_cmd.release_wr_holds = 1'b1;
+    wait_release_idle(100);
+    run(4);
+    if (n_release != r0 + 2) fail("two accepted releases expected");
+    if (ent[ev].busy || ent[eu].busy) fail("released holds not freed");
+    expect_answer(v, FWD_NONE, "after the release");
+    drain(2000);
+    check_memory("holds");
+    i_cfg.wr_timeout = '0;
+    $display("holds: ended by full writes %0d, releases %0d, refused %0d", n_cover_end, n_release,
+             n_rel_refused);
+  endtask
+
+  // One partition's failing writes hold only its own entries
+  task automatic test_hold_parts();
+    int c_base;
+    int c_err;
+    int held1;
+    int w;
+
+    $display("holds: failing writes of partition 1 against partition 2");
+    knobs_default();
+    p_open = 60;
+    p_read = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    b_lat_min = 2;
+    b_lat_max = 10;
+    open_parts = 8'b0000_0110;
+    for (int e = 0; e < NUM_WB; e++) entry_part[e] = (e < 8) ? 1 : 2;
+    part_lines = 1;
+    w = 3000;
+    run(500);
+    for (int p = 0; p < NUM_PARTS; p++) aw_count[p] = 0;
+    run(w);
+    c_base = aw_count[2];
+
+    slverr_parts = 8'b0000_0010;
+    run(500);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      aw_count[p] = 0;
+      n_held_ans_part[p] = 0;
+    end
+    held1 = 0;
+    for (int i = 0; i < w; i++) begin
+      step();
+      if ($countones(hold_status.held[7:0]) > held1) held1 = $countones(hold_status.held[7:0]);
+    end
+    c_err = aw_count[2];
+    $display("holds: partition 2 wrote %0d lines, %0d without errors; partition 1 held %0d entries",
+             c_err, c_base, held1);
+    if (held1 < 6) fail("partition 1's failures did not hold its entries");
+    if (hold_status.held[15:8] != '0) fail("a hold in partition 2's entries");
+    if (n_held_ans_part[2] != 0) fail("a line of partition 2 answered HELD");
+    if (n_held_ans_part[1] == 0) fail("no line of partition 1 answered HELD");
+    if (c_err * 10 < c_base * 9) fail("partition 2 slowed by partition 1's holds");
+    slverr_parts = '0;
+    drain(4000);
+    check_memory("hold partitions");
   endtask
 
   task automatic test_main();
@@ -1387,11 +1814,14 @@ module tb_gyb_wbuf;
              n_w_before_aw, n_reopen_next);
     $display("coverage: records response %0d timeout %0d, poisoned beats %0d %0d", n_rec_resp,
              n_rec_timeout, n_poison_beat[0], n_poison_beat[1]);
+    $display("coverage: holds ended by full writes %0d, release requests %0d, releases %0d",
+             n_cover_end, n_rel_req, n_release);
     if (n_rec_resp != n_slverr || n_rec_timeout != timeouts_seen)
       fail("records do not match the error responses and timeouts");
     if (n_ans[FWD_DATA] < 100 || n_ans[FWD_WAIT] < 100 || n_ans[FWD_HELD] < 2 ||
         n_ans[FWD_NONE] < 100 || n_fwd < 100 || n_same_line_open < 100 ||
-        n_open_query_same_cycle < 20 || n_slverr < 10 || n_partial < 100 || n_reopen_next < 50)
+        n_open_query_same_cycle < 20 || n_slverr < 10 || n_partial < 100 || n_reopen_next < 50 ||
+        n_cover_end < 10 || n_release < 5)
       fail("a scenario was not exercised");
   endtask
 
@@ -1427,6 +1857,7 @@ module tb_gyb_wbuf;
     m_rresp = '0;
     m_rlast = 1'b0;
     m_ruser = 1'b0;
+    hold_rel_ans = '0;
     timeouts_seen = 0;
     for (int e = 0; e < NUM_WB; e++) begin
       ent[e].fate = FATE_OK;
@@ -1445,6 +1876,8 @@ module tb_gyb_wbuf;
     case (test_name)
       "wbuf_main": test_main();
       "wbuf_err_events": test_err_events();
+      "wbuf_holds": test_holds();
+      "wbuf_hold_parts": test_hold_parts();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -5,6 +5,7 @@ rtl/gyb_wb_rr_pick.sv
 rtl/gyb_wb_regulator.sv
 rtl/gyb_wb_entries.sv
 rtl/gyb_wb_fwd.sv
+rtl/gyb_wb_hold.sv
 rtl/gyb_axi_master.sv
 rtl/gyb_wbuf.sv
 dv/unit/wbuf/tb_gyb_wbuf.sv
