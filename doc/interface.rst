@@ -461,8 +461,8 @@ Where requests meet
      - which line becomes the victim is free for partitions that are not isolated
    * - one line through two set mappings
      - see Shared data and aliases
-   * - read miss against a timed-out writeback of the same line
-     - SLVERR until the hold ends (see Downstream master)
+   * - read miss against a failed or timed-out writeback of the same line
+     - SLVERR until the hold ends (see Write holds)
    * - requests against a commit
      - each request uses the table active at its arbitration
    * - requests against error handling
@@ -539,15 +539,48 @@ An MSHR whose eight IDs are all orphaned is taken out of allocation and shown in
 no MSHR is usable, every miss that needs a DRAM read is answered SLVERR. Full-line write misses and
 bypass writes need no read ID and go on.
 
-A write that has no B wr_timeout cycles after its AW handshake times out (0 disables). Its data is
-dropped and the event is logged as lost data, but its line address and ID stay held until the late
-B arrives or firmware releases every held write through a register. While a line is held, later
-writebacks of it wait and read misses to it answer SLVERR. After the hold ends, reads of the line
-return what DRAM holds. A write answered SLVERR or DECERR is logged as lost data and frees its
-entry.
+A write that has no B wr_timeout cycles after its AW handshake times out (0 disables). Its ID
+(entry, generation) is orphaned until the late B arrives, and the late B is then dropped. The write
+also starts a hold of its line, as a write answered SLVERR or DECERR does (see Write holds). The
+late B ends only the orphaning, never the hold.
 
 A fill answered SLVERR or DECERR on either beat installs nothing, and every request waiting on it is
 answered SLVERR.
+
+Write holds
+~~~~~~~~~~~
+
+A write answered SLVERR or DECERR, or timed out, has lost its data, and DRAM keeps an older copy of
+the line. The event is logged as lost data (WR_RESP or WR_TIMEOUT), and the writeback entry stays
+as an address-only hold of the line. The entry stays charged to its partition and counts
+against that partition's writeback reservation, so only that partition runs short of entries
+when its writes keep failing. While a line is held:
+
+* a miss that needs the line's data (a read or partial write miss), and every MSHR that waits for
+  the line in the buffer (a read behind a bypass write of it), answers SLVERR, and a write answered
+  so is not applied;
+* later writes of the line wait in the buffer, and still go out one at a time;
+* hits are served as usual. A full-line write miss installs the line without reading DRAM, so it
+  is not affected either.
+
+The hold ends in one of two ways.
+
+* A write of all 64 bytes of the line enters the buffer: a victim or maintenance writeback, or a
+  bypass write with every strobe set. From the cycle after its data arrives it ends the holds of
+  the older writes of its line, and an older write that fails from then on starts none. It then
+  goes out as usual, after the late B of a timed-out older write, because one write per line is
+  in flight.
+* Firmware writes CMD.RELEASE_WR_HOLDS. Each held line, one at a time, is moved into an exact
+  record of its bank's lost-line table (see Lost lines), and its entry is freed. The record is in
+  force before the entry is freed. When the bank's four exact records are all valid, the line
+  stays held and HOLD_STATUS.REFUSED is set, and firmware can clear records and release again.
+  Exact records never widen to the bank, so one partition's failed writes never fail another
+  partition's misses.
+
+A release also drops the orphaned ID of each entry it frees, and of each entry whose hold has
+already ended but whose late B is still due. Firmware must release only writes that the
+controller will never answer. A B that arrives after the release is dropped only until the AWID
+comes round again, 16 uses of the entry later, and is then taken as that use's answer.
 
 Maintenance
 -----------
@@ -767,14 +800,13 @@ and the error costs it latency only. The last column is the event logged (see Lo
      - ID orphaned, RD_TIMEOUT_CNT counts
      - RD_TIMEOUT
    * - SLVERR or DECERR on a write
-     - No request sees it, because the line's B was given long before. The written data is lost,
-       and later reads of the line return what DRAM holds.
-     - entry freed, WR_ERROR_CNT counts
+     - The written data is lost. Read misses of the line answer SLVERR while it is held, and
+       after a release until firmware clears its record (see Write holds).
+     - entry kept as a hold, WR_ERROR_CNT counts
      - WR_RESP
    * - write timeout
-     - Read misses of the line answer SLVERR while it is held (see Timeouts and orphaned IDs).
-       The written data is lost.
-     - WR_TIMEOUT_CNT counts
+     - as for an error response
+     - ID orphaned, entry kept as a hold, WR_TIMEOUT_CNT counts
      - WR_TIMEOUT
 
 A data double-bit error found by a scrub probe is handled as in the two rows for read hits, with
@@ -830,6 +862,13 @@ records). A record does not depend on the partition table after it is made.
   then every primary or bypass miss in that bank answers SLVERR.
 * Records and the overflow flag stay until firmware clears them with LOST_CLEAR. LOST_STATUS and
   LOST_REC show them.
+
+An exact record stands for a released write hold and holds the line address. A primary or bypass
+miss whose line address equals a valid exact record of its bank answers SLVERR, as for a masked
+record, and so does an MSHR whose DRAM read is issued while the record is valid. Each bank holds
+four exact records, and a release that finds them full is refused, never widened to the bank.
+Exact records stay until firmware clears them one by one in LOST_EXACT_STATUS. LOST_CLEAR does not
+touch them. LOST_EXACT shows them.
 
 As an example, let the pool (entry 0) cover all 256 sets with ways 8 to 15, and partition 3 be
 private with base 40 hex, size 4 (m = 0F hex) and ways 0 to 7. A pool request looks up set 45 hex
@@ -927,6 +966,14 @@ Where errors meet requests
        lines.
    * - LOST_CLEAR against misses in flight
      - a miss looked up after the clear takes effect is served normally
+   * - a release against a write of all 64 bytes of the same line
+     - When the write ends the hold before the release takes the line, the line is not recorded.
+       Otherwise the record is made, and the line answers SLVERR until firmware clears it, even
+       though the write has since made DRAM whole.
+   * - a release against misses of the line in flight
+     - A miss looked up while the line is held or recorded answers SLVERR. A miss that passed its
+       lookup before the record was made finds the hold, or the record when its DRAM read is
+       issued.
    * - an injection against requests to the same line
      - the flip takes effect at one point in the line's order, and the next reader finds it
    * - an automatic retirement against a firmware command

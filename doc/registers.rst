@@ -25,9 +25,9 @@ A transfer answered with PSLVERR changes nothing. PSLVERR is raised for:
 
 Reserved ranges, and unlisted offsets of the error unit range, read as 0 with OKAY.
 
-The error unit range (0x408 - 0x5FF) is answered by the error unit in the access phase, not
-the setup phase. Its read data is taken and its writes take effect in the access cycle, so the
-visible behavior is the same as for the other registers.
+The error unit range (0x408 - 0x5FF) is answered by the error unit, which also takes its read
+data and response in the setup phase and registers them, so the visible behavior is the same as
+for the other registers.
 
 Address map
 ~~~~~~~~~~~
@@ -80,7 +80,7 @@ reported, and a read whose setup phase starts in the next cycle includes it.
 Bit  CMD field           Action when written 1 with PSTRB[0] set
 ==== =================== ==========================================================
 0    RELEASE_RD_ORPHANS  drop every orphaned downstream read ID
-1    RELEASE_WR_HOLDS    drop every timed-out write hold
+1    RELEASE_WR_HOLDS    move every write hold into an exact lost-line record
 2    CLEAR_STATS         zero every hit, miss and evict counter
 3    CLEAR_EVENTS        zero the four event counters
 ==== =================== ==========================================================
@@ -304,9 +304,18 @@ Offset  Name              Access Reset        Description
                                               the overflow of each bank set
 0x448   LOST_STATUS       RO     0x00000000   [4b+3:4b] valid records of bank b,
                                               [16+b] overflow of bank b
+0x44C   LOST_EXACT_STATUS RW     0x00000000   [4b+r] exact record r of bank b valid; write
+                                              1 clears it
+0x450   HOLD_STATUS       RW     0x00000000   [15:0] HELD: writeback entries holding a line,
+                                              [16] BUSY: release running, [17] REFUSED: a
+                                              release found its bank's exact records full,
+                                              write 1 clears REFUSED
 0x480   LOST_REC          RO     0x00000000   16 words, record r of bank b at
                                               0x480 + 4 x (4b + r): [7:0] IDX, [15:8] MASK,
                                               [31] VALID
+0x4C0   LOST_EXACT        RO     0x00000000   16 words, exact record r of bank b at
+                                              0x4C0 + 4 x (4b + r): byte address [39:8] of the
+                                              line, 0 when not valid
 0x500   CORR_COUNT        RW     0x00000000   64 words, way w of bank b at 0x500 + 4 x
                                               (16b + w): [15:0] corrections, saturating; any
                                               write clears
@@ -341,7 +350,7 @@ KIND Name              Class  Event
 
 CE_COUNT counts the CE events and UE_COUNT all others, including a double-bit data error that
 is counted once as DATA_UE and again when its recheck acts. Both stop at 0xFFFFFFFF. An event
-reported in cycle c is counted at the end of cycle c + 1, so a read whose access phase is in
+reported in cycle c is counted at the end of cycle c + 1, so a read whose setup phase is in
 cycle c + 2 or later includes it. A clearing write zeroes the counter at the end of its access
 cycle and the events counted in that same cycle are added after the clear. The same rule holds
 for the lost-entry count and for CORR_COUNT. o_irq_ce and o_irq_ue follow the CE and UE
@@ -430,6 +439,21 @@ Each bank keeps four records, and a record that is not valid reads 0. A record e
 that finds all four valid sets the bank's overflow instead. A TAG_LOST event in cycle c is in
 the records from cycle c + 2. The records stay until LOST_CLEAR clears their bank, whatever the
 table does meanwhile. A clear and a new record in the same cycle leave only the new record.
+
+Write hold release
+^^^^^^^^^^^^^^^^^^
+
+A write of CMD with RELEASE_WR_HOLDS takes the entries that hold a line in the cycle after the
+access (HOLD_STATUS.HELD shows them). They are sent to the error unit one at a time, lowest entry
+first, at most one every four cycles, and BUSY reads 1 until each has been answered. An entry whose
+hold ends by a full-line write before its turn is skipped. For each line the error unit looks at
+the exact records of the line's bank: a valid record of the same line takes it again, a free record
+takes it, and otherwise the release is refused, the entry keeps its hold and REFUSED is set. An
+accepted line is in the records two cycles after it was sent, and its entry is free one cycle
+later, or once a forward still reading it is done. Clears of exact records written in the cycle a
+line is placed are applied first, so the line can take a cleared place. A line in bank b is in the
+records of bank b, and LOST_EXACT gives addr[39:8], since addr[7:6] is b. A later write of CMD adds
+the entries holding a line by then.
 
 Reserved ranges
 ~~~~~~~~~~~~~~~

@@ -284,4 +284,13 @@
 #define GYB_L2_LOST_REC_MASK_MASK      0x0000FF00u
 #define GYB_L2_LOST_REC_VALID_MASK     0x80000000u
 
+/* Exact lost-line records and write holds; LOST_EXACT holds byte address [39:8] */
+#define GYB_L2_LOST_EXACT_STATUS       0x44Cu
+#define GYB_L2_LOST_EXACT_VALID_MASK(b, r)  (0x1u << (4u * (b) + (r)))
+#define GYB_L2_HOLD_STATUS             0x450u
+#define GYB_L2_HOLD_STATUS_HELD_MASK   0x0000FFFFu
+#define GYB_L2_HOLD_STATUS_BUSY_MASK   0x00010000u
+#define GYB_L2_HOLD_STATUS_REFUSED_MASK 0x00020000u
+#define GYB_L2_LOST_EXACT(b, r)        (0x4C0u + 4u * (4u * (b) + (r)))
+
 #endif

@@ -42,7 +42,8 @@ and an APB4 register port. It targets 384 MHz on ASAP7.
   depend on other traffic (see the isolation rule in doc/interface.rst).
 - 32 MSHRs with a line CAM, secondary parking with wake by index and generation, read timeouts
   with orphaned IDs and a firmware release; 16 writeback entries with forwarding, one write per
-  line in flight and timed-out write holds.
+  line in flight, and holds of lines whose write failed or timed out, which end with a full-line
+  write or move into exact lost-line records on a firmware release.
 - Maintenance engine: clean, invalidate and clean+invalidate by address, partition or way; COMMIT
   runs a repartition sweep under traffic that writes back and invalidates every line the new
   table no longer places where it is, then swaps the tables at one cycle boundary; way retirement
@@ -94,8 +95,10 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   process (the same two-driver race that was found and removed from the MSHR unit's bench),
   so its result can depend on Verilator's loop unrolling; its build also takes about five
   minutes because of that unrolling.
-- A DRAM error response on a write loses the written data: the error is logged and counted, but
-  later reads of the line return what DRAM holds, with OKAY. The architecture accepts this.
+- The MSHR unit does not yet check the lost-line table when it issues a DRAM read. A miss whose
+  lookup comes one or two cycles before a released write hold's exact record is in force, and
+  whose forwarding query comes after the hold's entry has been freed, reads DRAM's older copy of
+  the line with OKAY. Found by reading; no test reaches it.
 - Error handling details that the tests do not reach: a single-bit error found by the same op as
   a worse tag error raises no event of its own; tag double-bit events carry address 0; when a set
   holds unreadable tags in several ways, port ops to it are refused until each has been handled
