@@ -45,7 +45,8 @@ Units
    * - writeback buffer and master (gyb_wbuf)
      - 1
      - 16 entries, staging drain, forwarding answers, one write per line downstream, write
-       timeout and holds, token-bucket regulator, AXI4 master
+       timeout, holds of failed or timed-out writes and their release, token-bucket regulator,
+       AXI4 master
    * - registers and statistics (gyb_regs)
      - 1
      - APB4 slave, shadow and active partition tables, COMMIT checks, 48-bit counters, status,
@@ -140,7 +141,7 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
 Partition p gets an entry when it holds fewer than its reservation, or when the free entries
 exceed the sum of the other partitions' unused reservations. After a grant the MSHR asks the
 writeback buffer whether the line is buffered (data forwarded), in flight (wait for its B), held
-after a timeout (complete with SLVERR) or absent (AR in the next cycle). Read IDs are
+after a failed or timed-out write (complete with SLVERR) or absent (AR in the next cycle). Read IDs are
 {generation, MSHR index}. An ID whose read timed out is orphaned until its late response is
 dropped or firmware releases it, and an MSHR whose eight IDs are all orphaned leaves allocation.
 
@@ -154,8 +155,8 @@ Error unit
 The error unit (gyb_err) takes error events from the banks (at most one per bank per cycle), the
 MSHR unit and the writeback buffer. It keeps the log, the counters and the lost-line table, and it
 sends its own ops to each bank arbiter through the arbiter's error source. The registers unit
-forwards APB accesses at 0x408 to 0x5FF to it in the access phase and returns its read data and
-response in the same cycle. It also sets IRQ_STATUS bits 0 and 1 from the unit's CE and UE pulses
+forwards APB accesses at 0x408 to 0x5FF to it. The unit works out the answer from the address in
+the setup phase and registers it, and the registers unit returns it in the access phase. It also sets IRQ_STATUS bits 0 and 1 from the unit's CE and UE pulses
 and starts the retirements the unit asks for.
 
 .. list-table::
@@ -172,9 +173,12 @@ and starts the retirements the unit asks for.
        OP_RECHECK (set, way, line address) for each event with a recheck request, the scrub probe
        and the injection op, and offers them to the bank arbiter one at a time
    * - lost-line table
-     - four records and an overflow flag per bank; on an ERR_TAG_LOST event it computes the mask
-       of the smallest domain holding the failing (set, way) under the active table and drives
-       the records to the bank; LOST_CLEAR empties a bank's table
+     - four masked records and an overflow flag per bank; on an ERR_TAG_LOST event it computes the
+       mask of the smallest domain holding the failing (set, way) under the active table and
+       drives the records to the bank; LOST_CLEAR empties a bank's masked records. Four exact
+       records per bank take the lines of released write holds, one request at a time from the
+       writeback buffer, answered two cycles later; a full bank refuses. Banks and the MSHR unit
+       match a line against the table with lost_match() of gyb_pkg
    * - log and counters
      - eight-entry FIFO with an overflow count, CE_COUNT and UE_COUNT, and one CE or UE pulse per
        event to the registers unit

@@ -102,8 +102,7 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 - Error handling details that the tests do not reach: a single-bit error found by the same op as
   a worse tag error raises no event of its own; tag double-bit events carry address 0; when a set
   holds unreadable tags in several ways, port ops to it are refused until each has been handled
-  one per lookup. The error unit's register read path to PRDATA and the new bank logic have not
-  been synthesized or timed.
+  one per lookup. The new bank logic has not been synthesized or timed.
 - The maintenance engine has one writeback in flight per bank.
 - The SymbiYosys proof that a sweep loses no dirty line (`make formal`, outside CI) is bounded:
   a two-set walk to depth 24 with one watched (set, way), the other ways arbitrary and the bank
@@ -115,16 +114,20 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   older op on the same way is not checked, so a writeback could report both done and retry;
   tag forwarding should make this unreachable during a sweep, and the sweep proof's harness
   excludes it.
-- Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with
-  40% input and output budgets): the full design did not finish synthesis within the machine's
-  budget (stopped after 40 minutes in gate mapping), so only unit figures exist, after two
-  attempts. MSHR unit: +234 ps register to register, -583 ps from its input ports (read beat ID
-  into the entry lookup, allocation request into the CAM and grant). Port slice: +593 ps
-  register to register, -264 ps from its result input. Bank: +9 ps and arbiter: -732 ps on
-  port-to-port paths against the unit budgets only, both measured before the maintenance ops
-  were added to them. Unit cell counts add up to about 1.1
-  million cells, of which the result crossbar is about 200,000 (35,000 flops for 16 queues of
-  full lines).
+- Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with 40%
+  input and output budgets): the full design did not finish synthesis within the machine's budget
+  (stopped after 40 minutes in gate mapping), so only unit figures exist, after two attempts. MSHR
+  unit: +234 ps register to register, -583 ps from its input ports (read beat ID into the entry
+  lookup, allocation request into the CAM and grant). Port slice: +593 ps register to register,
+  -264 ps from its result input. Bank: +9 ps and arbiter: -732 ps on port-to-port paths against
+  the unit budgets only, both measured before the maintenance ops were added to them. Writeback
+  buffer and master: 52,652 cells against a budget of about 20,000 (49,544 before the write holds;
+  the entry table alone is 33,135), +731 ps register to register, and -381 ps on the port-to-port
+  path from a partition's read request through the regulator to its ready (-283 ps on that output
+  before; the regulator did not change) and -180 ps from a forwarding query to its answer. Error
+  unit: 40,505 cells, +224 ps at its ports with the register answer now taken from flops, +946 ps
+  register to register. Unit cell counts add up to about 1.1 million cells, of which the result
+  crossbar is about 200,000 (35,000 flops for 16 queues of full lines).
 - The Murphi pipeline model's forwarding counterexample has a directed test
   (test_cex_fwd_gap) that sweeps the second port's start over ten offsets; that one of them
   lands the second lookup four cycles behind the first is inferred from the pipeline, as the
