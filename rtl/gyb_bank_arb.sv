@@ -10,7 +10,7 @@ module gyb_bank_arb
     input  logic                            i_init_done,
     input  logic            [NUM_PORTS-1:0] i_req_valid,
     input  port_req_t       [NUM_PORTS-1:0] i_req,
-    output logic            [NUM_PORTS-1:0] o_req_ready,
+    output logic            [NUM_PORTS-1:0] o_req_grant,
     input  logic                            i_fill_valid,
     input  fill_op_t                        i_fill,
     output logic                            o_fill_ready,
@@ -20,7 +20,6 @@ module gyb_bank_arb
     input  logic                            i_err_valid,
     input  iop_t                            i_err,
     output logic                            o_err_ready,
-    input  logic            [NUM_PORTS-1:0] i_rspq_pop,
     input  logic                            i_hold,
     input  maint_restrict_t                 i_restrict,
     output logic                            o_op_valid,
@@ -31,9 +30,8 @@ module gyb_bank_arb
   localparam int unsigned HOLD_STAGES = 6;  // B0 to B5
   // A second slot at B5 of the op granted at g meets the B3 access of the op granted at g+2.
   localparam int unsigned SLOT_GAP = 2;
-  localparam int unsigned CREDIT_W = $clog2(RSPQ_DEPTH + 1);
-
-  typedef logic [CREDIT_W-1:0] credit_t;
+  localparam int unsigned INTERNAL_WAIT = 2;  // cycles an internal op yields to port requests
+  localparam int unsigned INTERNAL_WAIT_W = $clog2(INTERNAL_WAIT + 1);
 
   // OP MAPPING
   function automatic bank_op_t blank_op();
@@ -162,16 +160,6 @@ module gyb_bank_arb
     return held;
   endfunction
 
-  // RESULT QUEUE CREDITS
-  credit_t [NUM_PORTS-1:0] used_r;
-  logic [NUM_PORTS-1:0] credit_ok;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      credit_ok[p] = (used_r[p] != credit_t'(RSPQ_DEPTH));
-    end
-  end
-
   // ELIGIBILITY
   logic open_cycle;
   logic [NUM_PORTS-1:0] port_ok;
@@ -184,17 +172,17 @@ module gyb_bank_arb
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_ok[p] = i_req_valid[p] && credit_ok[p] &&
-          !set_held(port_op[p].set, hold_valid_r, hold_set_r);
+      port_ok[p] = i_req_valid[p] && !set_held(port_op[p].set, hold_valid_r, hold_set_r);
     end
   end
 
-  assign fill_ok = i_fill_valid && (&credit_ok) && !set_held(fill_op.set, hold_valid_r, hold_set_r);
+  assign fill_ok  = i_fill_valid && !set_held(fill_op.set, hold_valid_r, hold_set_r);
   assign maint_ok = i_maint_valid && !set_held(maint_op.set, hold_valid_r, hold_set_r);
-  assign err_ok = i_err_valid && !set_held(err_op.set, hold_valid_r, hold_set_r);
+  assign err_ok   = i_err_valid && !set_held(err_op.set, hold_valid_r, hold_set_r);
 
   // GRANT
   logic internal_last_r;
+  logic [INTERNAL_WAIT_W-1:0] internal_wait_r;
   logic err_turn_r;
   logic grant_fill;
   logic grant_internal;
@@ -220,10 +208,15 @@ module gyb_bank_arb
       .o_grant_idx(port_grant_idx)
   );
 
-  // Internal ops yield to a waiting port request right after an internal grant.
+  // Port requests go ahead of a fresh internal op, so a scrub probe adds no hit latency. An
+  // internal op that has waited INTERNAL_WAIT cycles goes first, but never twice in a row while
+  // a port request waits.
+  logic internal_aged;
+
+  assign internal_aged = (internal_wait_r == INTERNAL_WAIT_W'(INTERNAL_WAIT));
   assign grant_fill = open_cycle && fill_ok;
   assign grant_internal = open_cycle && !fill_ok && (maint_ok || err_ok)
-      && (!internal_last_r || !port_any);
+      && (!port_any || (internal_aged && !internal_last_r));
   assign grant_err = grant_internal && err_ok && (err_turn_r || !maint_ok);
   assign grant_maint = grant_internal && !grant_err;
   assign grant_port = open_cycle && !fill_ok && !grant_internal && port_any;
@@ -241,7 +234,7 @@ module gyb_bank_arb
     end
   end
 
-  assign o_req_ready   = grant_port ? port_grant : '0;
+  assign o_req_grant   = grant_port ? port_grant : '0;
   assign o_fill_ready  = grant_fill;
   assign o_maint_ready = grant_maint;
   assign o_err_ready   = grant_err;
@@ -250,10 +243,10 @@ module gyb_bank_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       internal_last_r <= 1'b0;
+      internal_wait_r <= '0;
       err_turn_r      <= 1'b0;
       hold_valid_r    <= '0;
       slot_r          <= '0;
-      used_r          <= '0;
       o_op_valid      <= 1'b0;
     end else begin
       if (grant_internal) begin
@@ -262,13 +255,14 @@ module gyb_bank_arb
       end else if (grant_port) begin
         internal_last_r <= 1'b0;
       end
+      if (grant_internal) begin
+        internal_wait_r <= '0;
+      end else if (open_cycle && (maint_ok || err_ok) && !internal_aged) begin
+        internal_wait_r <= internal_wait_r + INTERNAL_WAIT_W'(1);
+      end
       hold_valid_r <= {hold_valid_r[HOLD_STAGES-2:0], grant_any && grant_op.hold_set};
       slot_r       <= {slot_r[SLOT_GAP-2:0], grant_any && grant_op.second_slot};
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        used_r[p] <= used_r[p] + credit_t'(grant_fill || (grant_port && port_grant[p]))
-            - credit_t'(i_rspq_pop[p]);
-      end
-      o_op_valid <= grant_any;
+      o_op_valid   <= grant_any;
     end
   end
 
@@ -298,10 +292,6 @@ module gyb_bank_arb
       o_op_valid && o_op.second_slot |-> ##SLOT_GAP !o_op_valid);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
-    a_credit_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[p] <= credit_t'(RSPQ_DEPTH));
-    a_pop_reserved :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rspq_pop[p] |-> used_r[p] != '0);
     a_req_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_req_valid[p] |-> i_req[p].port == port_t'(p));
@@ -309,11 +299,8 @@ module gyb_bank_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid[p] |-> line_bank(
         i_req[p].addr
     ) == BANK);
-    a_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_req_valid[p] && !o_req_ready[p] |=> i_req_valid[p] && $stable(
-        i_req[p]
-    ));
+    a_grant_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_grant[p] |-> i_req_valid[p]);
   end
 `endif
 

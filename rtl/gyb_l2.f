@@ -43,7 +43,6 @@ rtl/gyb_ram_1rw_words.sv
 rtl/gyb_regs.sv
 rtl/gyb_regs_apb.sv
 rtl/gyb_rr_arb.sv
-rtl/gyb_rsp_xbar.sv
 rtl/gyb_secded_dec.sv
 rtl/gyb_secded_enc.sv
 rtl/gyb_stat_counters.sv

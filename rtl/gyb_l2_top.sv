@@ -107,20 +107,22 @@ module gyb_l2_top
   assign ports_enable = &bank_init_done;
 
   // PORT TO BANK REQUESTS
-  logic            [     NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_valid;
-  port_req_t       [     NUM_PORTS-1:0][NUM_BANKS-1:0] port_req;
-  logic            [     NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_ready;
+  logic            [     NUM_PORTS-1:0]                port_req_valid;
+  bank_t           [     NUM_PORTS-1:0]                port_req_bank;
+  port_req_t       [     NUM_PORTS-1:0]                port_req;
+  logic            [     NUM_PORTS-1:0]                port_req_grant;
   logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_valid;
   port_req_t       [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req;
-  logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_ready;
+  logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] arb_req_grant;
+  logic            [     NUM_PORTS-1:0]                fill_ports;
 
   // RESULTS
   logic            [     NUM_BANKS-1:0]                bank_rsp_valid;
   bank_rsp_t       [     NUM_BANKS-1:0]                bank_rsp;
-  logic            [     NUM_BANKS-1:0][NUM_PORTS-1:0] rspq_pop;
   logic            [     NUM_PORTS-1:0]                port_rsp_valid;
-  bank_rsp_t       [     NUM_PORTS-1:0]                port_rsp;
-  logic            [     NUM_PORTS-1:0]                port_rsp_ready;
+  port_rsp_t       [     NUM_PORTS-1:0]                port_rsp;
+  logic            [     NUM_BANKS-1:0]                wake_valid;
+  wake_t           [     NUM_BANKS-1:0]                wake;
   logic                                                free_evt;
 
   // BANK OPS
@@ -210,17 +212,17 @@ module gyb_l2_top
   );
 
   // ERROR UNIT
-  err_evt_t        [     NUM_BANKS-1:0]                bank_err;
-  dram_err_evt_t                                       mshr_err;
-  dram_err_evt_t                                       wbuf_err;
-  lost_tab_t       [     NUM_BANKS-1:0]                lost;
-  ereg_req_t                                           ereg_req;
-  ereg_rsp_t                                           ereg_rsp;
-  logic                                                ce_evt;
-  logic                                                ue_evt;
-  logic                                                retire_valid;
-  retire_req_t                                         retire;
-  logic                                                retire_ack;
+  err_evt_t      [NUM_BANKS-1:0] bank_err;
+  dram_err_evt_t                 mshr_err;
+  dram_err_evt_t                 wbuf_err;
+  lost_tab_t     [NUM_BANKS-1:0] lost;
+  ereg_req_t                     ereg_req;
+  ereg_rsp_t                     ereg_rsp;
+  logic                          ce_evt;
+  logic                          ue_evt;
+  logic                          retire_valid;
+  retire_req_t                   retire;
+  logic                          retire_ack;
 
   gyb_err u_err (
       .i_clk         (i_clk),
@@ -273,67 +275,131 @@ module gyb_l2_top
     gyb_port #(
         .PORT_INDEX(p)
     ) u_port (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_enable   (ports_enable),
-        .i_cfg      (cfg),
-        .i_awvalid  (i_s_awvalid[p]),
-        .o_awready  (s_awready[p]),
-        .i_awid     (i_s_awid[p]),
-        .i_awaddr   (i_s_awaddr[p]),
-        .i_awlen    (i_s_awlen[p]),
-        .i_awsize   (i_s_awsize[p]),
-        .i_awburst  (i_s_awburst[p]),
-        .i_awlock   (i_s_awlock[p]),
-        .i_awcache  (i_s_awcache[p]),
-        .i_awprot   (i_s_awprot[p]),
-        .i_awuser   (i_s_awuser[p]),
-        .i_wvalid   (i_s_wvalid[p]),
-        .o_wready   (s_wready[p]),
-        .i_wdata    (i_s_wdata[p]),
-        .i_wstrb    (i_s_wstrb[p]),
-        .i_wlast    (i_s_wlast[p]),
-        .o_bvalid   (s_bvalid[p]),
-        .i_bready   (i_s_bready[p]),
-        .o_bid      (o_s_bid[p]),
-        .o_bresp    (o_s_bresp[p]),
-        .o_buser    (o_s_buser[p]),
-        .i_arvalid  (i_s_arvalid[p]),
-        .o_arready  (s_arready[p]),
-        .i_arid     (i_s_arid[p]),
-        .i_araddr   (i_s_araddr[p]),
-        .i_arlen    (i_s_arlen[p]),
-        .i_arsize   (i_s_arsize[p]),
-        .i_arburst  (i_s_arburst[p]),
-        .i_arlock   (i_s_arlock[p]),
-        .i_arcache  (i_s_arcache[p]),
-        .i_arprot   (i_s_arprot[p]),
-        .i_aruser   (i_s_aruser[p]),
-        .o_rvalid   (s_rvalid[p]),
-        .i_rready   (i_s_rready[p]),
-        .o_rid      (o_s_rid[p]),
-        .o_rdata    (o_s_rdata[p]),
-        .o_rresp    (o_s_rresp[p]),
-        .o_rlast    (o_s_rlast[p]),
-        .o_ruser    (o_s_ruser[p]),
-        .o_req_valid(port_req_valid[p]),
-        .o_req      (port_req[p]),
-        .i_req_ready(port_req_ready[p]),
-        .i_rsp_valid(port_rsp_valid[p]),
-        .i_rsp      (port_rsp[p]),
-        .o_rsp_ready(port_rsp_ready[p]),
-        .i_free_evt (free_evt)
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_enable    (ports_enable),
+        .i_cfg       (cfg),
+        .i_awvalid   (i_s_awvalid[p]),
+        .o_awready   (s_awready[p]),
+        .i_awid      (i_s_awid[p]),
+        .i_awaddr    (i_s_awaddr[p]),
+        .i_awlen     (i_s_awlen[p]),
+        .i_awsize    (i_s_awsize[p]),
+        .i_awburst   (i_s_awburst[p]),
+        .i_awlock    (i_s_awlock[p]),
+        .i_awcache   (i_s_awcache[p]),
+        .i_awprot    (i_s_awprot[p]),
+        .i_awuser    (i_s_awuser[p]),
+        .i_wvalid    (i_s_wvalid[p]),
+        .o_wready    (s_wready[p]),
+        .i_wdata     (i_s_wdata[p]),
+        .i_wstrb     (i_s_wstrb[p]),
+        .i_wlast     (i_s_wlast[p]),
+        .o_bvalid    (s_bvalid[p]),
+        .i_bready    (i_s_bready[p]),
+        .o_bid       (o_s_bid[p]),
+        .o_bresp     (o_s_bresp[p]),
+        .o_buser     (o_s_buser[p]),
+        .i_arvalid   (i_s_arvalid[p]),
+        .o_arready   (s_arready[p]),
+        .i_arid      (i_s_arid[p]),
+        .i_araddr    (i_s_araddr[p]),
+        .i_arlen     (i_s_arlen[p]),
+        .i_arsize    (i_s_arsize[p]),
+        .i_arburst   (i_s_arburst[p]),
+        .i_arlock    (i_s_arlock[p]),
+        .i_arcache   (i_s_arcache[p]),
+        .i_arprot    (i_s_arprot[p]),
+        .i_aruser    (i_s_aruser[p]),
+        .o_rvalid    (s_rvalid[p]),
+        .i_rready    (i_s_rready[p]),
+        .o_rid       (o_s_rid[p]),
+        .o_rdata     (o_s_rdata[p]),
+        .o_rresp     (o_s_rresp[p]),
+        .o_rlast     (o_s_rlast[p]),
+        .o_ruser     (o_s_ruser[p]),
+        .o_req_valid (port_req_valid[p]),
+        .o_req_bank  (port_req_bank[p]),
+        .o_req       (port_req[p]),
+        .i_req_grant (port_req_grant[p]),
+        .i_rsp_valid (port_rsp_valid[p]),
+        .i_rsp       (port_rsp[p]),
+        .i_wake_valid(wake_valid),
+        .i_wake      (wake),
+        .i_free_evt  (free_evt)
     );
   end
 
-  // REQUEST CROSSBAR
+  // REQUEST ROUTING
+  // A port's offer is hidden from every arbiter while a fill for one of its requests is offered,
+  // so the fill's result and a result of the port never leave their banks in one cycle.
   always_comb begin
+    port_req_grant = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        arb_req_valid[b][p]  = port_req_valid[p][b];
-        arb_req[b][p]        = port_req[p][b];
-        port_req_ready[p][b] = arb_req_ready[b][p];
+        arb_req_valid[b][p] = port_req_valid[p] && (port_req_bank[p] == bank_t'(b)) &&
+            !fill_ports[p];
+        arb_req[b][p] = port_req[p];
+        port_req_grant[p] = port_req_grant[p] || arb_req_grant[b][p];
       end
+    end
+  end
+
+  // FILL PORTS
+  // Placeholder until the MSHR unit offers at most one fill per port and drives its registered
+  // o_fill_ports: at most one fill per primary port reaches the arbiters, from a bank order that
+  // rotates every cycle, and fill_ports marks the ports of the fills passed on.
+  logic [NUM_BANKS-1:0] fill_pass;
+  bank_t fill_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_start_r <= '0;
+    end else begin
+      fill_start_r <= fill_start_r + bank_t'(1);
+    end
+  end
+
+  always_comb begin
+    bank_t b;
+    fill_pass  = '0;
+    fill_ports = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      b = fill_start_r + bank_t'(k);
+      if (fill_valid[b] && !(fill[b].prim_valid && fill_ports[fill[b].prim_port])) begin
+        fill_pass[b] = 1'b1;
+        if (fill[b].prim_valid) begin
+          fill_ports[fill[b].prim_port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // RESULT ROUTING
+  // Each result goes to its own port and each wake to every port, in the cycle it leaves B5.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rsp_sel;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wake_valid[b] = bank_rsp_valid[b] && bank_rsp[b].wake;
+      wake[b].mref  = bank_rsp[b].wake_ref;
+      wake[b].resp  = bank_rsp[b].wake_resp;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_rsp[p] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rsp_sel[p][b] = bank_rsp_valid[b] && (bank_rsp[b].res != RES_NONE) &&
+            (bank_rsp[b].port == port_t'(p));
+        port_rsp[p].res = res_e'(port_rsp[p].res | (bank_rsp[b].res & {3{rsp_sel[p][b]}}));
+        port_rsp[p].rtag = port_rsp[p].rtag | (bank_rsp[b].rtag & {REQ_TAG_W{rsp_sel[p][b]}});
+        port_rsp[p].concl = port_rsp[p].concl | (bank_rsp[b].concl && rsp_sel[p][b]);
+        port_rsp[p].hit = port_rsp[p].hit | (bank_rsp[b].hit && rsp_sel[p][b]);
+        port_rsp[p].resp = axi_resp_e'(port_rsp[p].resp | (bank_rsp[b].resp & {2{rsp_sel[p][b]}}));
+        port_rsp[p].mref = port_rsp[p].mref |
+            (bank_rsp[b].mref & {$bits(mshr_ref_t) {rsp_sel[p][b]}});
+        port_rsp[p].data = port_rsp[p].data | (bank_rsp[b].data & {LINE_W{rsp_sel[p][b]}});
+      end
+      port_rsp_valid[p] = |rsp_sel[p];
     end
   end
 
@@ -348,8 +414,8 @@ module gyb_l2_top
         .i_init_done  (bank_init_done[b]),
         .i_req_valid  (arb_req_valid[b]),
         .i_req        (arb_req[b]),
-        .o_req_ready  (arb_req_ready[b]),
-        .i_fill_valid (fill_valid[b]),
+        .o_req_grant  (arb_req_grant[b]),
+        .i_fill_valid (fill_pass[b]),
         .i_fill       (fill[b]),
         .o_fill_ready (fill_ready[b]),
         .i_maint_valid(maint_iop_valid[b]),
@@ -358,7 +424,6 @@ module gyb_l2_top
         .i_err_valid  (err_iop_valid[b]),
         .i_err        (err_iop[b]),
         .o_err_ready  (err_iop_ready[b]),
-        .i_rspq_pop   (rspq_pop[b]),
         .i_hold       (maint_hold),
         .i_restrict   (maint_restrict[b]),
         .o_op_valid   (op_valid[b]),
@@ -392,18 +457,6 @@ module gyb_l2_top
         .i_lost           (lost[b])
     );
   end
-
-  // RESULT CROSSBAR
-  gyb_rsp_xbar u_rsp_xbar (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rsp_valid (bank_rsp_valid),
-      .i_rsp       (bank_rsp),
-      .o_pop       (rspq_pop),
-      .o_port_valid(port_rsp_valid),
-      .o_port_rsp  (port_rsp),
-      .i_port_ready(port_rsp_ready)
-  );
 
   // MSHR AND FILL UNIT
   gyb_mshr u_mshr (
@@ -544,5 +597,72 @@ module gyb_l2_top
       .i_retire        (retire),
       .o_retire_ack    (retire_ack)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_PORTS-1:0] offer_seen;
+
+  always_comb begin
+    offer_seen = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      offer_seen = offer_seen | arb_req_valid[b];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_one_result :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsp_sel[p]))
+    else $error("port %0d has results from banks %b in one cycle", p, rsp_sel[p]);
+    a_offer_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer_seen[p] && !port_req_grant[p] |=> (offer_seen[p] || fill_ports[p]) && $stable(
+        port_req[p]
+    ) && $stable(
+        port_req_bank[p]
+    ));
+    a_one_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {arb_req_grant[3][p], arb_req_grant[2][p], arb_req_grant[1][p], arb_req_grant[0][p]}
+    ));
+  end
+
+  // Every port grant has its result RSP_DELAY cycles later in the same bank, and every result
+  // without a wake belongs to such a grant.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
+    logic     [RSP_DELAY-1:0] granted_r;
+    port_t    [RSP_DELAY-1:0] grant_port_r;
+    req_tag_t [RSP_DELAY-1:0] grant_rtag_r;
+    port_t                    grant_port;
+
+    always_comb begin
+      grant_port = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (arb_req_grant[b][p]) begin
+          grant_port = port_t'(p);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        granted_r <= '0;
+      end else begin
+        granted_r <= {granted_r[RSP_DELAY-2:0], |arb_req_grant[b]};
+      end
+      grant_port_r <= {grant_port_r[RSP_DELAY-2:0], grant_port};
+      grant_rtag_r <= {grant_rtag_r[RSP_DELAY-2:0], port_req[grant_port].rtag};
+    end
+
+    a_grant_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        granted_r[RSP_DELAY-1] |-> bank_rsp_valid[b] && (bank_rsp[b].res != RES_NONE) &&
+        !bank_rsp[b].wake && (bank_rsp[b].port == grant_port_r[RSP_DELAY-1]) &&
+        (bank_rsp[b].rtag == grant_rtag_r[RSP_DELAY-1]));
+    a_result_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank_rsp_valid[b] && (bank_rsp[b].res != RES_NONE) && !bank_rsp[b].wake |->
+        granted_r[RSP_DELAY-1]);
+  end
+`endif
 
 endmodule

@@ -61,7 +61,7 @@ package gyb_pkg;
 
   // PIPELINE AND TIMING
   localparam int unsigned RETRY_FALLBACK_CYCLES = 32;
-  localparam int unsigned RSPQ_DEPTH = 4;  // result queue per (bank, port)
+  localparam int unsigned RSP_DELAY = 6;  // cycles from a bank grant to its B5 result
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned CNT_W = 48;
 
@@ -352,6 +352,23 @@ package gyb_pkg;
     axi_resp_e wake_resp;
     line_t data;  // read DONE
   } bank_rsp_t;
+
+  // Result part of a bank record, routed to its port.
+  typedef struct packed {
+    res_e res;
+    req_tag_t rtag;
+    logic concl;
+    logic hit;
+    axi_resp_e resp;
+    mshr_ref_t mref;
+    line_t data;
+  } port_rsp_t;
+
+  // Wake part of a bank record, sent to every port.
+  typedef struct packed {
+    mshr_ref_t mref;
+    axi_resp_e resp;
+  } wake_t;
 
   // ALLOCATION (bank B2 registered, decided in B3, answer registered into B4)
   typedef enum logic [2:0] {

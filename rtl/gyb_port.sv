@@ -51,16 +51,18 @@ module gyb_port
     output logic                o_rlast,
     output logic                o_ruser,
 
-    // BANK REQUESTS
-    output logic      [NUM_BANKS-1:0] o_req_valid,
-    output port_req_t [NUM_BANKS-1:0] o_req,
-    input  logic      [NUM_BANKS-1:0] i_req_ready,
+    // BANK REQUEST
+    output logic      o_req_valid,
+    output bank_t     o_req_bank,
+    output port_req_t o_req,
+    input  logic      i_req_grant,
 
     // RESULTS
-    input  logic      i_rsp_valid,
-    input  bank_rsp_t i_rsp,
-    output logic      o_rsp_ready,
-    input  logic      i_free_evt
+    input logic                      i_rsp_valid,
+    input port_rsp_t                 i_rsp,
+    input logic      [NUM_BANKS-1:0] i_wake_valid,
+    input wake_t     [NUM_BANKS-1:0] i_wake,
+    input logic                      i_free_evt
 );
 
   // Exclusive accesses are served as normal ones, and the cache and protection attributes
@@ -93,12 +95,34 @@ module gyb_port
       .o_line      (rd_line)
   );
 
+  // READ BEFORE WRITE
+  // Write lines enter the request stream when their data is in, and reads when they are split.
+  // A write burst accepted while an older read burst is still being split therefore waits for
+  // the end of that split, so no write line can pass a read accepted before it.
+  logic rd_split_end;
+  logic wr_after_rd_r;
+  logic wr_line_take;
+
+  assign rd_split_end = rd_line_valid && rd_line_ready && rd_line.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_after_rd_r <= 1'b0;
+    end else if (i_awvalid && o_awready) begin
+      wr_after_rd_r <= rd_line_valid && !rd_split_end;
+    end else if (rd_split_end) begin
+      wr_after_rd_r <= 1'b0;
+    end
+  end
+
   // WRITE SPLIT
   logic wr_line_valid;
   logic wr_line_ready;
   port_line_t wr_line;
   logic [WR_LINE_W-1:0] wr_handle;
   logic [WDB_W-1:0] wr_slot;
+
+  assign wr_line_take = wr_line_ready && !wr_after_rd_r;
 
   gyb_port_split u_wr_split (
       .i_clk       (i_clk),
@@ -113,7 +137,7 @@ module gyb_port
       .i_burst     (i_awburst),
       .i_user      (i_awuser),
       .o_line_valid(wr_line_valid),
-      .i_line_ready(wr_line_ready),
+      .i_line_ready(wr_line_take),
       .o_line      (wr_line)
   );
 
@@ -169,7 +193,7 @@ module gyb_port
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_enable          (i_enable),
-      .i_line_valid      (wr_line_valid),
+      .i_line_valid      (wr_line_valid && !wr_after_rd_r),
       .i_line            (wr_line),
       .o_line_ready      (wr_line_ready),
       .o_line_handle     (wr_handle),
@@ -205,7 +229,7 @@ module gyb_port
   logic wr_alloc;
 
   assign rd_alloc = rd_line_valid && rd_line_ready && !rd_line.err;
-  assign wr_alloc = wr_line_valid && wr_line_ready && !wr_line.err;
+  assign wr_alloc = wr_line_valid && wr_line_take && !wr_line.err;
 
   gyb_port_issue #(
       .PORT_INDEX(PORT_INDEX)
@@ -225,15 +249,17 @@ module gyb_port
       .i_data_done_valid (data_done_valid),
       .i_data_done_handle(data_done_handle),
       .o_req_valid       (o_req_valid),
+      .o_req_bank        (o_req_bank),
       .o_req             (o_req),
-      .i_req_ready       (i_req_ready),
+      .i_req_grant       (i_req_grant),
       .o_wdb_re          (wdb_re),
       .o_wdb_slot        (wdb_slot),
       .i_wdb_data        (wdb_data),
       .i_wdb_strb        (wdb_strb),
       .i_rsp_valid       (i_rsp_valid),
       .i_rsp             (i_rsp),
-      .o_rsp_ready       (o_rsp_ready),
+      .i_wake_valid      (i_wake_valid),
+      .i_wake            (i_wake),
       .i_free_evt        (i_free_evt),
       .o_rd_done_valid   (rd_done_valid),
       .o_rd_done_slot    (rd_done_slot),
@@ -255,7 +281,9 @@ module gyb_port
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_req_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> o_req_valid == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_req_valid);
+  a_write_split_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_after_rd_r |-> rd_line_valid);
   a_no_transfer_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_enable |-> !o_awready && !o_arready && !o_wready);

@@ -1,4 +1,4 @@
-// Line request table of one port: bank request streams, ordering, parking and retry.
+// Line request table of one port: one ordered request stream to the banks, parking and retry.
 module gyb_port_issue
   import gyb_pkg::*;
   import gyb_port_pkg::*;
@@ -22,23 +22,22 @@ module gyb_port_issue
     input logic                       i_data_done_valid,
     input logic       [WR_LINE_W-1:0] i_data_done_handle,
 
-    // BANK REQUESTS
-    output logic      [NUM_BANKS-1:0] o_req_valid,
-    output port_req_t [NUM_BANKS-1:0] o_req,
-    input  logic      [NUM_BANKS-1:0] i_req_ready,
-    output logic                      o_wdb_re,
-    output logic      [    WDB_W-1:0] o_wdb_slot,
-    input  line_t                     i_wdb_data,
-    input  strb_t                     i_wdb_strb,
+    // BANK REQUEST
+    output logic                  o_req_valid,
+    output bank_t                 o_req_bank,
+    output port_req_t             o_req,
+    input  logic                  i_req_grant,
+    output logic                  o_wdb_re,
+    output logic      [WDB_W-1:0] o_wdb_slot,
+    input  line_t                 i_wdb_data,
+    input  strb_t                 i_wdb_strb,
 
     // RESULTS
-    input  logic      i_rsp_valid,
-    // The rtag already tells a write from a read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  bank_rsp_t i_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      o_rsp_ready,
-    input  logic      i_free_evt,
+    input logic                      i_rsp_valid,
+    input port_rsp_t                 i_rsp,
+    input logic      [NUM_BANKS-1:0] i_wake_valid,
+    input wake_t     [NUM_BANKS-1:0] i_wake,
+    input logic                      i_free_evt,
 
     // READ COMPLETION
     output logic                      o_rd_done_valid,
@@ -61,14 +60,11 @@ module gyb_port_issue
 );
 
   localparam int unsigned WR_BASE = ROB_SLOTS;
-  localparam int unsigned KEY_W = LINE_ADDR_W - BANK_W;  // line address above the bank bits
-
-  typedef logic [KEY_W-1:0] key_t;
 
   typedef enum logic [3:0] {
     ST_FREE,
-    ST_WAIT_DATA,  // write line still collecting beats
-    ST_PEND,       // ready, never issued
+    ST_WAIT_DATA,  // write line still collecting beats, not yet in the stream
+    ST_QUEUED,     // in the stream, never issued
     ST_OFFER,      // on the bank request channel
     ST_ISSUED,     // granted, result outstanding
     ST_PARKED,     // waits for a wake of its MSHR
@@ -87,46 +83,42 @@ module gyb_port_issue
   mshr_ref_t [NUM_ENTRIES-1:0] mref_r;
   logic [NUM_ENTRIES-1:0] free_seen_r;
   logic [NUM_ENTRIES-1:0][RETRY_CNT_W-1:0] wait_cnt_r;
-  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;  // row e: older entries of e's bank
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;  // row e: entries ahead of e in the stream
 
-  // BANK OFFERS
-  // One write at a time is offered, so every write offer reads the single data buffer output.
-  logic [NUM_BANKS-1:0] offer_valid_r;
-  logic [NUM_BANKS-1:0][ENTRY_W-1:0] offer_idx_r;
-  key_t [NUM_BANKS-1:0] offer_key_r;
-  part_t [NUM_BANKS-1:0] offer_part_r;
-  logic [NUM_BANKS-1:0] offer_replay_r;
-  logic [BANK_W-1:0] wr_ptr_r;
-  logic rsp_ready_r;
+  // OFFER
+  logic offer_valid_r;
+  logic [ENTRY_W-1:0] offer_idx_r;
+  line_addr_t offer_addr_r;
+  part_t offer_part_r;
+  logic offer_replay_r;
 
   // ENTRY CLASSES
-  logic [NUM_ENTRIES-1:0] live;
-  logic [NUM_ENTRIES-1:0] inflight;
-  logic [NUM_ENTRIES-1:0] pend;
+  logic [NUM_ENTRIES-1:0] in_stream;
+  logic [NUM_ENTRIES-1:0] queued;
   logic [NUM_ENTRIES-1:0] reissue;
-  logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] in_bank;
+  logic [NUM_ENTRIES-1:0] unresolved;
+  logic [NUM_ENTRIES-1:0] live;
+  logic [NUM_ENTRIES-1:0] offering;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       live[e] = (st_r[e] != ST_FREE);
-      inflight[e] = (st_r[e] == ST_OFFER) || (st_r[e] == ST_ISSUED) || (st_r[e] == ST_PARKED) ||
-          (st_r[e] == ST_RETRY) || (st_r[e] == ST_REISSUE);
-      pend[e] = (st_r[e] == ST_PEND);
+      offering[e] = (st_r[e] == ST_OFFER);
+      in_stream[e] = (st_r[e] != ST_FREE) && (st_r[e] != ST_WAIT_DATA);
+      queued[e] = (st_r[e] == ST_QUEUED);
       reissue[e] = (st_r[e] == ST_REISSUE);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        in_bank[b][e] = (line_bank(addr_r[e]) == bank_t'(b));
-      end
+      unresolved[e] = (st_r[e] == ST_OFFER) || (st_r[e] == ST_ISSUED) ||
+          (st_r[e] == ST_PARKED) || (st_r[e] == ST_RETRY) || (st_r[e] == ST_REISSUE);
     end
   end
 
-  // OLDEST PER BANK
-  // The age rows hold only entries of the same bank, so one test per entry serves every bank.
-  logic [NUM_ENTRIES-1:0] pend_first;
+  // STREAM HEADS
+  logic [NUM_ENTRIES-1:0] queued_first;
   logic [NUM_ENTRIES-1:0] reissue_first;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      pend_first[e]    = pend[e] && !(|(pend & older_r[e]));
+      queued_first[e]  = queued[e] && !(|(queued & older_r[e]));
       reissue_first[e] = reissue[e] && !(|(reissue & older_r[e]));
     end
   end
@@ -144,195 +136,138 @@ module gyb_port_issue
     end
   end
 
-  // CANDIDATES
-  logic [NUM_BANKS-1:0] grant;
-  logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] pend_sel;
-  logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] reissue_sel;
-  logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] pick;
-  logic [NUM_BANKS-1:0] any_pend;
-  logic [NUM_BANKS-1:0] any_reissue;
-  logic [NUM_BANKS-1:0] use_new;
-  logic [NUM_BANKS-1:0] cand_valid;
-  logic [NUM_BANKS-1:0][NUM_ENTRIES-1:0] cand_hot;
-  logic [NUM_BANKS-1:0][ENTRY_W-1:0] cand_idx;
-  key_t [NUM_BANKS-1:0] cand_key;
-  part_t [NUM_BANKS-1:0] cand_part;
-  logic [NUM_BANKS-1:0] cand_known;
-  logic [NUM_BANKS-1:0][WDB_W-1:0] cand_slot;
-  set_t [NUM_BANKS-1:0] cand_mask;
+  // CANDIDATE
+  // Re-issues go first in age order. A new read may go straight to the offer when the stream
+  // holds nothing else to send.
   logic [NUM_ENTRIES-1:0] alloc_rd;
   logic [NUM_ENTRIES-1:0] alloc_wr;
+  logic [NUM_ENTRIES-1:0] data_done;
+  logic any_queued;
+  logic any_reissue;
+  logic use_new;
+  logic cand_valid;
+  logic [NUM_ENTRIES-1:0] pick;
+  logic [NUM_ENTRIES-1:0] cand_hot;
+  logic [ENTRY_W-1:0] cand_idx;
+  line_addr_t cand_addr;
+  part_t cand_part;
+  logic cand_known;
+  logic [WDB_W-1:0] cand_slot;
+  set_t cand_mask;
 
   always_comb begin
-    alloc_rd = '0;
-    alloc_wr = '0;
+    alloc_rd  = '0;
+    alloc_wr  = '0;
+    data_done = '0;
     if (i_rd_alloc_valid) begin
       alloc_rd[ENTRY_W'(i_rd_alloc_slot)] = 1'b1;
     end
     if (i_wr_alloc_valid) begin
       alloc_wr[WR_BASE+int'(i_wr_alloc_handle)] = 1'b1;
     end
+    if (i_data_done_valid) begin
+      data_done[WR_BASE+int'(i_data_done_handle)] = 1'b1;
+    end
   end
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      grant[b] = offer_valid_r[b] && i_req_ready[b];
-      pend_sel[b] = pend_first & in_bank[b];
-      reissue_sel[b] = reissue_first & in_bank[b];
-      any_pend[b] = |pend_sel[b];
-      any_reissue[b] = |reissue_sel[b];
-      pick[b] = any_reissue[b] ? reissue_sel[b] : pend_sel[b];
+    any_queued  = |queued;
+    any_reissue = |reissue;
+    pick        = any_reissue ? reissue_first : queued_first;
+    use_new     = !any_reissue && !any_queued && i_rd_alloc_valid;
+    cand_valid  = any_reissue || any_queued || i_rd_alloc_valid;
+    cand_hot    = use_new ? alloc_rd : pick;
 
-      // a new read may go straight to the offer when nothing older waits in its bank
-      use_new[b] = !any_reissue[b] && !any_pend[b] && i_rd_alloc_valid &&
-          (line_bank(i_rd_alloc_addr) == bank_t'(b));
-      cand_valid[b] = any_reissue[b] || any_pend[b] || use_new[b];
-      cand_hot[b] = use_new[b] ? alloc_rd : pick[b];
-
-      // fields of the picked entry
-      cand_idx[b] = '0;
-      cand_key[b] = '0;
-      cand_part[b] = '0;
-      cand_known[b] = 1'b0;
-      cand_slot[b] = '0;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        cand_idx[b]   = cand_idx[b] | (ENTRY_W'(e) & {ENTRY_W{pick[b][e]}});
-        cand_key[b]   = cand_key[b] | (addr_r[e][LINE_ADDR_W-1:BANK_W] & {KEY_W{pick[b][e]}});
-        cand_part[b]  = cand_part[b] | (part_r[e] & {PART_W{pick[b][e]}});
-        cand_known[b] = cand_known[b] | (known_r[e] && pick[b][e]);
-      end
-      for (int h = 0; h < WR_LINES; h++) begin
-        cand_slot[b] = cand_slot[b] | (slot_r[h] & {WDB_W{pick[b][WR_BASE+h]}});
-      end
-      if (use_new[b]) begin
-        cand_idx[b]  = ENTRY_W'(i_rd_alloc_slot);
-        cand_key[b]  = i_rd_alloc_addr[LINE_ADDR_W-1:BANK_W];
-        cand_part[b] = i_rd_alloc_part;
-      end
-      cand_mask[b] = set_mask[b][cand_part[b]];
+    cand_idx    = '0;
+    cand_addr   = '0;
+    cand_part   = '0;
+    cand_known  = 1'b0;
+    cand_slot   = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      cand_idx   = cand_idx | (ENTRY_W'(e) & {ENTRY_W{pick[e]}});
+      cand_addr  = cand_addr | (addr_r[e] & {LINE_ADDR_W{pick[e]}});
+      cand_part  = cand_part | (part_r[e] & {PART_W{pick[e]}});
+      cand_known = cand_known | (known_r[e] && pick[e]);
     end
+    for (int h = 0; h < WR_LINES; h++) begin
+      cand_slot = cand_slot | (slot_r[h] & {WDB_W{pick[WR_BASE+h]}});
+    end
+    if (use_new) begin
+      cand_idx  = ENTRY_W'(i_rd_alloc_slot);
+      cand_addr = i_rd_alloc_addr;
+      cand_part = i_rd_alloc_part;
+    end
+    cand_mask = set_mask[line_bank(cand_addr)][cand_part];
   end
 
   // ORDERING CHECK
-  // No new request to a line or to a set of its partition with one unresolved. Each entry is
-  // compared with the candidate of its own bank only.
-  logic [NUM_ENTRIES-1:0] conflict;
-  logic [  NUM_BANKS-1:0] cand_blocked;
+  // No new request to a line, or to a set of its partition, with one of this port unresolved.
+  // A re-issue needs no check, since nothing younger to its line or set has been sent.
+  logic [NUM_ENTRIES-1:0] line_match;
+  logic [NUM_ENTRIES-1:0] set_match;
+  logic cand_blocked;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      key_t  key;
-      part_t part;
-      set_t  mask;
-      key = cand_key[line_bank(addr_r[e])];
-      part = cand_part[line_bank(addr_r[e])];
-      mask = cand_mask[line_bank(addr_r[e])];
-      conflict[e] = inflight[e] && ((addr_r[e][LINE_ADDR_W-1:BANK_W] == key) ||
-          ((part_r[e] == part) && (((line_index(addr_r[e]) ^ key[SET_W-1:0]) & mask) == '0)));
+      line_match[e] = (addr_r[e] == cand_addr);
+      set_match[e] = (part_r[e] == cand_part) && (line_bank(addr_r[e]) == line_bank(cand_addr)) &&
+          (((line_index(addr_r[e]) ^ line_index(cand_addr)) & cand_mask) == '0);
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      cand_blocked[b] = |(conflict & in_bank[b]);
-    end
+    cand_blocked = |((line_match | set_match) & unresolved);
   end
 
-  // WRITE TOKEN
-  logic [NUM_BANKS-1:0] offer_write;
-  logic [NUM_BANKS-1:0] cand_write;
-  logic [NUM_BANKS-1:0] ready_load;
-  logic [NUM_BANKS-1:0] want_wr;
-  logic [NUM_BANKS-1:0] wr_win;
-  logic [NUM_BANKS-1:0] load;
-  logic [NUM_BANKS-1:0] load_new;
-  logic wr_held;
+  // OFFER LOAD
+  logic grant;
+  logic load;
+  logic cand_write;
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      offer_write[b] = offer_idx_r[b][ENTRY_W-1];
-      cand_write[b] = cand_idx[b][ENTRY_W-1];
-      ready_load[b] = (!offer_valid_r[b] || grant[b]) &&
-          (any_reissue[b] || (cand_valid[b] && !cand_blocked[b]));
-      want_wr[b] = ready_load[b] && cand_write[b];
-    end
-    wr_held = |(offer_valid_r & offer_write & ~grant);
+  assign grant      = offer_valid_r && i_req_grant;
+  assign cand_write = cand_idx[ENTRY_W-1];
+  assign load       = (!offer_valid_r || grant) && cand_valid && (any_reissue || !cand_blocked);
+  assign o_wdb_re   = load && cand_write;
+  assign o_wdb_slot = cand_slot;
 
-    // round robin from the pointer
-    wr_win  = '0;
-    for (int i = NUM_BANKS - 1; i >= 0; i--) begin
-      logic [BANK_W-1:0] b;
-      b = wr_ptr_r + BANK_W'(i);
-      if (want_wr[b] && !wr_held) begin
-        wr_win    = '0;
-        wr_win[b] = 1'b1;
-      end
-    end
-
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      load[b]     = ready_load[b] && (!cand_write[b] || wr_win[b]);
-      load_new[b] = load[b] && !any_reissue[b];
-    end
-
-    o_wdb_re   = |wr_win;
-    o_wdb_slot = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_wdb_slot = o_wdb_slot | (cand_slot[b] & {WDB_W{wr_win[b]}});
-    end
-  end
-
-  // OFFER REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_valid_r <= '0;
+      offer_valid_r <= 1'b0;
       offer_idx_r   <= '0;
-      wr_ptr_r      <= '0;
-      rsp_ready_r   <= 1'b0;
-    end else begin
-      rsp_ready_r <= 1'b1;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (load[b]) begin
-          offer_valid_r[b] <= 1'b1;
-          offer_idx_r[b]   <= cand_idx[b];
-        end else if (grant[b]) begin
-          offer_valid_r[b] <= 1'b0;
-        end
-        if (wr_win[b]) begin
-          wr_ptr_r <= BANK_W'(b) + BANK_W'(1);
-        end
-      end
+    end else if (load) begin
+      offer_valid_r <= 1'b1;
+      offer_idx_r   <= cand_idx;
+    end else if (grant) begin
+      offer_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (load[b]) begin
-        offer_key_r[b]    <= cand_key[b];
-        offer_part_r[b]   <= cand_part[b];
-        offer_replay_r[b] <= cand_known[b];
-      end
+    if (load) begin
+      offer_addr_r   <= cand_addr;
+      offer_part_r   <= cand_part;
+      offer_replay_r <= cand_known;
     end
   end
 
-  logic wdb_full;
+  // A write offer reads the single data buffer output, which holds until the next load.
+  logic offer_write;
 
-  assign wdb_full = &i_wdb_strb;
+  assign offer_write = offer_idx_r[ENTRY_W-1];
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_req_valid[b]    = offer_valid_r[b];
-      o_req[b].is_write = offer_write[b];
-      o_req[b].port     = port_t'(PORT_INDEX);
-      o_req[b].rtag     = req_tag_t'(offer_idx_r[b]);
-      o_req[b].part     = offer_part_r[b];
-      o_req[b].addr     = {offer_key_r[b], bank_t'(b)};
-      o_req[b].replay   = offer_replay_r[b];
-      o_req[b].full     = wdb_full && offer_write[b];
-      o_req[b].strb     = i_wdb_strb & {STRB_W{offer_write[b]}};
-      o_req[b].data     = i_wdb_data & {LINE_W{offer_write[b]}};
-    end
+    o_req_valid    = offer_valid_r;
+    o_req_bank     = line_bank(offer_addr_r);
+    o_req.is_write = offer_write;
+    o_req.port     = port_t'(PORT_INDEX);
+    o_req.rtag     = req_tag_t'(offer_idx_r);
+    o_req.part     = offer_part_r;
+    o_req.addr     = offer_addr_r;
+    o_req.replay   = offer_replay_r;
+    o_req.full     = (&i_wdb_strb) && offer_write;
+    o_req.strb     = i_wdb_strb & {STRB_W{offer_write}};
+    o_req.data     = i_wdb_data & {LINE_W{offer_write}};
   end
 
   // RESULTS
-  logic take;
-  logic mine;
+  // States are decoded ahead of the tag so the late result only picks one bit.
   logic [ENTRY_W-1:0] rsp_idx;
   logic [NUM_ENTRIES-1:0] rsp_hot;
   logic [NUM_ENTRIES-1:0] issued;
@@ -342,34 +277,39 @@ module gyb_port_issue
   logic rsp_park;
   logic rsp_retry;
   logic rsp_hit;
-  logic [NUM_ENTRIES-1:0] woken;
-  logic wake_err;
 
-  assign o_rsp_ready = rsp_ready_r;
-  assign take = i_rsp_valid && rsp_ready_r;
-  assign mine = take && (i_rsp.res != RES_NONE) && (i_rsp.port == port_t'(PORT_INDEX));
   assign rsp_idx = ENTRY_W'(i_rsp.rtag);
 
-  // States are decoded ahead of the tag so the late result only picks one bit
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       issued[e] = (st_r[e] == ST_ISSUED);
       issued_or_miss[e] = issued[e] || (st_r[e] == ST_MISS);
     end
-  end
-
-  assign rsp_done  = mine && (i_rsp.res == RES_DONE) && issued_or_miss[rsp_idx];
-  assign rsp_miss  = mine && (i_rsp.res == RES_MISS) && issued[rsp_idx];
-  assign rsp_park  = mine && (i_rsp.res == RES_PARK) && issued[rsp_idx];
-  assign rsp_retry = mine && (i_rsp.res == RES_RETRY) && issued[rsp_idx];
-  assign rsp_hit   = known_r[rsp_idx] ? hit_r[rsp_idx] : (i_rsp.concl && i_rsp.hit);
-  assign wake_err  = (i_rsp.wake_resp != RESP_OKAY);
-
-  always_comb begin
     rsp_hot = '0;
     rsp_hot[rsp_idx] = 1'b1;
+  end
+
+  assign rsp_done  = i_rsp_valid && (i_rsp.res == RES_DONE) && issued_or_miss[rsp_idx];
+  assign rsp_miss  = i_rsp_valid && (i_rsp.res == RES_MISS) && issued[rsp_idx];
+  assign rsp_park  = i_rsp_valid && (i_rsp.res == RES_PARK) && issued[rsp_idx];
+  assign rsp_retry = i_rsp_valid && (i_rsp.res == RES_RETRY) && issued[rsp_idx];
+  assign rsp_hit   = known_r[rsp_idx] ? hit_r[rsp_idx] : (i_rsp.concl && i_rsp.hit);
+
+  // WAKES
+  // Every bank may wake one MSHR per cycle.
+  logic [NUM_ENTRIES-1:0] woken;
+  logic [NUM_ENTRIES-1:0] wake_err;
+
+  always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      woken[e] = take && i_rsp.wake && (st_r[e] == ST_PARKED) && (mref_r[e] == i_rsp.wake_ref);
+      woken[e]    = 1'b0;
+      wake_err[e] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (i_wake_valid[b] && (i_wake[b].mref == mref_r[e])) begin
+          woken[e]    = (st_r[e] == ST_PARKED);
+          wake_err[e] = (i_wake[b].resp != RESP_OKAY);
+        end
+      end
     end
   end
 
@@ -388,11 +328,11 @@ module gyb_port_issue
 
   always_comb begin
     for (int s = 0; s < ROB_SLOTS; s++) begin
-      o_rd_err_vec[s] = woken[s] && wake_err;
+      o_rd_err_vec[s] = woken[s] && wake_err[s];
       o_rd_err_hit[s] = hit_r[s] && known_r[s];
     end
     for (int h = 0; h < WR_LINES; h++) begin
-      o_wr_err_vec[h] = woken[WR_BASE+h] && wake_err;
+      o_wr_err_vec[h] = woken[WR_BASE+h] && wake_err[WR_BASE+h];
       o_wr_err_hit[h] = hit_r[WR_BASE+h] && known_r[WR_BASE+h];
     end
   end
@@ -400,35 +340,24 @@ module gyb_port_issue
   // ENTRY STATE
   logic [NUM_ENTRIES-1:0] loaded;
   logic [NUM_ENTRIES-1:0] granted;
-  logic [NUM_ENTRIES-1:0] data_done;
   logic [NUM_ENTRIES-1:0] retry_ready;
   entry_st_e [NUM_ENTRIES-1:0] st_nxt;
 
   always_comb begin
-    loaded    = '0;
-    granted   = '0;
-    data_done = '0;
-    if (i_data_done_valid) begin
-      data_done[WR_BASE+int'(i_data_done_handle)] = 1'b1;
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      loaded = loaded | (cand_hot[b] & {NUM_ENTRIES{load[b]}});
-      if (grant[b]) begin
-        granted[offer_idx_r[b]] = 1'b1;
-      end
+    loaded  = cand_hot & {NUM_ENTRIES{load}};
+    granted = '0;
+    if (grant) begin
+      granted[offer_idx_r] = 1'b1;
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       retry_ready[e] = free_seen_r[e] || i_free_evt || wait_cnt_r[e][RETRY_CNT_W-1];
       st_nxt[e] = st_r[e];
-      if (alloc_rd[e]) begin
-        st_nxt[e] = ST_PEND;
+      if (alloc_rd[e] || data_done[e]) begin
+        st_nxt[e] = ST_QUEUED;
       end
       if (alloc_wr[e]) begin
         st_nxt[e] = ST_WAIT_DATA;
-      end
-      if (data_done[e]) begin
-        st_nxt[e] = ST_PEND;
       end
       if (granted[e]) begin
         st_nxt[e] = ST_ISSUED;
@@ -440,7 +369,7 @@ module gyb_port_issue
         st_nxt[e] = ST_REISSUE;
       end
       if (woken[e]) begin
-        st_nxt[e] = wake_err ? ST_FREE : ST_REISSUE;
+        st_nxt[e] = wake_err[e] ? ST_FREE : ST_REISSUE;
       end
       if (rsp_hot[e]) begin
         if (rsp_done) begin
@@ -492,29 +421,22 @@ module gyb_port_issue
     end
   end
 
-  // AGE ORDER
-  // A new entry is younger than every other. Rows are written whole at allocation and read
+  // STREAM ORDER
+  // A read enters the stream when it is split, a write line when its last beat is in. A read
+  // entering with a write in the same cycle goes first. Rows are written whole on entry and read
   // only through the entry states, so the matrix needs no reset.
-  logic [NUM_ENTRIES-1:0] same_bank_rd;
-  logic [NUM_ENTRIES-1:0] same_bank_wr;
-  logic rd_wr_same_bank;
+  logic [NUM_ENTRIES-1:0] entering;
 
-  always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      same_bank_rd[e] = (line_bank(addr_r[e]) == line_bank(i_rd_alloc_addr));
-      same_bank_wr[e] = (line_bank(addr_r[e]) == line_bank(i_wr_alloc_addr));
-    end
-    rd_wr_same_bank = (line_bank(i_rd_alloc_addr) == line_bank(i_wr_alloc_addr));
-  end
+  assign entering = alloc_rd | data_done;
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (alloc_rd[e]) begin
-        older_r[e] <= live & same_bank_rd;
-      end else if (alloc_wr[e]) begin
-        older_r[e] <= (live & same_bank_wr) | (alloc_rd & {NUM_ENTRIES{rd_wr_same_bank}});
+        older_r[e] <= in_stream;
+      end else if (data_done[e]) begin
+        older_r[e] <= in_stream | alloc_rd;
       end else begin
-        older_r[e] <= older_r[e] & ~alloc_rd & ~alloc_wr;
+        older_r[e] <= older_r[e] & ~entering;
       end
     end
   end
@@ -546,37 +468,61 @@ module gyb_port_issue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
-    a_req_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_req_valid[b] && !i_req_ready[b] |=> o_req_valid[b] && $stable(
-        o_req[b]
-    ));
-    a_offer_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_req_valid[b] |-> st_r[offer_idx_r[b]] == ST_OFFER);
-    a_offer_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid[b] |-> line_bank(
-        addr_r[offer_idx_r[b]]
-    ) == bank_t'(b));
-    a_pick_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[b]));
+  // Last generation of each MSHR whose wake this port has seen. A PARK on it would wait forever.
+  logic [NUM_MSHR-1:0] woke_r;
+  gen_t [NUM_MSHR-1:0] woke_gen_r;
+  logic park_after_wake;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      woke_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (i_wake_valid[b]) begin
+          woke_r[i_wake[b].mref.idx]     <= 1'b1;
+          woke_gen_r[i_wake[b].mref.idx] <= i_wake[b].mref.gen;
+        end
+      end
+    end
   end
-  a_one_write_offer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(offer_valid_r & offer_write));
+
+  always_comb begin
+    park_after_wake = woke_r[i_rsp.mref.idx] && (woke_gen_r[i_rsp.mref.idx] == i_rsp.mref.gen);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      park_after_wake = park_after_wake || (i_wake_valid[b] && (i_wake[b].mref == i_rsp.mref));
+    end
+  end
+
+  a_wake_after_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_valid && (i_rsp.res == RES_PARK) |-> !park_after_wake);
+  a_offer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && !i_req_grant |=> o_req_valid && $stable(
+      o_req
+  ) && $stable(
+      o_req_bank
+  ));
+  a_offer_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid |-> st_r[offer_idx_r] == ST_OFFER);
+  a_one_offer_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      offering
+  ) == 32'(offer_valid_r));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((alloc_rd | alloc_wr) & live) == '0);
-  a_result_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mine |-> rsp_done || rsp_miss || rsp_park || rsp_retry);
-  a_load_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (loaded & ~alloc_rd & ~pend_first & ~reissue_first) == '0);
-  a_single_inflight_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (load_new & cand_blocked) == '0);
   a_data_done_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_data_done_valid |-> st_r[WR_BASE+int'(i_data_done_handle)] == ST_WAIT_DATA);
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_valid |-> rsp_done || rsp_miss || rsp_park || rsp_retry);
+  a_reissue_line_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && any_reissue |-> (line_match & unresolved & ~cand_hot) == '0);
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module tb_arb;
   localparam int unsigned BANK = 2;
   localparam int unsigned HOLD_CYCLES = 6;
   localparam int unsigned WAIT_LIMIT = 8;  // head request granted within eight cycles
+  localparam int unsigned INTERNAL_WAIT = 2;  // cycles an internal op yields to ports
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
   localparam int unsigned STALL_LIMIT = 3000;
   localparam int unsigned NUM_PHASES = 7;
@@ -19,7 +20,7 @@ module tb_arb;
   logic init_done;
   logic [NUM_PORTS-1:0] req_valid;
   port_req_t [NUM_PORTS-1:0] req;
-  logic [NUM_PORTS-1:0] req_ready;
+  logic [NUM_PORTS-1:0] req_grant;
   logic fill_valid;
   fill_op_t fill;
   logic fill_ready;
@@ -29,7 +30,6 @@ module tb_arb;
   logic err_valid;
   iop_t err;
   logic err_ready;
-  logic [NUM_PORTS-1:0] rspq_pop;
   logic op_valid;
   bank_op_t op;
 
@@ -42,7 +42,7 @@ module tb_arb;
       .i_init_done  (init_done),
       .i_req_valid  (req_valid),
       .i_req        (req),
-      .o_req_ready  (req_ready),
+      .o_req_grant  (req_grant),
       .i_fill_valid (fill_valid),
       .i_fill       (fill),
       .o_fill_ready (fill_ready),
@@ -52,7 +52,6 @@ module tb_arb;
       .i_err_valid  (err_valid),
       .i_err        (err),
       .o_err_ready  (err_ready),
-      .i_rspq_pop   (rspq_pop),
       .i_hold       (1'b0),
       .i_restrict   ('0),
       .o_op_valid   (op_valid),
@@ -226,7 +225,6 @@ module tb_arb;
     int unsigned fill_pct;
     int unsigned maint_pct;
     int unsigned err_pct;
-    int unsigned pop_pct;
     int unsigned sets;           // index values in use, fewer means more set conflicts
     bit          distinct_sets;  // each port keeps to its own index range
     bit          absolute_wait;  // every source always ready: check the wait from valid to grant
@@ -330,8 +328,9 @@ module tb_arb;
   logic [HOLD_CYCLES:1] held_valid;  // index k: grant k cycles ago held its set
   set_t held_set[HOLD_CYCLES+1];
   logic [2:1] slot_taken;  // index k: grant k cycles ago owns its second slot
-  int unsigned used[NUM_PORTS];
   bit internal_since_port;  // an internal grant and no port grant after it
+  int unsigned internal_wait;  // acceptable cycles the internal head has waited
+  int unsigned internal_ahead = 0;  // internal grants while a port request was acceptable
   int unsigned port_wait[NUM_PORTS];  // acceptable cycles without a grant
   int unsigned port_age[NUM_PORTS];  // cycles since the head became valid
   int unsigned max_wait[NUM_PORTS];
@@ -347,19 +346,12 @@ module tb_arb;
   int unsigned grants_internal = 0;
   int unsigned blocked_by_hold = 0;
   int unsigned blocked_by_slot = 0;
-  int unsigned blocked_by_credit = 0;
-  int unsigned fills_blocked_by_credit = 0;
 
   function automatic bit set_is_held(set_t s);
     for (int k = 1; k <= HOLD_CYCLES; k++) begin
       if (held_valid[k] && held_set[k] == s) return 1'b1;
     end
     return 1'b0;
-  endfunction
-
-  function automatic bit all_credits();
-    for (int p = 0; p < NUM_PORTS; p++) if (used[p] >= RSPQ_DEPTH) return 1'b0;
-    return 1'b1;
   endfunction
 
   // One cycle of checks on settled inputs and ready outputs.
@@ -379,34 +371,31 @@ module tb_arb;
     any_port_ok = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       s = ref_port_set(cfg, req[p]);
-      port_ok[p] = open && req_valid[p] && !set_is_held(s) && used[p] < RSPQ_DEPTH;
+      port_ok[p] = open && req_valid[p] && !set_is_held(s);
       any_port_ok |= port_ok[p];
       if (req_valid[p] && init_done) begin
         if (slot_taken[2]) blocked_by_slot++;
         else if (set_is_held(s)) blocked_by_hold++;
-        else if (used[p] >= RSPQ_DEPTH) blocked_by_credit++;
       end
     end
-    fill_ok  = open && fill_valid && !set_is_held(fill.set) && all_credits();
+    fill_ok  = open && fill_valid && !set_is_held(fill.set);
     maint_ok = open && maint_valid && !set_is_held(maint.set);
     err_ok   = open && err_valid && !set_is_held(err.set);
-    if (open && fill_valid && !all_credits() && !set_is_held(fill.set)) fills_blocked_by_credit++;
 
     // one grant, only to a waiting and acceptable source
-    n_grants = $countones(req_ready) + fill_ready + maint_ready + err_ready;
+    n_grants = $countones(req_grant) + fill_ready + maint_ready + err_ready;
     if (n_grants > 1) fail($sformatf("%0d grants in one cycle", n_grants));
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (req_ready[p] && !port_ok[p]) begin
+      if (req_grant[p] && !port_ok[p]) begin
         fail($sformatf(
-             "port %0d granted while not acceptable (valid %b init %b slot %b held %b used %0d)",
+             "port %0d granted while not acceptable (valid %b init %b slot %b held %b)",
              p,
              req_valid[p],
              init_done,
              slot_taken[2],
              set_is_held(
                  ref_port_set(cfg, req[p])
-             ),
-             used[p]
+             )
              ));
       end
     end
@@ -425,19 +414,31 @@ module tb_arb;
       fail("second internal grant while a port request waits");
     end
 
+    // a port request goes ahead of an internal op until that op has waited two cycles
+    if ((maint_ready || err_ready) && any_port_ok && internal_wait < INTERNAL_WAIT) begin
+      fail($sformatf("internal op granted ahead of a port after %0d cycles", internal_wait));
+    end
+    if ((maint_ok || err_ok) && !fill_ok && internal_wait >= INTERNAL_WAIT &&
+        !(internal_since_port && any_port_ok) && !(maint_ready || err_ready)) begin
+      fail("internal op that has waited two cycles not granted");
+    end
+    if (maint_ready || err_ready) internal_wait = 0;
+    else if ((maint_ok || err_ok) && internal_wait < INTERNAL_WAIT) internal_wait++;
+    if ((maint_ready || err_ready) && any_port_ok) internal_ahead++;
+
     // bounded wait in cycles where the bank can take the port's request
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_ok[p] && !fill_ready && !req_ready[p]) begin
+      if (port_ok[p] && !fill_ready && !req_grant[p]) begin
         port_wait[p]++;
         if (port_wait[p] >= WAIT_LIMIT) begin
           fail($sformatf("port %0d not granted in %0d acceptable cycles", p, port_wait[p] + 1));
         end
-      end else if (req_ready[p] || !port_ok[p]) begin
+      end else if (req_grant[p] || !port_ok[p]) begin
         port_wait[p] = 0;
       end
       if (req_valid[p] && init_done) begin
         port_age[p]++;
-        if (req_ready[p]) begin
+        if (req_grant[p]) begin
           if (port_age[p] > max_wait[p]) max_wait[p] = port_age[p];
           if (phase.absolute_wait && port_age[p] > max_age) max_age = port_age[p];
           if (phase.absolute_wait && port_age[p] > WAIT_LIMIT) begin
@@ -448,14 +449,14 @@ module tb_arb;
       end
     end
 
-    took_port = req_ready;
+    took_port = req_grant;
     took_fill = fill_ready;
     took_maint = maint_ready;
     took_err = err_ready;
 
     // expected op and checker bookkeeping
     e = '0;
-    for (int p = 0; p < NUM_PORTS; p++) if (req_ready[p]) e = expect_port(cfg, req[p]);
+    for (int p = 0; p < NUM_PORTS; p++) if (req_grant[p]) e = expect_port(cfg, req[p]);
     if (fill_ready) e = expect_fill(cfg, fill);
     if (maint_ready) e = expect_iop(cfg, maint);
     if (err_ready) e = expect_iop(cfg, err);
@@ -471,7 +472,7 @@ module tb_arb;
     slot_taken[2] = slot_taken[1];
     slot_taken[1] = twice;
 
-    if (|req_ready) begin
+    if (|req_grant) begin
       internal_since_port = 1'b0;
       grants_port++;
     end
@@ -480,10 +481,6 @@ module tb_arb;
       grants_internal++;
     end
     if (fill_ready) grants_fill++;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (req_ready[p] || fill_ready) used[p]++;
-      if (rspq_pop[p]) used[p]--;
-    end
   endtask
 
   // SEQUENCE
@@ -513,16 +510,13 @@ module tb_arb;
       err_valid = 1'b1;
       err = random_iop(probes_only);
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rspq_pop[p] = (used[p] > 0) && ($urandom_range(99) < phase.pop_pct);
-    end
   endtask
 
   task automatic watch_stalls();
     logic [NUM_PORTS+2:0] valid;
     logic [NUM_PORTS+2:0] ready;
     valid = {err_valid, maint_valid, fill_valid, req_valid};
-    ready = {err_ready, maint_ready, fill_ready, req_ready};
+    ready = {err_ready, maint_ready, fill_ready, req_grant};
     for (int i = 0; i < NUM_PORTS + 3; i++) begin
       if (valid[i] && !ready[i] && init_done) stall[i]++;
       else stall[i] = 0;
@@ -534,18 +528,18 @@ module tb_arb;
     phase_t ph;
     case (n)
       // all ports reading distinct sets, internal ops always waiting
-      0: ph = '{100, 0, 0, 100, 100, 100, 256, 1, 1};
+      0: ph = '{100, 0, 0, 100, 100, 256, 1, 1};
       // mixed traffic on few sets
-      1: ph = '{60, 40, 20, 15, 15, 60, 6, 0, 0};
-      // slow result queues
-      2: ph = '{80, 30, 20, 10, 10, 8, 32, 0, 0};
+      1: ph = '{60, 40, 20, 15, 15, 6, 0, 0};
+      // busy internal sources
+      2: ph = '{80, 30, 20, 40, 40, 32, 0, 0};
       // fills and writes dominate
-      3: ph = '{70, 70, 70, 20, 20, 50, 4, 0, 0};
+      3: ph = '{70, 70, 70, 20, 20, 4, 0, 0};
       // one set only
-      4: ph = '{90, 50, 30, 30, 30, 70, 1, 0, 0};
-      // reads everywhere with fast queues
-      5: ph = '{100, 5, 5, 5, 5, 100, 256, 0, 0};
-      default: ph = '{50, 50, 10, 10, 10, 40, 16, 0, 0};
+      4: ph = '{90, 50, 30, 30, 30, 1, 0, 0};
+      // reads everywhere
+      5: ph = '{100, 5, 5, 5, 5, 256, 0, 0};
+      default: ph = '{50, 50, 10, 10, 10, 16, 0, 0};
     endcase
     return ph;
   endfunction
@@ -571,10 +565,10 @@ module tb_arb;
     maint = '0;
     err_valid = 1'b0;
     err = '0;
-    rspq_pop = '0;
     held_valid = '0;
     slot_taken = '0;
     internal_since_port = 1'b0;
+    internal_wait = 0;
     pending_expect = '0;
     took_port = '0;
     took_fill = 1'b0;
@@ -582,10 +576,9 @@ module tb_arb;
     took_err = 1'b0;
     max_age = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      used[p] = 0;
       port_wait[p] = 0;
-      port_age[p] = 0;
-      max_wait[p] = 0;
+      port_age[p]  = 0;
+      max_wait[p]  = 0;
     end
     for (int i = 0; i < NUM_PORTS + 3; i++) stall[i] = 0;
     phase = phase_of(1);
@@ -616,15 +609,13 @@ module tb_arb;
     end
 
     $display("grants: %0d port, %0d fill, %0d internal", grants_port, grants_fill, grants_internal);
-    $display("port waits blocked: %0d slot, %0d held set, %0d credit; fills blocked by credit %0d",
-             blocked_by_slot, blocked_by_hold, blocked_by_credit, fills_blocked_by_credit);
+    $display("port waits blocked: %0d slot, %0d held set", blocked_by_slot, blocked_by_hold);
     for (int p = 0; p < NUM_PORTS; p++) $display("port %0d longest wait %0d", p, max_wait[p]);
     $display(
         "MEASURE arbiter wait, four ports and internal ops always requesting: %0d cycles (limit %0d)",
         max_age, WAIT_LIMIT);
     if (grants_port == 0 || grants_fill == 0 || grants_internal == 0 || blocked_by_hold == 0
-        || blocked_by_slot == 0 || blocked_by_credit == 0 || fills_blocked_by_credit == 0
-        || max_age == 0) begin
+        || blocked_by_slot == 0 || max_age == 0 || internal_ahead == 0) begin
       fail("a rule was never exercised");
     end
     if (errors == 0) begin

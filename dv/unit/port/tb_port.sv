@@ -1,26 +1,28 @@
-// Port slice against a behavioral bank and result crossbar, with its own AXI checker.
+// Port slice against a behavioral bank pipeline with a fixed result distance and its own AXI checker.
 module tb_port;
   import gyb_pkg::*;
 
   localparam int PORT = 1;
-  localparam int OTHER_PORT = 2;
   localparam int LINE_B = 64;
   localparam longint BASE = 64'h12_3400_0000;
   localparam int MAX_INFLIGHT = 24;
   localparam int STALL_LIMIT = 20000;
+  localparam int OUR_MSHRS = 28;  // MSHRs 28 to 31 only carry wakes of other ports
+  localparam int SCHED = 256;  // cycles of result schedule ahead
 
   // TEST KNOBS
   int seed = 1;
   int num_bursts = 1500;
   int footprint = 16384;  // bytes of the address window
   int small_regions = 1;  // private partitions with small set regions
-  int p_ready = 70;  // percent of cycles a bank accepts
+  int p_grant = 70;  // percent of offered cycles a bank grants
   int p_rready = 70;
   int p_bready = 70;
   int p_wvalid = 80;
   int p_bad = 6;  // percent of bursts that must be answered SLVERR
   int p_narrow = 25;
   int p_stray = 10;  // percent of W beats with strobes outside their byte lanes
+  int p_fill_wait = 30;  // percent of fills kept waiting at their bank for a few cycles
   int reset_at = 0;  // completed bursts before a reset in mid-traffic, 0 for none
   int p_wrap = 20;
   longint max_cycles = 2_000_000;
@@ -62,75 +64,79 @@ module tb_port;
   logic [1:0] rresp;
   logic rlast;
   logic ruser;
-  logic [NUM_BANKS-1:0] req_valid;
-  port_req_t [NUM_BANKS-1:0] req;
-  logic [NUM_BANKS-1:0] req_ready = '0;
-  logic rsp_valid = 0;
-  bank_rsp_t rsp = '0;
-  logic rsp_ready;
-  logic free_evt = 0;
+  logic req_valid;
+  bank_t req_bank;
+  port_req_t req;
+  logic req_grant = 1'b0;
+  logic rsp_valid = 1'b0;
+  port_rsp_t rsp = '0;
+  logic [NUM_BANKS-1:0] wake_valid = '0;
+  wake_t [NUM_BANKS-1:0] wake = '0;
+  logic free_evt = 1'b0;
 
   gyb_port #(
       .PORT_INDEX(PORT)
   ) dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_enable   (enable),
-      .i_cfg      (cfg),
-      .i_awvalid  (awvalid),
-      .o_awready  (awready),
-      .i_awid     (awid),
-      .i_awaddr   (awaddr),
-      .i_awlen    (awlen),
-      .i_awsize   (awsize),
-      .i_awburst  (awburst),
-      .i_awlock   (1'b0),
-      .i_awcache  (4'b0011),
-      .i_awprot   (3'b000),
-      .i_awuser   (awuser),
-      .i_wvalid   (wvalid),
-      .o_wready   (wready),
-      .i_wdata    (wdata),
-      .i_wstrb    (wstrb),
-      .i_wlast    (wlast),
-      .o_bvalid   (bvalid),
-      .i_bready   (bready),
-      .o_bid      (bid),
-      .o_bresp    (bresp),
-      .o_buser    (buser),
-      .i_arvalid  (arvalid),
-      .o_arready  (arready),
-      .i_arid     (arid),
-      .i_araddr   (araddr),
-      .i_arlen    (arlen),
-      .i_arsize   (arsize),
-      .i_arburst  (arburst),
-      .i_arlock   (1'b1),
-      .i_arcache  (4'b0011),
-      .i_arprot   (3'b000),
-      .i_aruser   (aruser),
-      .o_rvalid   (rvalid),
-      .i_rready   (rready),
-      .o_rid      (rid),
-      .o_rdata    (rdata),
-      .o_rresp    (rresp),
-      .o_rlast    (rlast),
-      .o_ruser    (ruser),
-      .o_req_valid(req_valid),
-      .o_req      (req),
-      .i_req_ready(req_ready),
-      .i_rsp_valid(rsp_valid),
-      .i_rsp      (rsp),
-      .o_rsp_ready(rsp_ready),
-      .i_free_evt (free_evt)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_enable    (enable),
+      .i_cfg       (cfg),
+      .i_awvalid   (awvalid),
+      .o_awready   (awready),
+      .i_awid      (awid),
+      .i_awaddr    (awaddr),
+      .i_awlen     (awlen),
+      .i_awsize    (awsize),
+      .i_awburst   (awburst),
+      .i_awlock    (1'b0),
+      .i_awcache   (4'b0011),
+      .i_awprot    (3'b000),
+      .i_awuser    (awuser),
+      .i_wvalid    (wvalid),
+      .o_wready    (wready),
+      .i_wdata     (wdata),
+      .i_wstrb     (wstrb),
+      .i_wlast     (wlast),
+      .o_bvalid    (bvalid),
+      .i_bready    (bready),
+      .o_bid       (bid),
+      .o_bresp     (bresp),
+      .o_buser     (buser),
+      .i_arvalid   (arvalid),
+      .o_arready   (arready),
+      .i_arid      (arid),
+      .i_araddr    (araddr),
+      .i_arlen     (arlen),
+      .i_arsize    (arsize),
+      .i_arburst   (arburst),
+      .i_arlock    (1'b1),
+      .i_arcache   (4'b0011),
+      .i_arprot    (3'b000),
+      .i_aruser    (aruser),
+      .o_rvalid    (rvalid),
+      .i_rready    (rready),
+      .o_rid       (rid),
+      .o_rdata     (rdata),
+      .o_rresp     (rresp),
+      .o_rlast     (rlast),
+      .o_ruser     (ruser),
+      .o_req_valid (req_valid),
+      .o_req_bank  (req_bank),
+      .o_req       (req),
+      .i_req_grant (req_grant),
+      .i_rsp_valid (rsp_valid),
+      .i_rsp       (rsp),
+      .i_wake_valid(wake_valid),
+      .i_wake      (wake),
+      .i_free_evt  (free_evt)
   );
 
   // ERRORS
   int errors = 0;
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   function automatic int rnd(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -161,7 +167,10 @@ module tb_port;
   endfunction
 
   // TRANSACTIONS
+  typedef class Burst;
+
   class Seg;
+    Burst b;
     longint line;
     int first_beat;
     int beats;
@@ -171,6 +180,7 @@ module tb_port;
     int resp;
     bit hit;
     longint t_done;
+    longint t_data = -1;  // cycle of the line's last W beat
   endclass
 
   class Burst;
@@ -242,6 +252,7 @@ module tb_port;
       logic [15:0] lanes = beat_lanes(a, t.size);
       if (t.segs.size() == 0 || t.segs[$].line != line) begin
         Seg s = new;
+        s.b = t;
         s.line = line;
         s.first_beat = k;
         s.beats = 0;
@@ -263,10 +274,6 @@ module tb_port;
   Burst w_q[$];
   Burst r_ids[int][$];
   Burst b_ids[int][$];
-  Seg rd_exp[NUM_BANKS][$];
-  Seg wr_exp[NUM_BANKS][$];
-  Burst rd_exp_b[NUM_BANKS][$];
-  Burst wr_exp_b[NUM_BANKS][$];
   int created = 0;
   int completed = 0;
   int n_err_bursts = 0;
@@ -337,12 +344,6 @@ module tb_port;
     return t;
   endfunction
 
-  int n_resets = 0;
-  bit just_reset = 0;
-
-  task automatic create_burst_now();
-    create_burst();
-  endtask
 
   task automatic create_burst();
     Burst t;
@@ -417,7 +418,7 @@ module tb_port;
     return 8'((9'd1 << cfg.table_active[dom].size) - 1);
   endfunction
 
-  task automatic setup_cfg();
+  function automatic void setup_cfg();
     cfg = '0;
     cfg.pool_id = 0;
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -435,9 +436,11 @@ module tb_port;
       // partition 7 has no usable way in bank 2 and falls back to the pool there
       cfg.retired[2] = 16'(1 << 7);
     end
-  endtask
+  endfunction
 
   // BANK MODEL
+  // A granted request gets its result exactly RSP_DELAY cycles later. Fills and wakes are
+  // scheduled by input cycle, one record per bank per cycle.
   typedef enum int {
     MD_FREE,
     MD_ISSUED,
@@ -450,7 +453,6 @@ module tb_port;
   typedef struct {
     md_st_e st;
     Seg seg;
-    Burst b;
     longint line;
     int part;
     bit wr;
@@ -458,39 +460,56 @@ module tb_port;
     bit hit;
     int park_ref;
     longint t_issue;
+    longint t_first;  // first issue, for the age of re-issues
     bit retried;
     longint t_woken;
   } md_t;
 
   md_t md[32];
-  longint offer_start[NUM_BANKS];  // first cycle the current offer was seen
+
+  // Records by the input cycle that carries them
+  typedef struct {
+    bit valid;
+    port_rsp_t r;
+  } rsp_slot_t;
+
+  typedef struct {
+    bit valid;
+    wake_t w;
+  } wake_slot_t;
+
+  rsp_slot_t rsp_at[SCHED];
+  wake_slot_t wake_at[SCHED][NUM_BANKS];
+  int fill_rtag[SCHED];  // our primary completed by the fill result in that slot, or -1
 
   typedef struct {
     int rtag;
+    int bank;
+    int mref;
+    bit err;
     longint due;
-  } op_t;
+  } fill_t;
 
-  op_t pipe[NUM_BANKS][$];
+  fill_t fills[$];  // our primaries' fills, offered one at a time
+  int fill_wait = 0;  // cycles the offered fill still waits, 0 for none offered
+  fill_t fill_cur;
 
-  typedef struct {
-    bank_rsp_t r;
-    longint due;
-  } ev_t;
-
-  ev_t events[NUM_BANKS][$];  // fills and wakes due later
-  bank_rsp_t rspq[NUM_BANKS][$];
-  int line_pending[longint];  // line -> MSHR ref of its outstanding miss
   int mshr_gen[32];
   bit mshr_busy[32];
   longint last_free = -1;
-  int n_done = 0, n_miss = 0, n_park = 0, n_retry = 0, n_wake_err = 0, n_both = 0, n_reissue = 0;
-  longint lat_addr_req = 1000;  // fewest cycles from AR or AW to the first line request offered
+  int n_done = 0, n_miss = 0, n_park = 0, n_retry = 0, n_wake_err = 0, n_reissue = 0;
+  int n_withheld = 0, n_multi_wake = 0, n_passed = 0;
+  longint lat_addr_req = 1000;  // fewest cycles from AR to its first line request offered
   longint lat_rsp_r = 1000;  // fewest cycles from a read result to its first R beat offered
+  longint offer_start = 0;  // first cycle the current offer was seen
+  bit offer_held = 0;
+  port_req_t held_req;
+  bank_t held_bank;
 
   function automatic int alloc_mshr();
-    int start = rnd(0, 31);
-    for (int i = 0; i < 32; i++) begin
-      int m = (start + i) % 32;
+    int start = rnd(0, OUR_MSHRS - 1);
+    for (int i = 0; i < OUR_MSHRS; i++) begin
+      int m = (start + i) % OUR_MSHRS;
       if (!mshr_busy[m]) begin
         mshr_busy[m] = 1;
         mshr_gen[m]  = (mshr_gen[m] + 1) % 8;
@@ -505,105 +524,24 @@ module tb_port;
         md[r].st == MD_WAIT;
   endfunction
 
-  task automatic accept_req(int b, port_req_t q);
-    int r = int'(q.rtag);
-    if (int'(q.port) != PORT) fail("request carries the wrong port");
-    if (int'(q.addr[1:0]) != b) fail("request on the wrong bank channel");
-    if (md[r].st != MD_FREE) begin
-      // re-issue
-      if (md[r].st != MD_WAIT) fail($sformatf("rtag %0d issued again in state %0d", r, md[r].st));
-      if (q.addr != md[r].line) fail("re-issue changed the address");
-      if (q.replay != md[r].concluded)
-        fail($sformatf("re-issue replay %0d, expected %0d", q.replay, md[r].concluded));
-      if (md[r].retried && !(last_free > md[r].t_issue) && (cycle - md[r].t_issue < 32))
-        fail("RETRY re-issued before a free event or 32 cycles");
-      n_reissue++;
-    end else begin
-      Seg   s;
-      Burst bb;
-      if (q.is_write) begin
-        if (wr_exp[b].size() == 0) begin
-          fail("unexpected write request");
-          return;
-        end
-        s  = wr_exp[b].pop_front();
-        bb = wr_exp_b[b].pop_front();
-      end else begin
-        if (rd_exp[b].size() == 0) begin
-          fail("unexpected read request");
-          return;
-        end
-        s  = rd_exp[b].pop_front();
-        bb = rd_exp_b[b].pop_front();
-      end
-      if (q.addr != s.line[33:0])
-        fail($sformatf(
-             "bank %0d %s order or split: got line %h, expected %h",
-             b,
-             q.is_write ? "write" : "read",
-             q.addr,
-             s.line
-             ));
-      if (int'(q.part) != bb.part) fail("wrong partition");
-      if (s.first_beat == 0 && offer_start[b] - bb.t_addr < lat_addr_req)
-        lat_addr_req = offer_start[b] - bb.t_addr;
-      if (q.replay) fail("first issue with replay set");
-      if (q.is_write) begin
-        if (q.strb != s.wstrb) fail($sformatf("write strobes %h, expected %h", q.strb, s.wstrb));
-        for (int i = 0; i < 64; i++)
-        if (s.wstrb[i] && q.data[i*8+:8] != s.wdata[i*8+:8]) begin
-          fail($sformatf("write data byte %0d of line %h", i, q.addr));
-          break;
-        end
-        if (q.full != (&q.strb)) fail("full flag");
-      end
-      // a woken request goes ahead of new ones offered after it woke
-      for (int o = 0; o < 32; o++)
-      if (md[o].st == MD_WAIT && !md[o].retried && int'(md[o].line[1:0]) == b &&
-            md[o].t_woken <= offer_start[b] - 2)
-        fail($sformatf("new request passed woken rtag %0d in bank %0d", o, b));
-
-      // same line, or same set of the same partition, with an unresolved request
-      for (int o = 0; o < 32; o++) begin
-        if (unresolved(o) && int'(md[o].line[1:0]) == b) begin
-          if (md[o].line == longint'(q.addr)) fail($sformatf("line %h issued twice", q.addr));
-          else if (md[o].part == int'(q.part) &&
-                   (((md[o].line >> 2) ^ (longint'(q.addr) >> 2)) & tb_set_mask(
-                  md[o].part, b
-              )) == 0)
-            fail($sformatf(
-                 "set of partition %0d issued twice (lines %h %h)", md[o].part, md[o].line, q.addr
-                 ));
-        end
-      end
-      md[r].seg = s;
-      md[r].b = bb;
-      md[r].line = longint'(q.addr);
-      md[r].part = int'(q.part);
-      md[r].wr = q.is_write;
-      md[r].concluded = 0;
-      md[r].hit = 0;
-    end
-    md[r].st = MD_ISSUED;
-    md[r].t_issue = cycle;
-    md[r].retried = 0;
-    md[r].t_woken = 0;
-    pipe[b].push_back('{rtag: r, due: cycle + rnd(5, 10)});
-    if (q.is_write) begin
-      // the bank sees the write's data with the request
-      md[r].seg.wdata = q.data;
-    end
-  endtask
-
-  function automatic bank_rsp_t base_rsp(int r);
-    bank_rsp_t x = '0;
-    x.port = port_t'(PORT);
-    x.rtag = req_tag_t'(r);
-    x.is_write = md[r].wr;
-    x.resp = RESP_OKAY;
-    x.wake_resp = RESP_OKAY;
-    return x;
+  // Wake of MSHR ref m from bank b at the first free slot from cycle c on.
+  function automatic void put_wake(int b, int m, bit err, longint c);
+    while (wake_at[c%SCHED][b].valid) c++;
+    wake_at[c%SCHED][b].valid  = 1'b1;
+    wake_at[c%SCHED][b].w.mref = mshr_ref_t'(m);
+    wake_at[c%SCHED][b].w.resp = err ? RESP_SLVERR : RESP_OKAY;
   endfunction
+
+  function automatic void put_rsp(longint c, port_rsp_t r);
+    if (rsp_at[c%SCHED].valid) fail("bench: two results for one cycle");
+    rsp_at[c%SCHED].valid = 1'b1;
+    rsp_at[c%SCHED].r = r;
+  endfunction
+
+  // STREAM ORDER
+  // Line requests of accepted bursts in acceptance order, until their first issue.
+  Seg rd_exp[$];
+  Seg wr_exp[$];
 
   task automatic apply_write(int r);
     logic [511:0] v = model_line(md[r].line);
@@ -611,30 +549,135 @@ module tb_port;
     model_mem[md[r].line] = v;
   endtask
 
-  task automatic schedule_wake(int b, int m);
-    bank_rsp_t x = '0;
-    x.wake = 1'b1;
-    x.wake_ref = mshr_ref_t'(m);
-    x.wake_resp = chance(5) ? RESP_SLVERR : RESP_OKAY;
-    if (chance(50)) begin
-      // fill of another port's miss, whose result part is not ours
-      x.res  = RES_DONE;
-      x.port = port_t'(OTHER_PORT);
-      x.rtag = req_tag_t'($urandom);
-      x.data = '1;
+  // First issue of a line request: stream order, the line and set rules, and its contents.
+  task automatic first_issue(port_req_t q);
+    Seg s;
+    int r = int'(q.rtag);
+    if (q.is_write) begin
+      if (wr_exp.size() == 0) begin
+        fail("unexpected write request");
+        return;
+      end
+      s = wr_exp.pop_front();
+      // no write line passes a read line accepted before it
+      if (rd_exp.size() > 0 && rd_exp[0].b.t_addr < s.b.t_addr)
+        fail($sformatf(
+             "write line %h passed read line %h accepted before it", q.addr, rd_exp[0].line));
+      if (s.t_data < 0) fail($sformatf("write line %h issued before its data", q.addr));
+    end else begin
+      if (rd_exp.size() == 0) begin
+        fail("unexpected read request");
+        return;
+      end
+      s = rd_exp.pop_front();
+      // a read passes only writes whose line data was incomplete at its AR handshake
+      if (wr_exp.size() > 0 && wr_exp[0].b.t_addr < s.b.t_addr) begin
+        if (wr_exp[0].t_data >= 0 && wr_exp[0].t_data < s.b.t_addr)
+          fail($sformatf(
+               "read line %h passed write line %h complete before its AR", q.addr, wr_exp[0].line));
+        n_passed++;
+      end
     end
-    events[b].push_back('{r: x, due: cycle + rnd(5, 40)});
+    if (q.addr != s.line[33:0])
+      fail($sformatf(
+           "%s stream order or split: got line %h, expected %h",
+           q.is_write ? "write" : "read",
+           q.addr,
+           s.line
+           ));
+    if (int'(q.part) != s.b.part) fail("wrong partition");
+    if (!q.is_write && s.first_beat == 0 && offer_start - s.b.t_addr < lat_addr_req)
+      lat_addr_req = offer_start - s.b.t_addr;
+    if (q.replay) fail("first issue with replay set");
+    if (q.is_write) begin
+      if (q.strb != s.wstrb) fail($sformatf("write strobes %h, expected %h", q.strb, s.wstrb));
+      for (int i = 0; i < 64; i++)
+      if (s.wstrb[i] && q.data[i*8+:8] != s.wdata[i*8+:8]) begin
+        fail($sformatf("write data byte %0d of line %h", i, q.addr));
+        break;
+      end
+      if (q.full != (&q.strb)) fail("full flag");
+    end else if (q.strb != '0 || q.full) fail("read carries write strobes");
+    // same line, or same set of the same partition, with an unresolved request
+    for (int o = 0; o < 32; o++) begin
+      if (unresolved(o) && int'(md[o].line[1:0]) == int'(q.addr[1:0])) begin
+        if (md[o].line == longint'(q.addr)) fail($sformatf("line %h issued twice", q.addr));
+        else if (md[o].part == int'(q.part) &&
+                 (((md[o].line >> 2) ^ (longint'(q.addr) >> 2)) & tb_set_mask(
+                md[o].part, int'(q.addr[1:0])
+            )) == 0)
+          fail($sformatf(
+               "set of partition %0d issued twice (lines %h %h)", md[o].part, md[o].line, q.addr));
+      end
+    end
+    md[r].seg = s;
+    md[r].line = longint'(q.addr);
+    md[r].part = int'(q.part);
+    md[r].wr = q.is_write;
+    md[r].concluded = 0;
+    md[r].hit = 0;
+    md[r].t_first = cycle;
   endtask
 
-  task automatic answer(int b, int r);
-    bank_rsp_t x = base_rsp(r);
+  // A granted request: checks, then its answer at the fixed distance.
+  task automatic accept_req(port_req_t q, bank_t b);
+    int r = int'(q.rtag);
+    if (int'(q.port) != PORT) fail("request carries the wrong port");
+    if (q.addr[1:0] != b) fail("request bank differs from its address");
+    if (md[r].st != MD_FREE) begin
+      if (md[r].st != MD_WAIT) fail($sformatf("rtag %0d issued again in state %0d", r, md[r].st));
+      if (q.addr != md[r].line) fail("re-issue changed the address");
+      if (q.replay != md[r].concluded)
+        fail($sformatf("re-issue replay %0d, expected %0d", q.replay, md[r].concluded));
+      if (md[r].retried && !(last_free > md[r].t_issue) && (cycle - md[r].t_issue < 32))
+        fail("RETRY re-issued before a free event or 32 cycles");
+      // woken requests re-issue in age order
+      for (int o = 0; o < 32; o++)
+      if (o != r && md[o].st == MD_WAIT && !md[o].retried && md[o].t_first < md[r].t_first &&
+            md[o].t_woken <= offer_start - 2)
+        fail($sformatf("re-issue of rtag %0d passed older woken rtag %0d", r, o));
+      n_reissue++;
+    end else begin
+      first_issue(q);
+      // a woken request goes ahead of new ones offered after it woke
+      for (int o = 0; o < 32; o++)
+      if (md[o].st == MD_WAIT && !md[o].retried && md[o].t_woken <= offer_start - 2)
+        fail($sformatf("new request passed woken rtag %0d", o));
+    end
+    md[r].st = MD_ISSUED;
+    md[r].t_issue = cycle;
+    md[r].retried = 0;
+    md[r].t_woken = 0;
+    if (q.is_write) md[r].seg.wdata = q.data;
+    answer(r, int'(b));
+  endtask
+
+  function automatic port_rsp_t base_rsp(int r);
+    port_rsp_t x = '0;
+    x.rtag = req_tag_t'(r);
+    x.resp = RESP_OKAY;
+    return x;
+  endfunction
+
+  // The line's MSHR while our port has a miss on it, or -1.
+  function automatic int line_mshr(longint line);
+    foreach (fills[i]) if (md[fills[i].rtag].line == line) return fills[i].mref;
+    if (fill_wait > 0 && md[fill_cur.rtag].line == line) return fill_cur.mref;
+    return -1;
+  endfunction
+
+  // Answer decided at the grant (accepted in cycle - 1), delivered RSP_DELAY cycles later.
+  task automatic answer(int r, int b);
+    port_rsp_t x = base_rsp(r);
+    longint due = cycle - 1 + RSP_DELAY;
     int roll = rnd(0, 99);
-    if (line_pending.exists(md[r].line)) begin
+    int pend = line_mshr(md[r].line);
+    if (pend >= 0) begin
       // pending hit on an outstanding miss: parked until its fill
       x.res   = RES_PARK;
       x.concl = 1'b1;
       x.hit   = 1'b1;
-      x.mref  = mshr_ref_t'(line_pending[md[r].line]);
+      x.mref  = mshr_ref_t'(pend);
     end else if (roll < 45) begin
       x.res   = RES_DONE;
       x.concl = 1'b1;
@@ -648,21 +691,12 @@ module tb_port;
       int m = alloc_mshr();
       if (m < 0) x.res = RES_RETRY;
       else begin
-        bank_rsp_t f = base_rsp(r);
         x.res   = RES_MISS;
         x.concl = 1'b1;
         x.hit   = 1'b0;
         x.mref  = mshr_ref_t'(m);
         if (md[r].wr) apply_write(r);
-        line_pending[md[r].line] = m;
-        f.res = RES_DONE;
-        f.wake = 1'b1;
-        f.wake_ref = mshr_ref_t'(m);
-        if (chance(4)) begin
-          f.resp = RESP_SLVERR;
-          f.wake_resp = RESP_SLVERR;
-        end
-        events[b].push_back('{r: f, due: cycle + rnd(15, 70)});
+        fills.push_back('{rtag: r, bank: b, mref: m, err: chance(4), due: due + rnd(10, 60)});
       end
     end else if (roll < 82) begin
       int m = alloc_mshr();
@@ -672,7 +706,8 @@ module tb_port;
         x.concl = chance(50);
         x.hit   = x.concl;
         x.mref  = mshr_ref_t'(m);
-        schedule_wake(b, m);
+        // another port's miss: only its wake reaches this port
+        put_wake(b, m, chance(5), due + rnd(1, 40));
       end
     end else begin
       x.res = RES_RETRY;
@@ -686,41 +721,22 @@ module tb_port;
       md[r].hit = x.hit;
     end
     if (x.res == RES_PARK) md[r].park_ref = int'(x.mref);
-    rspq[b].push_back(x);
+    put_rsp(due, x);
+    fill_rtag[due%SCHED] = -1;
   endtask
 
-  task automatic run_banks();
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      while (pipe[b].size() > 0 && pipe[b][0].due <= cycle) begin
-        op_t o = pipe[b].pop_front();
-        answer(b, o.rtag);
-      end
-      for (int i = 0; i < events[b].size(); i++) begin
-        if (events[b][i].due <= cycle) begin
-          bank_rsp_t x = events[b][i].r;
-          events[b].delete(i);
-          i--;
-          if (x.res == RES_DONE && int'(x.port) == PORT) begin
-            line_pending.delete(md[int'(x.rtag)].line);
-            if (!md[int'(x.rtag)].wr) x.data = model_line(md[int'(x.rtag)].line);
-          end
-          mshr_busy[int'(x.wake_ref)/8] = 0;
-          rspq[b].push_back(x);
-        end
-      end
-    end
-  endtask
-
-  // Delivery of a record to the port: the port now knows the result.
-  task automatic deliver(bank_rsp_t x);
-    if (x.res != RES_NONE && int'(x.port) == PORT) begin
-      int r = int'(x.rtag);
-      case (x.res)
+  // Delivery of the inputs of one cycle: the port now knows them.
+  task automatic deliver(longint c);
+    rsp_slot_t s = rsp_at[c%SCHED];
+    if (s.valid) begin
+      int r = int'(s.r.rtag);
+      case (s.r.res)
         RES_DONE: begin
           if (md[r].st != MD_ISSUED && md[r].st != MD_MISS) fail("DONE for an idle rtag");
+          if (md[r].st == MD_MISS && fill_rtag[c%SCHED] != r) fail("bench: fill result mixed up");
           md[r].seg.done = 1;
           md[r].seg.t_done = cycle;
-          md[r].seg.resp = int'(x.resp);
+          md[r].seg.resp = int'(s.r.resp);
           md[r].seg.hit = md[r].concluded && md[r].hit;
           md[r].st = MD_FREE;
           n_done++;
@@ -740,25 +756,72 @@ module tb_port;
         end
       endcase
     end
-    if (x.wake) begin
-      if (x.res != RES_NONE && int'(x.port) == PORT) n_both++;
-      for (int r = 0; r < 32; r++) begin
-        if (md[r].st == MD_PARKED && md[r].park_ref == int'(x.wake_ref)) begin
-          if (x.wake_resp != RESP_OKAY) begin
-            // The model keeps the data of a write answered SLVERR, so the master's view holds
-            if (md[r].wr) apply_write(r);
-            md[r].seg.done = 1;
-            md[r].seg.resp = int'(RESP_SLVERR);
-            md[r].seg.hit = md[r].concluded && md[r].hit;
-            md[r].st = MD_FREE;
-            n_wake_err++;
-          end else begin
-            md[r].st = MD_WAIT;
-            md[r].t_woken = cycle;
+    if ($countones(
+            {wake_at[c%SCHED][0].valid, wake_at[c%SCHED][1].valid,
+                    wake_at[c%SCHED][2].valid, wake_at[c%SCHED][3].valid}
+        ) > 1)
+      n_multi_wake++;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wake_at[c%SCHED][b].valid) begin
+        int m = int'(wake_at[c%SCHED][b].w.mref);
+        bit err = (wake_at[c%SCHED][b].w.resp != RESP_OKAY);
+        for (int r = 0; r < 32; r++) begin
+          if (md[r].st == MD_PARKED && md[r].park_ref == m) begin
+            if (err) begin
+              // The model keeps the data of a write answered SLVERR, so the master's view holds
+              if (md[r].wr) apply_write(r);
+              md[r].seg.done = 1;
+              md[r].seg.resp = int'(RESP_SLVERR);
+              md[r].seg.hit = md[r].concluded && md[r].hit;
+              md[r].st = MD_FREE;
+              n_wake_err++;
+            end else begin
+              md[r].st = MD_WAIT;
+              md[r].t_woken = cycle;
+            end
           end
+        end
+        if (m / 8 < OUR_MSHRS) mshr_busy[m/8] = 0;
+      end
+    end
+  endtask
+
+  // Fills of our primaries: the port is withheld while one is offered, and the fill's result
+  // and wake leave its bank RSP_DELAY cycles after its grant.
+  task automatic run_fills(output bit withhold);
+    withhold = 1'b0;
+    if (fill_wait == 0) begin
+      foreach (fills[i]) begin
+        if (fills[i].due <= cycle) begin
+          fill_cur = fills[i];
+          fills.delete(i);
+          fill_wait = chance(p_fill_wait) ? rnd(2, 4) : 1;
+          break;
         end
       end
     end
+    if (fill_wait > 0) begin
+      withhold = 1'b1;
+      n_withheld++;
+      fill_wait--;
+      if (fill_wait == 0) begin
+        port_rsp_t x = base_rsp(fill_cur.rtag);
+        longint due = cycle + RSP_DELAY;
+        x.res = RES_DONE;
+        if (fill_cur.err) x.resp = RESP_SLVERR;
+        else if (!md[fill_cur.rtag].wr) x.data = model_line(md[fill_cur.rtag].line);
+        put_rsp(due, x);
+        fill_rtag[due%SCHED] = fill_cur.rtag;
+        put_wake(fill_cur.bank, fill_cur.mref, fill_cur.err, due);
+      end
+    end
+  endtask
+
+  // Wakes of other ports' MSHRs, up to one per bank per cycle.
+  task automatic other_wakes();
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (chance(4))
+        put_wake(b, (OUR_MSHRS + rnd(0, 3)) * 8 + rnd(0, 7), chance(10), cycle + rnd(1, 8));
   endtask
 
   // AXI CHECKERS
@@ -862,177 +925,184 @@ module tb_port;
     awuser <= USER_W'(t.part);
   endtask
 
-  task automatic drive_addr();
-    drive_ar();
-    drive_aw();
-  endtask
-
-  // MAIN LOOP
-  int xbar_bank = -1;
+  // RESET IN MID-TRAFFIC
+  // Everything outside the port resets with it. The master offers a read and a write in the
+  // first cycle after reset, and both must be taken.
+  int reset_left = 0;  // cycles of reset still to drive
+  bit just_reset = 0;
+  int n_resets = 0;
   int w_beat = 0;
   longint last_progress = 0;
-  port_req_t held_req[NUM_BANKS];
-  logic [NUM_BANKS-1:0] held_valid = '0;
+  bit started = 0;
 
-  always @(posedge clk) tick();
-
-  task automatic tick();
-    cycle++;
-    if (rst_n) begin
-      // handshakes of the cycle that just ended
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (held_valid[b] && !req_valid[b]) fail("request dropped before ready");
-        if (held_valid[b] && req_valid[b] && req[b] != held_req[b])
-          fail("request changed before ready");
-        if (!held_valid[b]) offer_start[b] = cycle;
-        if (req_valid[b] && req_ready[b]) begin
-          accept_req(b, req[b]);
-          last_progress = cycle;
-        end
-        held_valid[b] = req_valid[b] && !req_ready[b];
-        held_req[b]   = req[b];
-      end
-      if (free_evt) last_free = cycle;
-      if (rsp_valid && rsp_ready) begin
-        deliver(rsp);
-        void'(rspq[xbar_bank].pop_front());
-        xbar_bank = -1;
-      end
-      if (just_reset && !(arvalid && arready && awvalid && awready))
-        fail("address not taken in the first cycle after reset");
-      just_reset = 0;
-      if (arvalid && arready) begin
-        Burst t = ar_q.pop_front();
-        t.t_addr = cycle;
-        foreach (t.segs[i]) begin
-          rd_exp[t.segs[i].line%4].push_back(t.segs[i]);
-          rd_exp_b[t.segs[i].line%4].push_back(t);
-        end
-        r_ids[t.id].push_back(t);
-      end
-      if (awvalid && awready) begin
-        Burst t = aw_q.pop_front();
-        t.t_addr = cycle;
-        foreach (t.segs[i]) begin
-          wr_exp[t.segs[i].line%4].push_back(t.segs[i]);
-          wr_exp_b[t.segs[i].line%4].push_back(t);
-        end
-        b_ids[t.id].push_back(t);
-        w_q.push_back(t);
-      end
-      if (wvalid && wready) begin
-        Burst t = w_q[0];
-        if (wlast != (w_beat == t.len)) fail("TB W sequencing");
-        t.sent++;
-        w_beat++;
-        if (w_beat == t.len + 1) begin
-          void'(w_q.pop_front());
-          w_beat = 0;
-        end
-      end
-      if (rvalid && r_ids.exists(int'(rid)) && r_ids[int'(rid)].size() > 0) begin
-        Burst t = r_ids[int'(rid)][0];
-        if (!t.err && t.sent == t.segs[t.beat_seg[t.sent]].first_beat) begin
-          Seg sg = t.segs[t.beat_seg[t.sent]];
-          if (sg.done && cycle - sg.t_done < lat_rsp_r) lat_rsp_r = cycle - sg.t_done;
-        end
-      end
-      if (rvalid && rready) begin
-        check_r();
-        last_progress = cycle;
-      end
-      if (bvalid && bready) begin
-        check_b();
-        last_progress = cycle;
-      end
-      if (!enable && (arready || awready || wready)) fail("transfer accepted before enable");
-
-      // model
-      run_banks();
-      if (enable && created < num_bursts && inflight.size() < MAX_INFLIGHT && chance(40))
-        create_burst();
-
-      // drive the next cycle
-      arvalid <= 1'b0;
-      awvalid <= 1'b0;
-      if (ar_q.size() > 0 && (arvalid || chance(70))) drive_ar();
-      if (aw_q.size() > 0 && (awvalid || chance(70))) drive_aw();
-      wvalid <= 1'b0;
-      if (w_q.size() > 0 && ((wvalid && !(wready)) || chance(p_wvalid))) begin
-        Burst t = w_q[0];
-        wvalid <= 1'b1;
-        wdata  <= t.wd[w_beat];
-        wstrb  <= t.ws[w_beat];
-        wlast  <= (w_beat == t.len);
-      end
-      rready <= chance(p_rready);
-      bready <= chance(p_bready);
-      for (int b = 0; b < NUM_BANKS; b++) req_ready[b] <= chance(p_ready);
-      free_evt <= chance(3);
-
-      // result crossbar: one record per cycle, held until taken
-      if (xbar_bank < 0) begin
-        int start = rnd(0, 3);
-        for (int i = 0; i < NUM_BANKS; i++) begin
-          int b = (start + i) % NUM_BANKS;
-          if (xbar_bank < 0 && rspq[b].size() > 0) xbar_bank = b;
-        end
-      end
-      rsp_valid <= (xbar_bank >= 0);
-      if (xbar_bank >= 0) rsp <= rspq[xbar_bank][0];
-    end
-  endtask
-
-  // RESET IN MID-TRAFFIC
-  // Everything outside the port resets with it, and the master starts a new transfer in the
-  // first cycle after reset.
-  task automatic mid_reset();
-    int dropped;
-    rst_n <= 1'b0;
-    enable <= 1'b0;
-    arvalid <= 1'b0;
-    awvalid <= 1'b0;
-    wvalid <= 1'b0;
-    rready <= 1'b0;
-    bready <= 1'b0;
-    rsp_valid <= 1'b0;
-    req_ready <= '0;
-    free_evt <= 1'b0;
-    repeat (3) @(posedge clk);
-    dropped = inflight.size();
+  function automatic void clear_traffic();
+    int dropped = inflight.size();
     inflight.delete();
     ar_q.delete();
     aw_q.delete();
     w_q.delete();
     r_ids.delete();
     b_ids.delete();
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      rd_exp[b].delete();
-      wr_exp[b].delete();
-      rd_exp_b[b].delete();
-      wr_exp_b[b].delete();
-      pipe[b].delete();
-      events[b].delete();
-      rspq[b].delete();
-      held_valid[b] = 1'b0;
+    rd_exp.delete();
+    wr_exp.delete();
+    fills.delete();
+    fill_wait = 0;
+    for (int c = 0; c < SCHED; c++) begin
+      rsp_at[c].valid = 1'b0;
+      fill_rtag[c] = -1;
+      for (int b = 0; b < NUM_BANKS; b++) wake_at[c][b].valid = 1'b0;
     end
-    line_pending.delete();
     for (int m = 0; m < 32; m++) mshr_busy[m] = 0;
     for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
-    xbar_bank = -1;
+    offer_held = 0;
     w_beat = 0;
     open_seg = null;
     // writes cut by the reset leave the bank memory as the reference
     shadow.delete();
     foreach (model_mem[line]) shadow[line] = model_mem[line];
     created -= dropped;
-    n_resets++;
-    while (ar_q.size() == 0 || aw_q.size() == 0) create_burst_now();
-    rst_n  <= 1'b1;
-    enable <= 1'b1;
-    drive_addr();
-    just_reset = 1;
-    @(posedge clk);
+  endfunction
+
+  // MAIN LOOP
+  // The only process that drives the port's inputs.
+  always @(posedge clk) tick();
+
+  task automatic tick();
+    bit withhold;
+    cycle++;
+    if (!started) begin
+      // reset, then requests wait at the port while the banks initialize
+      rst_n  <= (cycle >= 4);
+      enable <= (cycle >= 46);
+      if (cycle == 6) begin
+        create_burst();
+        create_burst();
+      end
+      started = (cycle >= 46);
+      return;
+    end
+    if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        clear_traffic();
+        n_resets++;
+        while (ar_q.size() == 0 || aw_q.size() == 0) create_burst();
+        rst_n  <= 1'b1;
+        enable <= 1'b1;
+        drive_ar();
+        drive_aw();
+        just_reset = 1;
+      end
+      return;
+    end
+    if (reset_at > 0 && completed >= reset_at) begin
+      reset_at   = 0;
+      reset_left = 3;
+      rst_n <= 1'b0;
+      enable <= 1'b0;
+      arvalid <= 1'b0;
+      awvalid <= 1'b0;
+      wvalid <= 1'b0;
+      rready <= 1'b0;
+      bready <= 1'b0;
+      rsp_valid <= 1'b0;
+      wake_valid <= '0;
+      req_grant <= 1'b0;
+      free_evt <= 1'b0;
+      return;
+    end
+
+    // handshakes and inputs of the cycle that just ended
+    if (offer_held && !req_valid) fail("request dropped before its grant");
+    if (offer_held && req_valid && (req != held_req || req_bank != held_bank))
+      fail("request changed before its grant");
+    if (!offer_held) offer_start = cycle;
+    if (req_valid && req_grant) begin
+      accept_req(req, req_bank);
+      last_progress = cycle;
+    end
+    offer_held = req_valid && !req_grant;
+    held_req   = req;
+    held_bank  = req_bank;
+    if (free_evt) last_free = cycle;
+    deliver(cycle - 1);
+    rsp_at[(cycle-1)%SCHED].valid = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) wake_at[(cycle-1)%SCHED][b].valid = 1'b0;
+    if (just_reset && !(arvalid && arready && awvalid && awready))
+      fail("address not taken in the first cycle after reset");
+    just_reset = 0;
+    if (arvalid && arready) begin
+      Burst t = ar_q.pop_front();
+      t.t_addr = cycle;
+      foreach (t.segs[i]) rd_exp.push_back(t.segs[i]);
+      r_ids[t.id].push_back(t);
+    end
+    if (awvalid && awready) begin
+      Burst t = aw_q.pop_front();
+      t.t_addr = cycle;
+      foreach (t.segs[i]) wr_exp.push_back(t.segs[i]);
+      b_ids[t.id].push_back(t);
+      w_q.push_back(t);
+    end
+    if (wvalid && wready) begin
+      Burst t = w_q[0];
+      if (wlast != (w_beat == t.len)) fail("TB W sequencing");
+      if (!t.err) begin
+        Seg sg = t.segs[t.beat_seg[w_beat]];
+        if (w_beat == sg.first_beat + sg.beats - 1) sg.t_data = cycle;
+      end
+      t.sent++;
+      w_beat++;
+      if (w_beat == t.len + 1) begin
+        void'(w_q.pop_front());
+        w_beat = 0;
+      end
+    end
+    if (rvalid && r_ids.exists(int'(rid)) && r_ids[int'(rid)].size() > 0) begin
+      Burst t = r_ids[int'(rid)][0];
+      if (!t.err && t.sent == t.segs[t.beat_seg[t.sent]].first_beat) begin
+        Seg sg = t.segs[t.beat_seg[t.sent]];
+        if (sg.done && cycle - sg.t_done < lat_rsp_r) lat_rsp_r = cycle - sg.t_done;
+      end
+    end
+    if (rvalid && rready) begin
+      check_r();
+      last_progress = cycle;
+    end
+    if (bvalid && bready) begin
+      check_b();
+      last_progress = cycle;
+    end
+    if (!enable && (arready || awready || wready)) fail("transfer accepted before enable");
+
+    // model
+    if (created < num_bursts && inflight.size() < MAX_INFLIGHT && chance(40)) create_burst();
+    run_fills(withhold);
+    other_wakes();
+
+    // drive the next cycle
+    arvalid <= 1'b0;
+    awvalid <= 1'b0;
+    if (ar_q.size() > 0 && (arvalid || chance(70))) drive_ar();
+    if (aw_q.size() > 0 && (awvalid || chance(70))) drive_aw();
+    wvalid <= 1'b0;
+    if (w_q.size() > 0 && ((wvalid && !(wready)) || chance(p_wvalid))) begin
+      Burst t = w_q[0];
+      wvalid <= 1'b1;
+      wdata  <= t.wd[w_beat];
+      wstrb  <= t.ws[w_beat];
+      wlast  <= (w_beat == t.len);
+    end
+    rready <= chance(p_rready);
+    bready <= chance(p_bready);
+    req_grant <= !withhold && chance(p_grant);
+    free_evt <= chance(3);
+    rsp_valid <= rsp_at[cycle%SCHED].valid;
+    rsp <= rsp_at[cycle%SCHED].r;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wake_valid[b] <= wake_at[cycle%SCHED][b].valid;
+      wake[b] <= wake_at[cycle%SCHED][b].w;
+    end
   endtask
 
   // SEQUENCE
@@ -1041,27 +1111,17 @@ module tb_port;
     void'($value$plusargs("bursts=%d", num_bursts));
     void'($value$plusargs("footprint=%d", footprint));
     void'($value$plusargs("small_regions=%d", small_regions));
-    void'($value$plusargs("p_ready=%d", p_ready));
+    void'($value$plusargs("p_grant=%d", p_grant));
     void'($value$plusargs("p_rready=%d", p_rready));
     void'($value$plusargs("p_bready=%d", p_bready));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($urandom(seed));
     setup_cfg();
     for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    // requests wait at the port while the banks initialize
-    repeat (2) @(posedge clk);
-    create_burst();
-    create_burst();
-    repeat (40) @(posedge clk);
-    enable <= 1'b1;
+    for (int c = 0; c < SCHED; c++) fill_rtag[c] = -1;
+    wait (started);
     while ((completed < created || created < num_bursts) && errors == 0) begin
       @(posedge clk);
-      if (reset_at > 0 && completed >= reset_at) begin
-        reset_at = 0;
-        mid_reset();
-      end
       if (cycle > max_cycles) begin
         fail("cycle watchdog expired");
         break;
@@ -1077,10 +1137,8 @@ module tb_port;
 
     if (errors == 0) begin
       // every request answered and nothing left over
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (rd_exp[b].size() != 0 || wr_exp[b].size() != 0) fail("line requests never issued");
-        if (rspq[b].size() != 0 || pipe[b].size() != 0) fail("results never taken");
-      end
+      if (rd_exp.size() != 0 || wr_exp.size() != 0) fail("line requests never issued");
+      if (fills.size() != 0 || fill_wait != 0) fail("fills never delivered");
       for (int r = 0; r < 32; r++)
       if (md[r].st != MD_FREE) fail($sformatf("rtag %0d never finished", r));
       if (rvalid || bvalid) fail("extra R or B");
@@ -1097,12 +1155,17 @@ module tb_port;
              n_err_bursts, n_wrap, n_narrow, n_five, cycle);
     $display("results done %0d miss %0d park %0d retry %0d reissue %0d wake-error %0d", n_done,
              n_miss, n_park, n_retry, n_reissue, n_wake_err);
+    $display("withheld cycles %0d, cycles with several wakes %0d, reads passing writes %0d",
+             n_withheld, n_multi_wake, n_passed);
     if (n_resets > 0) $display("resets in mid-traffic %0d", n_resets);
     $display("MEASURE port_addr_to_req %0d", lat_addr_req);
     $display("MEASURE port_rsp_to_r %0d", lat_rsp_r);
     // unloaded path through the slice, from the design's pipeline
     if (lat_addr_req > 2) fail($sformatf("address to request takes %0d cycles", lat_addr_req));
     if (lat_rsp_r > 2) fail($sformatf("read result to R takes %0d cycles", lat_rsp_r));
+    if (n_miss == 0 || n_park == 0 || n_retry == 0 || n_reissue == 0 || n_withheld == 0 ||
+        n_multi_wake == 0)
+      fail("a result kind was never exercised");
     if (errors == 0 && completed == num_bursts) $display("PASS tb_port seed %0d", seed);
     else begin
       $display("FAIL tb_port seed %0d: %0d errors", seed, errors);
