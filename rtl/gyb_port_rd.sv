@@ -95,31 +95,35 @@ module gyb_port_rd
   logic finish;
   logic [ROB_SLOTS-1:0] finish_mask;
   logic [ROB_SLOTS-1:0] cur_mask;
+  logic [ROB_SLOTS-1:0] dep_clear;
   logic [ROB_SLOTS-1:0] eligible;
   logic [4:0] pick;
+  logic load_old;
+  logic load_new;
   logic load;
+  logic [SLOT_W-1:0] load_slot;
 
   assign issue  = cur_valid_r && ((out_cnt_r + 2'(pend_r)) < 2'(OUT_DEPTH));
   assign finish = issue && (cur_left_r == BEATS_W'(1));
-
-  // A line may start in the cycle its result is written, since its first beat is read later
-  logic [ROB_SLOTS-1:0] done_now;
 
   always_comb begin
     cur_mask = '0;
     cur_mask[cur_slot_r] = cur_valid_r;
     finish_mask = finish ? cur_mask : '0;
-    done_now = done_r;
-    if (i_done_valid) begin
-      done_now[i_done_slot] = 1'b1;
-    end
     for (int s = 0; s < ROB_SLOTS; s++) begin
-      eligible[s] = live_r[s] && done_now[s] && !cur_mask[s] && !(|(dep_r[s] & ~finish_mask));
+      dep_clear[s] = !(|(dep_r[s] & ~finish_mask));
+      eligible[s]  = live_r[s] && done_r[s] && !cur_mask[s] && dep_clear[s];
     end
   end
 
-  assign pick = rr_pick16(eligible, rr_ptr_r);
-  assign load = pick[4] && (!cur_valid_r || finish);
+  // Lines whose results are in are picked round-robin. A result written in this cycle starts its
+  // line at once when none of them waits, as its first beat is read later. That path bypasses the
+  // round-robin pick, which the late result could not meet.
+  assign pick      = rr_pick16(eligible, rr_ptr_r);
+  assign load_old  = pick[4] && (!cur_valid_r || finish);
+  assign load_new  = !pick[4] && i_done_valid && dep_clear[i_done_slot] && (!cur_valid_r || finish);
+  assign load      = load_old || load_new;
+  assign load_slot = pick[4] ? pick[SLOT_W-1:0] : i_done_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,7 +132,7 @@ module gyb_port_rd
     end else begin
       if (load) begin
         cur_valid_r <= 1'b1;
-        rr_ptr_r    <= pick[SLOT_W-1:0] + SLOT_W'(1);
+        rr_ptr_r    <= load_slot + SLOT_W'(1);
       end else if (finish) begin
         cur_valid_r <= 1'b0;
       end
@@ -137,9 +141,9 @@ module gyb_port_rd
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      cur_slot_r <= pick[SLOT_W-1:0];
-      cur_addr_r <= offset_r[pick[SLOT_W-1:0]];
-      cur_left_r <= beats_r[pick[SLOT_W-1:0]];
+      cur_slot_r <= load_slot;
+      cur_addr_r <= offset_r[load_slot];
+      cur_left_r <= beats_r[load_slot];
     end else if (issue) begin
       cur_addr_r <= next_beat(cur_addr_r, size_r[cur_slot_r], wrap_mask_r[cur_slot_r]);
       cur_left_r <= cur_left_r - BEATS_W'(1);
