@@ -188,7 +188,8 @@ Error handling tests
 
 The requirements' error targets and corner cases that no review row names are covered by these
 tests. test_err_rate_s4 fails and is listed as a known issue (a port's requests reach a bank
-out of acceptance order); the others pass.
+out of acceptance order). test_err_inject_regs fails on its check of the address in unreadable-tag
+log entries, which the specification has since changed (README, Known issues). The others pass.
 
 .. list-table::
    :header-rows: 1
@@ -213,5 +214,14 @@ out of acceptance order); the others pass.
      - test_scrub_rate
    * - bank error decisions per stage, correction and recheck ops, lost-line matching
      - bank_err_* unit tests
+   * - tag single-bit flips under traffic from four ports: each lookup that meets one is turned
+       back with one result five cycles after its grant, and a tag fix op rewrites the entry and
+       reports it once
+     - bank_err_tag_ce_busy_s1, bank_err_tag_ce_busy_s2
+   * - an op that finds both a tag error and a data error reports each as its own event
+     - bank_err_two_events
+   * - a maintenance writeback right behind a full-line write miss that claims its way retries,
+       and never also hands a line to the writeback buffer
+     - bank_maint_wb_claim
    * - scrubber, op queue, lost-line masks, log, counters, injection and retirement requests
      - err_* unit tests
