@@ -840,27 +840,29 @@ module gyb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_we |-> !$isunknown(fwd4.mask));
 
   // One record per op at a fixed distance, and no way into the pipeline but the arbiter's
-  a_record_per_op :
+  localparam int unsigned RECORD_DIST = 5;  // B0 to the B5 output
+
+  logic [RECORD_DIST-1:0] record_due_r;
+  logic [            3:0] stage_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_due_r <= '0;
+      stage_due_r  <= '0;
+    end else begin
+      record_due_r <= {
+        record_due_r[RECORD_DIST-2:0], i_op_valid && (i_op.op inside {OP_READ, OP_WRITE, OP_FILL})
+      };
+      stage_due_r <= {b3_valid_r, b2_valid_r, b1_valid_r, i_op_valid};
+    end
+  end
+
+  a_one_record_per_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_op_valid && (i_op.op inside {OP_READ, OP_WRITE, OP_FILL}) |-> ##5 o_rsp_valid);
-  a_record_from_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> $past(
-      i_op_valid && (i_op.op inside {OP_READ, OP_WRITE, OP_FILL}), 5
-  ));
-  a_b1_from_arbiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b1_valid_r == ($past(
-      i_op_valid
-  ) && $past(
-      i_rst_n
-  )));
-  a_stage_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (b2_valid_r == $past(
-      b1_valid_r
-  )) && (b3_valid_r == $past(
-      b2_valid_r
-  )) && (b4_valid_r == $past(
-      b3_valid_r
-  )));
+      o_rsp_valid == record_due_r[RECORD_DIST-1]);
+  a_stages_from_arbiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {b4_valid_r, b3_valid_r, b2_valid_r, b1_valid_r} == stage_due_r);
   // The event order relies on the empty slot after every op with a second slot.
   a_second_slot_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
