@@ -901,7 +901,7 @@ once in 262,144 cycles plus arbitration delays.
 
 A probe takes one bank cycle, so the scrubber uses at most 1/SCRUB_INTERVAL of a bank's cycles
 (1.6% at 64). Each correction or recheck op that a probe triggers takes two more cycles of the
-data array. Probes, like other internal ops, take at most one arbitration slot in two while port
+data array, and each tag fix op one bank cycle without the data array. Probes, like other internal ops, take at most one arbitration slot in two while port
 requests wait.
 
 Injection
