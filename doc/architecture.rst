@@ -24,19 +24,20 @@ Units
    * - port slice (gyb_port)
      - 4
      - AXI4 slave, burst checks and split into line requests, read reorder buffer (16 line
-       slots), write data buffer (8 line slots), per-ID R and B order, issue of line requests to
-       the banks, re-issue after PARK and RETRY
+       slots), write data buffer (8 line slots), per-ID R and B order, one ordered stream of line
+       requests to the banks, re-issue after PARK and RETRY
    * - bank arbiter (gyb_bank_arb)
      - 4
      - arbitration over fills, internal ops and the four ports, index translation, allocation
-       mask, set hold and second-slot bookkeeping, result-queue reservation
+       mask, set hold and second-slot bookkeeping
    * - bank (gyb_bank)
      - 4
      - tag read and SECDED, tag and PLRU forwarding, hit, pending and miss decision, victim
        choice, allocation request, data array, victim staging, tag init
-   * - result crossbar (gyb_rsp_xbar)
+   * - request and result routing (in gyb_l2_top)
      - 1
-     - one FIFO per (bank, port); a fill's record with its wake goes to all four ports of its bank
+     - each port's offer to the arbiter of its bank, hidden while a fill for the port is offered;
+       each bank's result to its port and its wake to every port, with no queue
    * - MSHR and fill unit (gyb_mshr)
      - 1
      - 32 MSHRs, line CAM, MSHR and writeback entry allocation for four banks per cycle with
@@ -66,9 +67,10 @@ Bank pipeline
 
 The arbiter grants in cycle g, and the granted op is registered into the bank. The bank's B0 is
 cycle g + 1, so the earliest data array access (B3) is at g + 4 and the second data slot (B5) at
-g + 6. The pipeline takes one op per cycle and never stalls after the grant. Everything an op may
-need later (a result-queue entry in its port's FIFO, the data array in its second slot, room in
-victim staging when it is granted a writeback entry) is reserved at or before the grant.
+g + 6. The pipeline takes one op per cycle and never stalls after the grant, and no op passes
+through it twice. Everything an op may need later (the data array in its second slot, room in
+victim staging when it is granted a writeback entry) is reserved at or before the grant. Its
+result leaves B5 at g + 6 and needs no reservation (see Results).
 
 .. list-table::
    :header-rows: 1
@@ -77,8 +79,9 @@ victim staging when it is granted a writeback entry) is reserved at or before th
    * - stage
      - work
    * - arbitration
-     - fills first, then internal ops (maintenance and error unit) at most one slot in two while
-       ports wait, then ports round-robin; set hold and second-slot checks; domain, translated
+     - fills first, then ports round-robin; an internal op (maintenance or error unit) goes when
+       no port request can be granted, or ahead of the ports once it has waited two cycles, and at
+       most one slot in two while ports wait; set hold and second-slot checks; domain, translated
        set, index mask and allocation mask from the active table
    * - B0
      - tag RAM read of the translated set
@@ -96,8 +99,8 @@ victim staging when it is granted a writeback entry) is reserved at or before th
        (corrected and invalidated entries included)
    * - B5
      - second data slot (partial or full write, write-primary fill merge, correction, recheck and
-       injection writes); result record to the crossbar; victim line into staging; statistics
-       and error events
+       injection writes); result record to its port; victim line into staging; statistics and
+       error events
 
 The tag RAM returns old contents when it is read and written in the same cycle. An op's B0 read
 therefore misses the tag write of the op four places ahead, which is then in B4. By the time the
@@ -111,8 +114,41 @@ hold their set from the grant to B5, and a later op to a held set is not granted
 hold a set. An op granted with a second slot owns the array at g + 6, so nothing that uses the array
 at B3 is granted two cycles after it.
 
-Results leave each bank in grant order. A fill's record carries the wake of its MSHR and goes to
-every port, so a wake always follows every PARK on that MSHR.
+Results
+-------
+
+Every op's record leaves B5 six cycles after its grant. The top level sends the record's result to
+port ``rsp.port``, where read data is written into the reorder buffer in the same cycle, and the
+record's wake to all four ports, each of which takes up to four wakes per cycle. There is no queue
+and no ready. A port receives at most one result per cycle because its stream offers one request
+per cycle to one bank, and because a fill whose primary belongs to port p is offered only while
+port p's offer is hidden from every arbiter: the MSHR unit marks the ports of its offered fills,
+and the fill is granted first at its own bank. A fill's record carries the wake of its MSHR, and
+the fill leaves B5 after every PARK on that MSHR of the same bank. A lookup that meets a tag
+single-bit error, and any other op that would need a second pass, answers RETRY instead of
+replaying, so the distance from grant to result never changes.
+
+Port request stream
+-------------------
+
+Each port slice sends its line requests to the banks as one stream with one offer register. The
+offer names its bank and stays unchanged until its bank grants it.
+
+* A read line request enters the stream when the burst splitter makes it, a write line request
+  when its last W beat is in. A read entering in the same cycle as a write goes first. A read
+  therefore passes exactly the writes whose data was incomplete when it was made, and that set
+  does not depend on grants.
+* A write burst accepted while an older read burst is still being split waits until that split
+  ends, so no write line passes a read accepted before it.
+* New requests leave in stream order. Requests that parked or were turned back re-issue in stream
+  order ahead of new ones, a turned-back request on the first MSHR or writeback free event since
+  its grant or after 32 cycles.
+* A new request is held while an older request of the port to its line, or to its set under the
+  same partition, is unresolved (offered, issued, parked or waiting to re-issue). The stream stops
+  behind it.
+* A new read goes straight from the splitter to the offer register when the stream holds nothing
+  else to send and the offer register is free, so it is offered in the second cycle after the AR
+  handshake.
 
 Allocation and miss handling
 ============================
@@ -295,12 +331,12 @@ RAMs and macros
      - register-file macros
    * - read reorder buffer
      - port
-     - 16 line slots in four beat lanes
-     - flops
+     - 16 lines x 512 bits, 1R1W, written a line at a time, read a beat at a time
+     - fakeregfile_128x64, 8
    * - write data buffer
      - port
-     - 8 line slots with strobes
-     - flops
+     - 8 lines x (512 data + 64 strobes), 1R1W with a bit write mask
+     - fakeregfile_128x64, 9
 
 Every RAM sits behind a gyb_ram_* wrapper, which keeps arrays of 4,096 bits or fewer in flops. The
 project carries its own simulation models of the macros.
@@ -365,11 +401,11 @@ can never be answered leaves a state with no enabled rule).
        cycle by cycle, arbitration with fill priority, set hold and second-slot check; 2 line
        requests per run from any legal start contents; other sets take and return MSHRs and the
        writeback entry up to twice
-     - tag and data errors, timeouts, generations, result FIFOs (results reach the port at B5),
-       internal ops, the 16-way tree PLRU (one bit for two ways), livelock (only states with no
-       enabled rule are reported)
+     - tag and data errors, timeouts, generations, more than one bank (results reach the port at
+       B5, as in the RTL), internal ops, the 16-way tree PLRU (one bit for two ways), livelock
+       (only states with no enabled rule are reported)
 
 Two rules came out of the models. The tag forwarding window must reach B6, because the tag RAM
-read in B0 misses a same-cycle write from B4. A fill (or its timeout) may reach its primary's
-port before the port has taken the MISS, so the MISS and the fill's DONE must travel in the same
-ordered stream.
+read in B0 misses a same-cycle write from B4. A fill (or its timeout) may be ready before its
+primary's port has taken the MISS, so the MISS must reach the port first; with every result at a
+fixed distance from its grant this holds because the fill is granted after the miss's B3.

@@ -398,11 +398,11 @@ A partition p is isolated when all of the following hold.
 
 For an isolated partition, the hit or miss outcome of every line request is a function of the order
 in which p's line requests reach each bank. That order is the port's acceptance order, except that
-a read may pass a write whose data is not yet complete (see Ordering). Other traffic, DRAM latency
-and the regulator change latency only. The reference model predicts every RUSER and BUSER bit of an
-isolated partition from the rules under Victim choice and PLRU, keeping per set the lines present
-(valid or pending) and the PLRU bits. For other partitions the outcome depends on timing and is not
-predicted.
+a read may pass a write whose data is not yet complete, as fixed under Ordering. Other traffic,
+DRAM latency and the regulator change latency only. The reference model predicts every RUSER and
+BUSER bit of an isolated partition from the rules under Victim choice and PLRU, keeping per set the
+lines present (valid or pending) and the PLRU bits. For other partitions the outcome depends on
+timing and is not predicted.
 
 Ordering
 --------
@@ -419,6 +419,13 @@ and is free otherwise.
   that line. It may take effect before the write. A read whose AR handshake comes after the AW
   handshake and after the WLAST handshake of an earlier write always comes after it. When AR and
   AW are accepted in the same cycle the order between them is free.
+
+Which writes a read passes is fixed when the read's line request is made, so it never depends on
+other traffic. The line requests of a read burst are made one per cycle, the first in the cycle
+after the AR handshake, while the port's reorder buffer has a free slot. A read line request made
+in cycle t passes exactly those earlier write line requests of its port whose last W beat for
+their line had not been accepted by the end of cycle t - 1. A write line request never passes a
+read line request of its port whose AR handshake came before the write's AW handshake.
 
 DRAM holds, for each line the cache does not hold dirty, the value of the last write in this
 order. A line request answered SLVERR is not part of the order.
@@ -969,8 +976,10 @@ they leave out are given in the architecture notes. These rules come from them.
 * A lookup that matches a line claimed by an undecided miss, which is then refused, is answered
   RETRY. It is not conclusive and touches no PLRU bit.
 * A fill, or the SLVERR completion of a timed-out read, can be ready before the primary's port has
-  taken its MISS. Both travel in the bank's ordered result stream, so the port always sees the MISS
-  first.
+  taken its MISS. Every result leaves its bank a fixed number of cycles after its grant and goes
+  straight to its port, and a fill is granted only after the miss's allocation, so the port always
+  sees the MISS first. A wake leaves the bank after every PARK on the same MSHR for the same
+  reason.
 * Every request is answered only while both timeouts are enabled. With RD_TIMEOUT at 0 a lost
   read response leaves its requests waiting forever, and with WR_TIMEOUT at 0 a lost write response
   keeps its entry and stalls later writebacks of that line. The reset value of both is 4096 cycles.
