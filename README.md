@@ -12,11 +12,11 @@ and an APB4 register port. It targets 384 MHz on ASAP7.
    | port 0  | port 1  | port 2  | port 3  |  burst split, | registers,  |
    | slice   | slice   | slice   | slice   |  reorder, ID  | partition   |
    +---------+---------+---------+---------+  order        | tables,     |
-        | request channel per bank    ^                    | counters    |
+        | one request offer per port  ^                    | counters    |
         v                             |                    +-------------+
-   +----------+ +----------+ +----------+ +----------+  result crossbar
-   | arbiter  | | arbiter  | | arbiter  | | arbiter  |  (per bank, per port,
-   | bank 0   | | bank 1   | | bank 2   | | bank 3   |   in order, wakes)
+   +----------+ +----------+ +----------+ +----------+  results straight from
+   | arbiter  | | arbiter  | | arbiter  | | arbiter  |  B5 to their port, no
+   | bank 0   | | bank 1   | | bank 2   | | bank 3   |  queue; wakes to all
    | B0..B5   | | B0..B5   | | B0..B5   | | B0..B5   |
    +----------+ +----------+ +----------+ +----------+
         | alloc / fill / victim staging
@@ -64,36 +64,28 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 
 | target | requirement | measured | make target |
 | --- | --- | --- | --- |
-| hit latency, unloaded | at most 12 cycles | 12 cycles (11 before the error unit was added; the extra cycle is not traced) | `make test T=test_hit_latency` |
-| hit latency, four ports on one bank | at most 20 cycles | 14 cycles | `make test T=test_hit_latency` |
+| hit latency, unloaded | at most 12 cycles | 10 cycles | `make test T=test_hit_latency` |
+| hit latency, four ports on one bank | at most 20 cycles | 13 cycles | `make test T=test_hit_latency` |
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
-| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.464 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
+| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.478 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
-| error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 3 (about 600,000 words and 600 single-bit flips each); seed 4 fails (known issue) | `make test T=test_err_rate` |
+| error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 4 (about 600,000 words and 600 single-bit flips each) | `make test T=test_err_rate` |
 | scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
 
 ## Known issues
 
-- Miss bandwidth is 0.464 lines per cycle against one line per two cycles
+- Miss bandwidth is 0.478 lines per cycle against one line per two cycles
   (`make test T=test_miss_bandwidth`). An MSHR lives about 68 cycles with the 58-cycle DRAM
   model (two cycles to AR, one for the second beat, one to offer the fill, four from fill grant
   to free, and one before a freed MSHR is granted again), so 32 MSHRs keep about 30 reads in
   flight, not 32. Two attempts were made (0.434, then 0.468 before the allocation path was
   retimed).
-- test_err_rate_s4 fails and is listed as a known failure in dv/tests.list. On seed 4, port 0
-  accepts a 232-beat INCR read (its third line request is to bank 1), then a two-beat WRAP write
-  and a WRAP read that also reach bank 1 set 0x04. Replaying the specification's PLRU rule in
-  acceptance order predicts that a later read of line 0x0200120440 misses; the design answers it
-  as a hit. Every observed outcome in that set fits only if the write or the second read reached
-  bank 1 before the first read's third line request, which the specification's ordering rule
-  (requests reach each bank in acceptance order; only a read may pass a write whose data is
-  incomplete) does not allow. Not yet traced inside the port slice. The reference model also
-  does not cover a read passing an incomplete write, because every test that predicts writes
-  keeps each port ordered.
-- The port slice's unit bench drives some inputs both from its test process and its clocked
-  process (the same two-driver race that was found and removed from the MSHR unit's bench),
-  so its result can depend on Verilator's loop unrolling; its build also takes about five
-  minutes because of that unrolling.
+- The reference model does not cover a read passing an incomplete write, because every test
+  that predicts writes keeps each port ordered.
+- Until the MSHR unit drives its own registered o_fill_ports and offers at most one fill per port
+  at a time, the top level decodes the fill ports from the fill offers and passes at most one
+  fill per primary port to the bank arbiters. That placeholder is a combinational path from the
+  fill offers into every arbiter.
 - A DRAM error response on a write loses the written data: the error is logged and counted, but
   later reads of the line return what DRAM holds, with OKAY. The architecture accepts this.
 - Error handling details that the tests do not reach: a single-bit error found by the same op as
@@ -116,12 +108,14 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   40% input and output budgets): the full design did not finish synthesis within the machine's
   budget (stopped after 40 minutes in gate mapping), so only unit figures exist, after two
   attempts. MSHR unit: +234 ps register to register, -583 ps from its input ports (read beat ID
-  into the entry lookup, allocation request into the CAM and grant). Port slice: +593 ps
-  register to register, -264 ps from its result input. Bank: +9 ps and arbiter: -732 ps on
-  port-to-port paths against the unit budgets only, both measured before the maintenance ops
-  were added to them. Unit cell counts add up to about 1.1
-  million cells, of which the result crossbar is about 200,000 (35,000 flops for 16 queues of
-  full lines).
+  into the entry lookup, allocation request into the CAM and grant). Port slice: +999 ps
+  register to register and +251 ps from its inputs, 41,200 cells and 17 register-file macros,
+  twice the architecture's 20,000-cell budget (the request table alone is 22,800 cells). Bank:
+  +9 ps and arbiter: -732 ps on port-to-port paths against the unit budgets only, both measured
+  before the maintenance ops were added to them. The path from a port's offer through its bank
+  arbiter's grant back into the port's next offer crosses two units and is not timed. Unit cell
+  counts added up to about 1.1 million cells while the result crossbar (about 200,000 cells) was
+  in the design; the routing that replaces it has not been synthesized on its own.
 - The Murphi pipeline model's forwarding counterexample has a directed test
   (test_cex_fwd_gap) that sweeps the second port's start over ten offsets; that one of them
   lands the second lookup four cycles behind the first is inferred from the pipeline, as the
@@ -157,6 +151,8 @@ proofs of the maintenance sweep, outside CI), `make synth [UNIT=module]`.
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
-reading to change no behaviour; if it survives it is reported as a known failure (today one row:
-the reset value of the bank's raw-write flag, which is read only together with a write enable
-that resets to 0).
+reading to change no behaviour; if it survives it is reported as a known failure. Two rows are
+marked, which is the limit: the reset value of the bank's raw-write flag, which is read only
+together with a write enable that resets to 0, and the reset value of the burst splitter's
+first-segment flag, which is read only while the splitter is busy. Neither has been checked with
+eqy.
