@@ -3,7 +3,7 @@ import re
 import sys
 from pathlib import Path
 
-UNITS = ["g_port", "g_bank.u_arb", "g_bank.u_bank", "u_rsp_xbar", "u_mshr", "u_wbuf", "u_regs", "top"]
+UNITS = ["g_port", "g_bank.u_arb", "g_bank.u_bank", "u_mshr", "u_wbuf", "u_regs", "top"]
 SUMMARY_KEYS = ["clock_period_ps", "worst_setup_slack_ps", "tns_ps", "endpoints",
                 "failing_endpoints", "total_cells"]
 

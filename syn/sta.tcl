@@ -11,7 +11,7 @@ set top $env(STA_TOP)
 
 # Units are the top-level instances, and a unit run groups by its own instances
 if {$top eq "gyb_l2_top"} {
-  set units {g_port g_bank.u_arb g_bank.u_bank u_rsp_xbar u_mshr u_wbuf u_regs top}
+  set units {g_port g_bank.u_arb g_bank.u_bank u_mshr u_wbuf u_regs top}
 } else {
   set units {}
   foreach cell [get_cells *] {
@@ -37,7 +37,7 @@ proc unit_of {name} {
   if {[regexp {^g_port} $name]} { return g_port }
   if {[regexp {^g_bank[^/]*u_arb} $name]} { return g_bank.u_arb }
   if {[regexp {^g_bank[^/]*u_bank} $name]} { return g_bank.u_bank }
-  foreach unit {u_rsp_xbar u_mshr u_wbuf u_regs} {
+  foreach unit {u_mshr u_wbuf u_regs} {
     if {[string match "${unit}*" $name]} { return $unit }
   }
   return top
