@@ -164,6 +164,10 @@ function automatic int err_find_addr(int unsigned from, int unsigned kind, bit [
   return -1;
 endfunction
 
+// Address bits of an unreadable-tag event (specification, Errors, Where errors are found)
+localparam bit [ADDR_W-1:0] TAG_UE_POOL_BITS = 40'h00_0000_ffc0;
+localparam bit [ADDR_W-1:0] TAG_UE_BANK_BITS = 40'h00_0000_00c0;
+
 // Drains the log and requires exactly the listed kinds at one place, in order
 task automatic err_expect_log(string what, int unsigned kinds[$], int unsigned bank,
                               int unsigned set, int unsigned way, int word, bit [ADDR_W-1:0] addr,
@@ -182,11 +186,14 @@ task automatic err_expect_log(string what, int unsigned kinds[$], int unsigned b
   /*verilator unroll_disable*/ for (int unsigned i = 0; i < popped && i < kinds.size(); i++) begin
     bit tag_unreadable;
     e = err_entries[from+i];
-    // An unreadable tag may leave the address unknown
+    // Unreadable tags: bank and index bits when a line request of the pool finds it, bank bits
+    // alone when an internal op does
     tag_unreadable = kinds[i] == ERR_TAG_UE || kinds[i] == ERR_TAG_LOST;
     got.push_back(e);
     if (e.kind != kinds[i] || e.bank != bank || e.set != set || e.way != way ||
-          e.part != part || !(e.addr == addr || (tag_unreadable && e.addr == '0)) ||
+          e.part != part || (!tag_unreadable && e.addr != addr) ||
+          (tag_unreadable && e.addr != (addr & TAG_UE_POOL_BITS) &&
+           e.addr != (addr & TAG_UE_BANK_BITS)) ||
           (word >= 0 && (e.kind == ERR_DATA_CE || e.kind == ERR_DATA_UE) && e.word != word))
       tb_error($sformatf(
                "%s: entry %0d is %s; expected %s bank %0d set %02h way %0d word %0d part %0d addr %010h",
