@@ -9,6 +9,8 @@ class gyb_axi_txn;
   bit [PART_W-1:0] part;
   bit lock;
   int unsigned delay;  // idle cycles before issue
+  gyb_axi_txn w_after;  // W data waits for this later burst's acceptance
+  int unsigned w_gap;  // and this many cycles more
   bit [S_DATA_W-1:0] wdata[$];
   bit [S_STRB_W-1:0] wstrb[$];
 
@@ -26,12 +28,21 @@ class gyb_axi_txn;
   bit stalled;  // no-response error already reported
   bit expect_err;
   bit pred_valid;
+  bit accepted;
   bit pred_hit[$];  // per line, first-beat order
   bit [1:0] pred_err[$];  // per line: OKAY or SLVERR
+  bit pred_done[$];  // per line: outcome predicted
+  int line_data_at[$];  // per write line: cycle of its last W beat, -1 before
   bit [LINE_ADDR_W-1:0] lines[$];
   int unsigned beat_line[$];
   bit rd_stable[bit [ADDR_W-1:0]];  // byte checkable, captured at AR
-  int unsigned rd_epoch[bit [ADDR_W-1:0]];
+  int unsigned rd_epoch[bit [ADDR_W-1:0]];  // other ports' write events at AR
+  bit [7:0] rd_cand[bit [ADDR_W-1:0]][$];  // value after 0, 1, .. incomplete own writes
+  bit [31:0] rd_viable[$];  // per line: order points still possible
+  gyb_axi_txn rd_deps[$];  // own writes in flight at AR
+  gyb_axi_txn rd_pass_w[$];  // own write line requests with incomplete data at AR
+  int unsigned rd_pass_k[$];  // and their line index within the write
+  int unsigned rd_pass_line[$];  // and the read's line they meet
 
   function gyb_axi_txn clone();
     gyb_axi_txn t;
@@ -47,6 +58,7 @@ class gyb_axi_txn;
     t.delay = delay;
     t.wdata = wdata;
     t.wstrb = wstrb;
+    t.w_gap = w_gap;
     return t;
   endfunction
 
@@ -126,6 +138,13 @@ class gyb_axi_txn;
       if (lines.size() == 0 || lines[lines.size()-1] != line) lines.push_back(line);
       beat_line.push_back(lines.size() - 1);
     end
+    line_data_at.delete();
+    foreach (lines[k]) line_data_at.push_back(-1);
+  endfunction
+
+  // Beat i is the last beat of its line request
+  function bit ends_line(int unsigned i);
+    return i + 1 >= beats() || beat_line[i+1] != beat_line[i];
   endfunction
 
   function string describe();

@@ -110,6 +110,7 @@ module gyb_core_agent
       if (ar_pres && i_arready) begin
         check_init_window("AR");
         cur.t_accept = cycle;
+        cur.accepted = 1'b1;
         if (txn_trace) tb_info({"accept ", cur.describe()});
         ref_model.read_begin(cur, cycle);
         ref_model.predict_txn(cur);
@@ -120,6 +121,7 @@ module gyb_core_agent
       if (aw_pres && i_awready) begin
         check_init_window("AW");
         cur.t_accept = cycle;
+        cur.accepted = 1'b1;
         if (txn_trace) begin
           tb_info({"accept ", cur.describe()});
           foreach (cur.wdata[k])
@@ -133,7 +135,8 @@ module gyb_core_agent
       end
 
       if (cur == null && port_q[PORT].size() > 0 && port_outstanding[PORT] < port_max_out[PORT]
-          && !(port_ordered[PORT] && w_q.size() > 0)) begin
+          && !(port_ordered[PORT] && w_q.size() > 0) && !(port_sep_ar_w[PORT] &&
+          !port_q[PORT][0].is_write && (o_wvalid || cycle % 2 != 0))) begin
         if (gap < port_q[PORT][0].delay) begin
           gap++;
         end else begin
@@ -181,6 +184,15 @@ module gyb_core_agent
   assign o_awprot  = 3'b000;
 
   // WRITE DATA
+  // Held W data waits for a later burst's acceptance
+  function automatic bit w_released(gyb_axi_txn t);
+    if (t.w_after == null) return 1'b1;
+    return t.w_after.accepted && cycle >= t.w_after.t_accept + t.w_gap;
+  endfunction
+
+  // With port_sep_ar_w set, an AR is raised on even cycles while WVALID is low and a beat that
+  // completes a write line on odd cycles while ARVALID is low, so the two never meet in one
+  // handshake cycle, where the order between them is free.
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_wvalid <= 1'b0;
@@ -194,13 +206,21 @@ module gyb_core_agent
         if (w_since_reset < INIT_CYCLES)
           tb_error($sformatf("port%0d W accepted %0d cycles after reset", PORT, w_since_reset));
         w_pres = 1'b0;
+        if (w_q[0].ends_line(w_beat)) begin
+          if (txn_trace)
+            tb_info($sformatf("data of line %0d of %s", w_q[0].beat_line[w_beat], w_q[0].describe()));
+          w_q[0].line_data_at[w_q[0].beat_line[w_beat]] = int'(cycle);
+          ref_model.write_line_ready(w_q[0], w_q[0].beat_line[w_beat]);
+        end
         w_beat++;
         if (w_beat == w_q[0].beats()) begin
           void'(w_q.pop_front());
           w_beat = 0;
         end
       end
-      if (!w_pres && w_q.size() > 0 && rng_w.chance(port_wvalid_pct[PORT])) begin
+      if (!w_pres && w_q.size() > 0 && w_released(w_q[0]) && !(port_sep_ar_w[PORT] &&
+          w_q[0].ends_line(w_beat) && (o_arvalid || cycle % 2 != 1)) &&
+          rng_w.chance(port_wvalid_pct[PORT])) begin
         w_pres = 1'b1;
         o_wdata <= w_q[0].wdata[w_beat];
         o_wstrb <= w_q[0].wstrb[w_beat];

@@ -143,7 +143,12 @@ module gyb_dram_model
     end else if (fault(dram_late_rd_pm, e.user)) begin
       e.late = 1'b1;
     end
-    if (e.resp != 2'b00 || e.drop || e.late) ref_model.mark_line_err(e.line());
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i <= e.len; i++) e.beat_resp.push_back(e.resp);
+    if (dram_err_rd_beat1_line.exists(e.line())) begin
+      dram_err_rd_beat1_line.delete(e.line());
+      e.beat_resp[e.len] = 2'b10;
+    end
+    if (e.beat_resp[e.len] != 2'b00 || e.drop || e.late) ref_model.mark_line_err(e.line());
 
     // Data is taken at AR; a late response carries inverted data so that it cannot pass as good
     /*verilator unroll_disable*/ for (int unsigned i = 0; i <= e.len; i++) begin
@@ -234,6 +239,12 @@ module gyb_dram_model
         e.late = 1'b1;
       end else if (fault(dram_wr_err_pm, e.user)) begin
         e.resp = 2'b10;
+      end else if (dram_err_wr_line.exists(e.line())) begin
+        dram_err_wr_line.delete(e.line());
+        e.resp = dram_wr_err_resp;
+      end else if (dram_wr_err_part_pm[e.user] != 0 &&
+                   rng.below(1000) < dram_wr_err_part_pm[e.user]) begin
+        e.resp = dram_wr_err_resp;
       end
       if (e.drop || e.late || e.resp != 2'b00) ref_model.mark_line_unknown(e.line());
       if (!e.drop && !e.late && e.resp == 2'b00) apply_write(e);
@@ -311,6 +322,9 @@ module gyb_dram_model
       // R
       if (o_rvalid && i_rready) begin
         r_cur.beat++;
+        // A stalled line leaves RVALID low or lets other IDs' beats in before its next beat
+        if (r_cur.beat <= r_cur.len && dram_beat_gap_max != 0)
+          r_cur.ready_at = cycle + rng.range(dram_beat_gap_min, dram_beat_gap_max);
         if (r_cur.beat > r_cur.len) begin
           remove(rd_q, r_cur);
           dram_r_lines++;
@@ -320,14 +334,16 @@ module gyb_dram_model
       end
       if (!(o_rvalid && !i_rready)) begin
         e = pick(rd_q, r_cur);
-        if (r_cur != null && e != r_cur && dram_interleave && r_cur.beat > 0 && rng.chance(50))
+        if (r_cur != null && e != r_cur && dram_interleave && r_cur.beat > 0 &&
+            r_cur.ready_at <= cycle && rng.chance(50))
           e = r_cur;
+        if (e != null && e.ready_at > cycle) e = null;
         if (e != null) begin
           r_cur = e;
           o_rvalid <= 1'b1;
           o_rid <= e.id;
           o_rdata <= e.data[e.beat];
-          o_rresp <= e.resp;
+          o_rresp <= e.beat_resp[e.beat];
           o_rlast <= (e.beat == int'(e.len));
           o_ruser <= e.poison[e.beat];
         end else begin

@@ -8,6 +8,7 @@ class gyb_dram_req;
   int unsigned                ready_at;
   int unsigned                beat;
   bit          [         1:0] resp;
+  bit          [         1:0] beat_resp[$];  // read: response of each beat
   bit                         drop;
   bit                         late;
   bit                         applied;

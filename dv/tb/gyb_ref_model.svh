@@ -6,6 +6,13 @@ class gyb_ref_model;
   int unsigned busy[bit [ADDR_W-1:0]];
   int unsigned epoch[bit [ADDR_W-1:0]];
   int unsigned changed_at[bit [ADDR_W-1:0]];
+  int unsigned changed_by[bit [ADDR_W-1:0]];
+  int unsigned epoch_port[bit [ADDR_W+1:0]];  // {port, byte}: write events of one port
+  gyb_axi_txn inflight[NUM_PORTS][$];  // accepted writes without B, acceptance order
+  // A read passes every own write whose line data was incomplete at its AR. Predicted
+  // partitions are held to that order; for others the specification's "may" is checked.
+  bit pass_strict_pred = 1'b1;
+  bit pass_strict_all;
   bit unknown[bit [ADDR_W-1:0]];
   bit contended[bit [ADDR_W-1:0]];  // writes of two ports overlapped in flight
   int unsigned busy_port[bit [ADDR_W+1:0]];  // {port, byte}
@@ -41,6 +48,8 @@ class gyb_ref_model;
   longint unsigned outcomes_checked;
   longint unsigned predicted_hits;
   longint unsigned predicted_misses;
+  longint unsigned reads_passing;  // reads that found an incomplete own write of their bytes
+  longint unsigned reads_behind;  // reads that found a complete own write in flight
 
   function new();
     clear_cache();
@@ -64,6 +73,9 @@ class gyb_ref_model;
     busy_port.delete();
     last_seq.delete();
     base_mem.delete();
+    epoch_port.delete();
+    changed_by.delete();
+    foreach (inflight[p]) inflight[p].delete();
     foreach (dram_mem[k]) begin
       /*verilator unroll_disable*/ for (int unsigned i = 0; i < M_DATA_W / 8; i++) begin
         a = {k, 5'(i)};
@@ -128,10 +140,24 @@ class gyb_ref_model;
           busy[a] = (busy.exists(a) ? busy[a] : 0) + 1;
           busy_port[{2'(t.port), a}] = (busy_port.exists({2'(t.port), a}) ?
                                         busy_port[{2'(t.port), a}] : 0) + 1;
-          epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
+          bump_epoch(t.port, a);
         end
       end
     end
+    inflight[t.port].push_back(t);
+  endfunction
+
+  function void bump_epoch(int unsigned port, bit [ADDR_W-1:0] a);
+    epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
+    epoch_port[{2'(port), a}] = (epoch_port.exists({2'(port), a}) ?
+                                 epoch_port[{2'(port), a}] : 0) + 1;
+  endfunction
+
+  // Write events of every port but this one
+  function int unsigned other_epoch(int unsigned port, bit [ADDR_W-1:0] a);
+    int unsigned own;
+    own = epoch_port.exists({2'(port), a}) ? epoch_port[{2'(port), a}] : 0;
+    return epoch_now(a) - own;
   endfunction
 
   function void write_end(gyb_axi_txn t, bit [1:0] resp, int unsigned now);
@@ -150,8 +176,9 @@ class gyb_ref_model;
           if (busy.exists(a) && busy[a] > 0) busy[a] = busy[a] - 1;
           if (busy_port.exists({2'(t.port), a}) && busy_port[{2'(t.port), a}] > 0)
             busy_port[{2'(t.port), a}] = busy_port[{2'(t.port), a}] - 1;
-          epoch[a] = (epoch.exists(a) ? epoch[a] : 0) + 1;
+          bump_epoch(t.port, a);
           changed_at[a] = now;
+          changed_by[a] = t.port;
           if (resp == 2'b10 && line_rsp == RSP_SLVERR) begin
             // A line request answered SLVERR was not applied
           end else if ((resp != 2'b00 && !(must_any && line_rsp == RSP_OKAY)) ||
@@ -169,24 +196,120 @@ class gyb_ref_model;
         end
       end
     end
+    foreach (inflight[t.port][k])
+    if (inflight[t.port][k] == t) begin
+      inflight[t.port].delete(k);
+      break;
+    end
   endfunction
 
   // READS
+  // Line request k of write w covers byte a with a strobe
+  function bit writes_byte(gyb_axi_txn w, bit [ADDR_W-1:0] a, output int unsigned k);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < w.beats(); i++) begin
+      w.beat_bytes(i, lo, hi);
+      if (a >= lo && a <= hi && w.wstrb[i][a[3:0]]) begin
+        k = w.beat_line[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit strict_for(gyb_axi_txn t);
+    return pass_strict_all || (pass_strict_pred && predict[t.part]);
+  endfunction
+
+  // Captures at AR, per byte, the value after each possible place of the read among its own
+  // port's write line requests in flight to the same line: those whose data was complete come
+  // before it, and it may take effect before each one whose data was not. Bytes that another
+  // port's write may change while the read is in flight are not checked.
   function void read_begin(gyb_axi_txn t, int unsigned now);
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
     bit stable;
+    bit [7:0] v;
+    bit [7:0] cand[$];
+    int unsigned k;
+    int unsigned kw;
+    int last;
+    gyb_axi_txn w;
+    bit passing;
+    bit behind;
     if (t.expect_err) return;
     lines_accessed += t.lines.size();
-    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
-      t.beat_bytes(i, lo, hi);
-      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
-        stable = !(busy.exists(a) && busy[a] > 0) && !unknown.exists(a) &&
-            !(changed_at.exists(a) && changed_at[a] == now);
-        t.rd_stable[a] = stable;
-        t.rd_epoch[a] = epoch.exists(a) ? epoch[a] : 0;
+    passing = 1'b0;
+    behind = 1'b0;
+    t.rd_deps = inflight[t.port];
+    t.rd_viable.delete();
+    t.rd_pass_w.delete();
+    t.rd_pass_k.delete();
+    // Own write line requests to each line that the read may pass, in order
+    foreach (t.lines[j]) begin
+      t.rd_viable.push_back('1);
+      foreach (t.rd_deps[d]) begin
+        w = t.rd_deps[d];
+        foreach (w.lines[m])
+        if (w.lines[m] == t.lines[j] && !(w.line_data_at[m] >= 0 && w.line_data_at[m] < int'(now)))
+        begin
+          t.rd_pass_w.push_back(w);
+          t.rd_pass_k.push_back(m);
+          t.rd_pass_line.push_back(j);
+        end
       end
     end
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
+      t.beat_bytes(i, lo, hi);
+      k = t.beat_line[i];
+      /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
+        stable = !unknown.exists(a) && !contended.exists(a) &&
+            !(changed_at.exists(a) && changed_at[a] == now && changed_by[a] != t.port);
+        if (stable && busy.exists(a)) begin
+          if (busy[a] > (busy_port.exists({2'(t.port), a}) ? busy_port[{2'(t.port), a}] : 0))
+            stable = 1'b0;
+        end
+        t.rd_stable[a] = stable;
+        t.rd_epoch[a] = other_epoch(t.port, a);
+        if (!stable) continue;
+        v = expect_byte(a);
+        last = last_seq.exists({2'(t.port), a}) ? last_seq[{2'(t.port), a}] : -1;
+        foreach (t.rd_deps[d]) begin
+          w = t.rd_deps[d];
+          if (int'(w.seq) <= last || !writes_byte(w, a, kw)) continue;
+          if (w.line_data_at[kw] >= 0 && w.line_data_at[kw] < int'(now)) begin
+            v = w.wdata[byte_beat(w, a)][8*a[3:0]+:8];
+            behind = 1'b1;
+          end
+        end
+        cand.delete();
+        cand.push_back(v);
+        foreach (t.rd_pass_w[j]) begin
+          if (t.rd_pass_line[j] != k) continue;
+          w = t.rd_pass_w[j];
+          if (writes_byte(w, a, kw) && kw == t.rd_pass_k[j]) begin
+            v = w.wdata[byte_beat(w, a)][8*a[3:0]+:8];
+            passing = 1'b1;
+          end
+          cand.push_back(v);
+        end
+        t.rd_cand[a] = cand;
+      end
+    end
+    if (passing) reads_passing++;
+    if (behind) reads_behind++;
+  endfunction
+
+  // Beat of write w that carries byte a
+  function int unsigned byte_beat(gyb_axi_txn w, bit [ADDR_W-1:0] a);
+    bit [ADDR_W-1:0] lo;
+    bit [ADDR_W-1:0] hi;
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < w.beats(); i++) begin
+      w.beat_bytes(i, lo, hi);
+      if (a >= lo && a <= hi && w.wstrb[i][a[3:0]]) return i;
+    end
+    return 0;
   endfunction
 
   // Returns an empty string when the beat is as predicted
@@ -194,8 +317,12 @@ class gyb_ref_model;
                                   bit [1:0] resp);
     bit [ADDR_W-1:0] lo;
     bit [ADDR_W-1:0] hi;
-    bit [7:0] want;
+    bit [7:0] got;
     bit [1:0] line_rsp;
+    bit [31:0] match;
+    bit dep_failed;
+    bit strict;
+    int unsigned k;
     t.beat_bytes(i, lo, hi);
     if (t.expect_err) begin
       if (resp != 2'b10) return $sformatf("beat %0d resp %0d, expected SLVERR", i, resp);
@@ -209,17 +336,42 @@ class gyb_ref_model;
     end
     if (line_rsp == RSP_SLVERR)
       return $sformatf("beat %0d answered OKAY, expected SLVERR (poisoned or lost line)", i);
+    // An own write that was not applied leaves the captured values wrong
+    dep_failed = 1'b0;
+    foreach (t.rd_deps[d])
+    if (t.rd_deps[d].done && t.rd_deps[d].resp.size() > 0 && t.rd_deps[d].resp[0] != 2'b00)
+      dep_failed = 1'b1;
+    k = t.beat_line[i];
+    // The order against a W beat taken in the AR cycle is free
+    strict = strict_for(t);
+    foreach (t.rd_pass_w[j])
+    if (t.rd_pass_w[j].line_data_at[t.rd_pass_k[j]] == int'(t.t_accept)) strict = 1'b0;
     /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++) begin
-      if (t.rd_stable[a] && epoch_now(a) == t.rd_epoch[a] && !unknown.exists(a)) begin
-        want = expect_byte(a);
-        bytes_checked++;
-        if (data[8*a[3:0]+:8] != want)
-          return $sformatf(
-              "beat %0d byte %010h read %02h expected %02h", i, a, data[8*a[3:0]+:8], want
-          );
-      end else begin
+      if (dep_failed || !t.rd_stable[a] || !t.rd_cand.exists(a) ||
+          other_epoch(t.port, a) != t.rd_epoch[a] || unknown.exists(a)) begin
         bytes_skipped++;
+        continue;
       end
+      got = data[8*a[3:0]+:8];
+      match = '0;
+      foreach (t.rd_cand[a][j]) if (t.rd_cand[a][j] == got) match[j] = 1'b1;
+      if (strict) match &= 32'd1;
+      bytes_checked++;
+      if ((t.rd_viable[k] & match) == '0) begin
+        if (t.rd_cand[a].size() == 1 || strict)
+          return $sformatf(
+              "beat %0d byte %010h read %02h expected %02h", i, a, got, t.rd_cand[a][0]
+          );
+        return $sformatf(
+            "beat %0d byte %010h read %02h, no place among %0d own write lines in flight gives it%s",
+            i,
+            a,
+            got,
+            t.rd_cand[a].size() - 1,
+            (match != '0) ? " together with the line's other bytes" : ""
+        );
+      end
+      t.rd_viable[k] &= match;
     end
     return "";
   endfunction
@@ -350,17 +502,39 @@ class gyb_ref_model;
     return &covered;
   endfunction
 
+  // Reads are looked up at acceptance. A write line request is looked up once its data is
+  // complete, because every read accepted before that passes it.
   function void predict_txn(gyb_axi_txn t);
     t.pred_valid = 1'b0;
     t.pred_hit.delete();
     t.pred_err.delete();
+    t.pred_done.delete();
     if (t.expect_err || !predict[t.part]) return;
     t.pred_valid = 1'b1;
     foreach (t.lines[k]) begin
-      t.pred_hit.push_back(lookup(int'(t.part), t.lines[k], t.is_write,
-                                  t.is_write && line_full(t, k)));
-      t.pred_err.push_back(last_rsp);
+      t.pred_hit.push_back(1'b0);
+      t.pred_err.push_back(RSP_OKAY);
+      t.pred_done.push_back(1'b0);
     end
+    if (!t.is_write) begin
+      foreach (t.lines[k]) predict_line(t, k);
+    end else begin
+      foreach (t.lines[k]) if (t.line_data_at[k] >= 0) write_line_ready(t, k);
+    end
+  endfunction
+
+  function void predict_line(gyb_axi_txn t, int unsigned k);
+    t.pred_hit[k] = lookup(int'(t.part), t.lines[k], t.is_write,
+                           t.is_write && line_full(t, k));
+    t.pred_err[k] = last_rsp;
+    t.pred_done[k] = 1'b1;
+  endfunction
+
+  // The last W beat of line request k was taken; earlier lines of the write go first
+  function void write_line_ready(gyb_axi_txn t, int unsigned k);
+    if (!t.pred_valid || !t.accepted) return;
+    /*verilator unroll_disable*/ for (int unsigned j = 0; j <= k; j++)
+    if (!t.pred_done[j]) predict_line(t, j);
   endfunction
 
   // ERRORS
@@ -435,6 +609,15 @@ class gyb_ref_model;
       mem[a] = dram_mem.exists(w) ? dram_mem[w][8*a[4:0]+:8] : dram_init_byte(a);
       if (unknown.exists(a)) unknown.delete(a);
     end
+  endfunction
+
+  // A fill answered with an error installs nothing: the way its miss took is free again
+  function void fill_failed(int unsigned p, bit [LINE_ADDR_W-1:0] line);
+    int w;
+    int unsigned set;
+    set = translate(p, line);
+    w = find_way(line, set);
+    if (w >= 0) way_valid[line[BANK_W-1:0]][set][w] = 1'b0;
   endfunction
 
   // Way of a line in the predicted cache state, -1 when absent

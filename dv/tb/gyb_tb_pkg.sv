@@ -71,6 +71,7 @@ gyb_ref_model ref_model = new();
   int unsigned port_bready_pct[NUM_PORTS] = '{100, 100, 100, 100};
   int unsigned port_wvalid_pct[NUM_PORTS] = '{100, 100, 100, 100};
   bit port_ordered[NUM_PORTS];  // next request waits for the last W beat
+  bit port_sep_ar_w[NUM_PORTS];  // no AR in a cycle whose W beat completes a write line
   bit port_keep_log[NUM_PORTS];
   bit [63:0] port_seed[NUM_PORTS];
   int unsigned port_seq[NUM_PORTS];
@@ -99,6 +100,12 @@ gyb_ref_model ref_model = new();
   bit dram_err_rd_line[bit [LINE_ADDR_W-1:0]];
   bit dram_drop_wr_line[bit [LINE_ADDR_W-1:0]];
   bit dram_late_wr_line[bit [LINE_ADDR_W-1:0]];
+  bit dram_err_rd_beat1_line[bit [LINE_ADDR_W-1:0]];  // SLVERR on the second beat only
+  bit dram_err_wr_line[bit [LINE_ADDR_W-1:0]];  // write answered with dram_wr_err_resp
+  bit [1:0] dram_wr_err_resp = 2'b10;
+  int unsigned dram_wr_err_part_pm[NUM_PARTS];  // write errors by AWUSER, spared or not
+  int unsigned dram_beat_gap_min;  // RVALID low between the two beats of a line
+  int unsigned dram_beat_gap_max;
   bit dram_hold_b;  // B responses held while set
 
   // DRAM STATISTICS
@@ -118,6 +125,7 @@ gyb_ref_model ref_model = new();
       port_bready_pct[p] = 100;
       port_wvalid_pct[p] = 100;
       port_ordered[p] = 1'b0;
+      port_sep_ar_w[p] = 1'b0;
       port_keep_log[p] = 1'b0;
     end
     dram_lat_min = 20;
@@ -134,6 +142,10 @@ gyb_ref_model ref_model = new();
     dram_late_wr_pm = 0;
     dram_allow_poison = 1'b0;
     dram_hold_b = 1'b0;
+    dram_beat_gap_min = 0;
+    dram_beat_gap_max = 0;
+    dram_wr_err_resp = 2'b10;
+    foreach (dram_wr_err_part_pm[p]) dram_wr_err_part_pm[p] = 0;
   endfunction
 
   function automatic int unsigned total_outstanding();

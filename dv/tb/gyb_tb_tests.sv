@@ -778,6 +778,7 @@ module gyb_tb_tests
   `include "gyb_tb_maint_tests.svh"
   `include "gyb_tb_err_tests.svh"
   `include "gyb_tb_cex_tests.svh"
+  `include "gyb_tb_order_tests.svh"
 
   task automatic run_test();
     bit found;
@@ -807,6 +808,7 @@ module gyb_tb_tests
         run_maint_test(test_name, found);
         if (!found) run_err_test(test_name, found);
         if (!found) run_cex_test(test_name, found);
+        if (!found) run_order_test(test_name, found);
         if (!found) tb_error({"unknown test ", test_name});
       end
     endcase

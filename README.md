@@ -68,6 +68,8 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | hit latency, four ports on one bank | at most 20 cycles | 14 cycles | `make test T=test_hit_latency` |
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
 | miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.464 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
+| miss bandwidth, DRAM reordering across IDs | one line per two cycles | 0.445 lines/cycle (missed) | `make test T=test_miss_bandwidth_reorder` |
+| miss bandwidth, every miss evicting a dirty line | one line per two cycles | 0.216 lines/cycle (missed) | `make test T=test_miss_bandwidth_dirty` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
 | error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 3 (about 600,000 words and 600 single-bit flips each); seed 4 fails (known issue) | `make test T=test_err_rate` |
 | scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
@@ -87,9 +89,36 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   as a hit. Every observed outcome in that set fits only if the write or the second read reached
   bank 1 before the first read's third line request, which the specification's ordering rule
   (requests reach each bank in acceptance order; only a read may pass a write whose data is
-  incomplete) does not allow. Not yet traced inside the port slice. The reference model also
-  does not cover a read passing an incomplete write, because every test that predicts writes
-  keeps each port ordered.
+  incomplete) does not allow. Not yet traced inside the port slice. test_err_rate_s4_order
+  replays port 0's bursts of that window (dv/tests/cases/err_rate_s4_order.trc) alone, beside
+  load on bank 1 and with R backpressure; it passes, so the replay does not reproduce the case.
+- A younger write of a port takes effect before an older read of the same port to the same
+  line, so the read returns the write's bytes. Found by the reference model once it checks a
+  read against its own port's writes in flight (before, such bytes were skipped). test_random_s2:
+  port 1 accepts a 13-beat INCR read at 0x00fffff1a0 (cycle 1627) and, two cycles later, a
+  six-beat write at 0x00fffff267; the read's byte 0x00fffff267 returns the write's 0x2a instead
+  of 0x99. test_random_unordered_s1 to _s4 show the same on their pool ports. Listed as known
+  failures; not traced inside the port slice.
+- A read accepted while a write of its own port still lacks data for the read's line is
+  sometimes ordered before that write and sometimes after it, depending on timing. The
+  architecture fixes the set of writes a read passes at its acceptance; the reference model
+  holds a predicted partition to that (the read passes every such write) and checks other
+  partitions against the specification's "may". test_random_unordered_s1: port 0 accepts a
+  two-beat write at 0x01000024f7 (cycle 1212, data for its two lines at 1278 and 1280) and a
+  two-beat read at 0x01000024f0 (cycle 1271); the model expects the read to miss on both lines
+  with the old data and the write to hit; the design answers the read's first line as a miss
+  and its second as a hit carrying the write's bytes, and the write as a miss.
+- test_wr_err_hold_bypass fails: the write-error holds of the architecture are not built. A read
+  waiting in an MSHR for a strobed bypass write whose DRAM B is SLVERR returns the line's old
+  DRAM data with OKAY, and so do later reads of the line; after CMD.RELEASE_WR_HOLDS, a timed-out
+  write's line is read from DRAM with OKAY instead of answering SLVERR from an exact lost-line
+  record. The specification still frees the entry of a failed write (Errors, What requests see)
+  and gives no register for exact records.
+- Miss bandwidth variants miss one line per two cycles: 0.445 lines per cycle with the DRAM
+  model reordering and interleaving across IDs (`make test T=test_miss_bandwidth_reorder`), and
+  0.216 when every miss evicts a dirty line (`make test T=test_miss_bandwidth_dirty`); the
+  second is what the architecture's own budget gives (15 writeback entries at about 64 cycles,
+  about 0.23 writebacks per cycle).
 - The port slice's unit bench drives some inputs both from its test process and its clocked
   process (the same two-driver race that was found and removed from the MSHR unit's bench),
   so its result can depend on Verilator's loop unrolling; its build also takes about five
