@@ -70,6 +70,8 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | hit latency, four ports on one bank | at most 20 cycles | 13 cycles | `make test T=test_hit_latency` |
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
 | miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.478 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
+| miss bandwidth, DRAM reordering across IDs | one line per two cycles | 0.445 lines/cycle (missed) | `make test T=test_miss_bandwidth_reorder` |
+| miss bandwidth, every miss evicting a dirty line | one line per two cycles | 0.216 lines/cycle (missed) | `make test T=test_miss_bandwidth_dirty` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
 | error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 4 (about 600,000 words and 600 single-bit flips each) | `make test T=test_err_rate` |
 | scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
@@ -103,6 +105,11 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   at a time, the top level decodes the fill ports from the fill offers and passes at most one
   fill per primary port to the bank arbiters. That placeholder is a combinational path from the
   fill offers into every arbiter.
+- Miss bandwidth variants miss one line per two cycles: 0.445 lines per cycle with the DRAM
+  model reordering and interleaving across IDs (`make test T=test_miss_bandwidth_reorder`), and
+  0.216 when every miss evicts a dirty line (`make test T=test_miss_bandwidth_dirty`); the
+  second is what the architecture's own budget gives (15 writeback entries at about 64 cycles,
+  about 0.23 writebacks per cycle).
 - The maintenance engine has one writeback in flight per bank.
 - The SymbiYosys proof that a sweep loses no dirty line (`make formal`, outside CI) is bounded:
   a two-set walk to depth 24 with one watched (set, way), the other ways arbitrary and the bank
