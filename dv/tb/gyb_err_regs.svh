@@ -16,6 +16,7 @@ localparam bit [APB_ADDR_W-1:0] ERR_INJ_CMD = 12'h43C;
 localparam bit [APB_ADDR_W-1:0] ERR_RETIRE_THRESH = 12'h440;
 localparam bit [APB_ADDR_W-1:0] ERR_LOST_CLEAR = 12'h444;
 localparam bit [APB_ADDR_W-1:0] ERR_LOST_STATUS = 12'h448;
+localparam bit [APB_ADDR_W-1:0] ERR_LOST_EXACT_STATUS = 12'h44C;
 localparam bit [APB_ADDR_W-1:0] ERR_LOST_REC = 12'h480;
 localparam bit [APB_ADDR_W-1:0] ERR_CORR_COUNT = 12'h500;
 

@@ -622,7 +622,14 @@ task automatic wh_case(bit dropped, int unsigned tag);
   od_wait_port(0, 50_000, "neighbour after release");
   od_expect_rsp(t, 2'b00, {what, ": read of another line of the same index after release"});
 
-  // A write of all 64 bytes ends it
+  // The exact record refuses a bypass write of the line too, until firmware clears it
+  t = stim.line(1'b1, xa, 11, 2);
+  push(0, t);
+  od_wait_port(0, 50_000, "full write over the exact record");
+  od_expect_rsp(t, 2'b10, {what, ": full write of the line under its exact record"});
+  regs.write_ok(ERR_LOST_EXACT_STATUS, 32'hFFFF, ok);
+
+  // A write of all 64 bytes then makes the line whole
   t = stim.line(1'b1, xa, 9, 2);
   push(0, t);
   od_wait_port(0, 50_000, "full write");
@@ -727,6 +734,7 @@ task automatic test_wr_err_isolation();
       if (run == 1 && cycle >= next_release) begin
         regs.command(gyb_reg_layer::RELEASE_WR_HOLDS, ok);
         regs.write_ok(ERR_LOST_CLEAR, 32'hF, ok);
+        regs.write_ok(ERR_LOST_EXACT_STATUS, 32'hFFFF, ok);
         next_release = cycle + 2000;
       end
     end
@@ -741,6 +749,7 @@ task automatic test_wr_err_isolation();
         clocks(500);
         regs.command(gyb_reg_layer::RELEASE_WR_HOLDS, ok);
         regs.write_ok(ERR_LOST_CLEAR, 32'hF, ok);
+        regs.write_ok(ERR_LOST_EXACT_STATUS, 32'hFFFF, ok);
         if (cycle > next_release + 400_000) begin
           tb_error("partition 3's requests were not answered");
           break;
