@@ -140,8 +140,10 @@ endtask
 // A second series uses a two-way partition holding B and E, E touched last. R2 of B passes W1
 // and makes E the victim; R3 of E, accepted after W1's data is complete, comes after W1 and
 // misses, however long W1 waits for its fill.
+// A third series has W1 and R2 cover the same two lines of two banks.
 localparam int unsigned PW_TRIALS = 24;
 localparam int unsigned PW_TRIALS2 = 12;
+localparam int unsigned PW_TRIALS3 = 24;
 localparam bit [ADDR_W-1:0] PW_NOISE_BASE = 40'h00_4000_0000;
 
 // Pool traffic of ports 1 to 3 on two banks, mostly misses
@@ -174,7 +176,7 @@ task automatic test_pass_incomplete_write();
   bit [ADDR_W-1:0] ba;
   bit [ADDR_W-1:0] ca;
   bit [ADDR_W-1:0] ea;
-  string outcome[2][PW_TRIALS + PW_TRIALS2];
+  string outcome[2][PW_TRIALS + PW_TRIALS2 + PW_TRIALS3];
   bit r3_after[2][PW_TRIALS2];
   int unsigned differ;
   int unsigned compared;
@@ -279,6 +281,37 @@ task automatic test_pass_incomplete_write();
       if (r3_after[run][g])
         od_expect_hit(r3, 1'b0, $sformatf("run %0d two-way %0d: E after W1", run, g));
     end
+
+    // Two-line series: W1 and R2 cover the same two lines, across a bank boundary, as in the
+    // unordered random test; R2 passes W1 on both lines, misses on both and returns the old data
+    /*verilator unroll_disable*/ for (int unsigned g = 0; g < PW_TRIALS3; g++) begin
+      bank  = g % NUM_BANKS;
+      xbank = (g + 2) % NUM_BANKS;
+      ba = line_addr(9400 + 4 * g, 8'h80 + g % 4, bank) + ADDR_W'(48);
+      xa = line_addr(9401 + 4 * g, 8'h80 + (g + 1) % 4, xbank);
+      if (run == 1) begin
+        pw_noise(xbank, (bank + 1) % NUM_BANKS);
+        clocks(200);
+        pw_noise(xbank, (bank + 1) % NUM_BANKS);
+      end
+      x  = stim.line(1'b0, xa, 2, 1);
+      w1 = stim.make(1'b1, ba, 2, 4, 2'b01, 3, 1);
+      r2 = stim.make(1'b0, ba, 2, 4, 2'b01, 4, 1);
+      w1.w_after = r2;
+      w1.w_gap = g % 12;
+      push(0, x);
+      push(0, w1);
+      push(0, r2);
+      pw_wait(w1, run == 1, xbank, (bank + 1) % NUM_BANKS);
+      od_wait_port(0, 100_000, "two-line trial");
+      outcome[run][PW_TRIALS+PW_TRIALS2+g] = {x.outcome(), w1.outcome(), r2.outcome()};
+      if (w1.line_data_at[0] >= 0 && w1.line_data_at[0] <= int'(r2.t_accept))
+        tb_error($sformatf("two-line trial %0d: W1's data was complete when R2 was accepted", g));
+      od_expect_hit(w1, 1'b1, $sformatf("run %0d two-line %0d: W1 behind R2", run, g));
+      if (r2.ruser.size() == 2 && (r2.ruser[0] || r2.ruser[1]))
+        tb_error($sformatf("run %0d two-line %0d: R2 shows %s, expected two misses", run, g,
+                           r2.outcome()));
+    end
     /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++) port_q[p].delete();
     wait_idle(200_000, "noise drain");
     dram_lat_min = 20;
@@ -286,9 +319,12 @@ task automatic test_pass_incomplete_write();
   end
   differ = 0;
   compared = 0;
-  /*verilator unroll_disable*/ for (int unsigned g = 0; g < PW_TRIALS + PW_TRIALS2; g++) begin
+  /*verilator unroll_disable*/ for (int unsigned g = 0; g < PW_TRIALS + PW_TRIALS2 + PW_TRIALS3; g++)
+  begin
     // A two-way trial is compared when R3 met W1's data on the same side in both runs
-    if (g >= PW_TRIALS && r3_after[0][g-PW_TRIALS] != r3_after[1][g-PW_TRIALS]) continue;
+    if (g >= PW_TRIALS && g < PW_TRIALS + PW_TRIALS2 &&
+        r3_after[0][g-PW_TRIALS] != r3_after[1][g-PW_TRIALS])
+      continue;
     compared++;
     tb_info($sformatf("trial %0d: idle %s loaded %s", g, outcome[0][g], outcome[1][g]));
     if (outcome[0][g] != outcome[1][g]) begin
@@ -297,7 +333,7 @@ task automatic test_pass_incomplete_write();
                "trial %0d: outcomes %s idle, %s loaded", g, outcome[0][g], outcome[1][g]));
     end
   end
-  if (compared < PW_TRIALS + PW_TRIALS2 / 2)
+  if (compared < PW_TRIALS + PW_TRIALS2 / 2 + PW_TRIALS3)
     tb_error($sformatf("only %0d trials compared between the runs", compared));
   measure("pass_incomplete_write_differences", real'(differ), 0.0, 1'b1);
   require_checks(PW_TRIALS * 2 * 4 * 64);
@@ -794,7 +830,8 @@ endtask
 // are replayed one at a time, so the model knows the set; then the window is replayed back to
 // back with the port ordered and four bursts in flight, as in that run, and the later read of
 // line 0200120440 shows whether the set saw the requests in acceptance order. Run alone, with
-// ports 1 to 3 loading bank 1, and with R backpressure on port 0.
+// ports 1 to 3 loading bank 1, with R backpressure on port 0, with a slow DRAM and with a slow
+// reader, the last two keeping the port's reorder slots taken longer.
 task automatic s4_load(string path, ref gyb_axi_txn hist[$], ref gyb_axi_txn win[$],
                        ref gyb_axi_txn fin[$]);
   int fd;
@@ -841,7 +878,7 @@ task automatic test_err_rate_s4_order();
   bit [ADDR_W-1:0] a;
   s4_load({cases_dir, "/err_rate_s4_order.trc"}, hist, win, fin);
   if (fin.size() != 1) return;
-  /*verilator unroll_disable*/ for (int run = 0; run < 3; run++) begin
+  /*verilator unroll_disable*/ for (int run = 0; run < 5; run++) begin
     err_begin(1'b1, ok);
     if (!ok) return;
     port_ordered[0] = 1'b1;
@@ -863,6 +900,13 @@ task automatic test_err_rate_s4_order();
       clocks(300);
     end
     if (run == 2) port_rready_pct[0] = 70;
+    // Reads that hold their reorder slots long: slow DRAM, or a slow reader
+    if (run == 3) begin
+      port_rready_pct[0] = 100;
+      dram_lat_min = 250;
+      dram_lat_max = 300;
+    end
+    if (run == 4) port_rready_pct[0] = 20;
     port_max_out[0] = 4;
     foreach (win[k]) push(0, win[k].clone());
     od_wait_port(0, 100_000, "window");
@@ -873,6 +917,8 @@ task automatic test_err_rate_s4_order();
                       last.ruser.size() > 0 ? (last.ruser[0] ? "a hit" : "a miss") : "nothing"));
     /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++) port_q[p].delete();
     wait_idle(200_000, "drain");
+    dram_lat_min = 20;
+    dram_lat_max = 40;
   end
   if (ref_model.outcomes_checked == 0) tb_error("no outcome was checked");
   require_checks(10_000);

@@ -97,7 +97,14 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   read against its own port's writes in flight (before, such bytes were skipped). test_random_s2:
   port 1 accepts a 13-beat INCR read at 0x00fffff1a0 (cycle 1627) and, two cycles later, a
   six-beat write at 0x00fffff267; the read's byte 0x00fffff267 returns the write's 0x2a instead
-  of 0x99. test_random_unordered_s1 to _s4 show the same on their pool ports. Listed as known
+  of 0x99. test_smoke, test_reset_midtraffic_s3, test_repartition_policy_s4 and
+  test_random_unordered_s1 to _s4 fail the same way; in test_reset_midtraffic_s3 the write is
+  accepted 63 cycles after the four-line read whose last line it overtakes, which points at the
+  read's line requests waiting (for reorder buffer slots, perhaps) while the write goes on.
+  test_read_then_write_order_s1 reproduces it directly: with port 0's 16 reorder slots taken by
+  four 256-byte read misses (DRAM round trip 300 cycles), port 0 accepts a 91-beat read of 2-byte
+  beats at 0x0500005036 (cycle 1615) and a 16-beat WRAP write at 0x0500005040 (cycle 1617); the
+  write is answered at cycle 1645 and the read returns the write's bytes. Listed as known
   failures; not traced inside the port slice.
 - A read accepted while a write of its own port still lacks data for the read's line is
   sometimes ordered before that write and sometimes after it, depending on timing. The
