@@ -28,8 +28,10 @@ rtl/gyb_maint_plan.sv
 rtl/gyb_maint_walk.sv
 rtl/gyb_mshr.sv
 rtl/gyb_mshr_alloc.sv
+rtl/gyb_mshr_beats.sv
 rtl/gyb_mshr_fill.sv
 rtl/gyb_mshr_prio.sv
+rtl/gyb_mshr_query.sv
 rtl/gyb_mshr_rdq.sv
 rtl/gyb_mshr_rr.sv
 rtl/gyb_part_table.sv

@@ -129,6 +129,7 @@ module gyb_l2_top
   logic            [     NUM_BANKS-1:0]                fill_valid;
   fill_op_t        [     NUM_BANKS-1:0]                fill;
   logic            [     NUM_BANKS-1:0]                fill_ready;
+  logic            [     NUM_PORTS-1:0]                fill_ports;
   logic            [     NUM_BANKS-1:0]                maint_iop_valid;
   iop_t            [     NUM_BANKS-1:0]                maint_iop;
   logic            [     NUM_BANKS-1:0]                maint_iop_ready;
@@ -422,6 +423,7 @@ module gyb_l2_top
       .i_mshr_free_idx  (mshr_free_idx),
       .o_fill_valid     (fill_valid),
       .o_fill           (fill),
+      .o_fill_ports     (fill_ports),
       .i_fill_ready     (fill_ready),
       .o_fwdq_valid     (fwdq_valid),
       .o_fwdq           (fwdq),
@@ -429,6 +431,7 @@ module gyb_l2_top
       .i_fwd_valid      (fwd_valid),
       .i_fwd            (fwd),
       .i_wb_done        (wb_done),
+      .i_lost           (lost),
       .o_rd_valid       (dram_rd_valid),
       .o_rd             (dram_rd),
       .i_rd_ready       (dram_rd_ready),

@@ -1,7 +1,9 @@
-// Miss status holding registers with line CAM, forwarding queries, downstream reads and fills.
+// Miss status holding registers: line CAM, allocation, entry states, reads and fills.
 module gyb_mshr
   import gyb_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = NUM_MSHR  // fewer entries for formal proofs only
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  cfg_t                               i_cfg,
@@ -17,6 +19,7 @@ module gyb_mshr
     input  mshr_idx_t     [     NUM_BANKS-1:0] i_mshr_free_idx,
     output logic          [     NUM_BANKS-1:0] o_fill_valid,
     output fill_op_t      [     NUM_BANKS-1:0] o_fill,
+    output logic          [     NUM_PORTS-1:0] o_fill_ports,
     input  logic          [     NUM_BANKS-1:0] i_fill_ready,
     output logic          [WB_QUERY_PORTS-1:0] o_fwdq_valid,
     output fwd_query_t    [WB_QUERY_PORTS-1:0] o_fwdq,
@@ -24,6 +27,7 @@ module gyb_mshr
     input  logic                               i_fwd_valid,
     input  fwd_line_t                          i_fwd,
     input  logic                               i_wb_done,
+    input  lost_tab_t     [     NUM_BANKS-1:0] i_lost,
     output logic          [     NUM_PARTS-1:0] o_rd_valid,
     output dram_rd_t      [     NUM_PARTS-1:0] o_rd,
     input  logic          [     NUM_PARTS-1:0] i_rd_ready,
@@ -40,10 +44,11 @@ module gyb_mshr
   localparam int unsigned FWD_SLOTS = 4;  // forwarded lines waiting for their fill op
   localparam int unsigned SLOT_W = $clog2(FWD_SLOTS);
   localparam int unsigned NUM_GENS = 1 << GEN_W;
-  localparam int unsigned RANK_W = $clog2(NUM_BANKS) + 1;
+  localparam int unsigned STAGE_B2 = 3;  // fill grant to the fill's B2, the MSHR's release
+  localparam int unsigned STAGE_B3 = 4;  // the bank's free pulse
+  localparam int unsigned STAGE_B4 = 5;  // last cycle before the fill's wake leaves at B5
 
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [RANK_W-1:0] rank_t;
 
   typedef enum logic [3:0] {
     ST_IDLE       = 4'd0,
@@ -53,70 +58,104 @@ module gyb_mshr
     ST_FWD_LINE   = 4'd4,  // forwarded line expected
     ST_AR_QUEUE   = 4'd5,  // read waits in or for its partition's slot
     ST_READ       = 4'd6,  // AR accepted, beats expected
-    ST_READY      = 4'd7,  // fill op to issue
-    ST_FILL       = 4'd8   // fill op issued, waits for the bank's free
+    ST_READY      = 4'd7,  // fill op to issue from the buffer
+    ST_FILL       = 4'd8   // fill op offered or in the bank until its B3
   } entry_state_e;
 
-  // Only the reservations, the read timeout and the orphan release are used here
-  logic unused_cfg;
-  assign unused_cfg = ^{i_cfg, i_cmd.release_wr_holds};
+  // Only the reservations, the read timeout and the orphan release are used here. The bank's
+  // free pulse is only checked: entries are released by counting from their fill's grant.
+  logic unused_in;
+  assign unused_in = ^{i_cfg, i_cmd.release_wr_holds, i_mshr_free_valid, i_mshr_free_idx};
 
   // ENTRY STATE
-  entry_state_e [NUM_MSHR-1:0]                state_r;
-  entry_state_e [NUM_MSHR-1:0]                state_nxt;
-  gen_t         [NUM_MSHR-1:0]                gen_r;
-  gen_t         [NUM_MSHR-1:0]                gen_nxt;
-  logic         [NUM_MSHR-1:0]                err_r;
-  logic         [NUM_MSHR-1:0]                err_nxt;
-  logic         [NUM_MSHR-1:0]                poison_r;
-  logic         [NUM_MSHR-1:0]                poison_nxt;
-  logic         [NUM_MSHR-1:0]                from_fwd_r;
-  logic         [NUM_MSHR-1:0]                from_fwd_nxt;
-  logic         [NUM_MSHR-1:0]                expired_r;
-  logic         [NUM_MSHR-1:0]                expired_nxt;
-  logic         [NUM_MSHR-1:0]                armed_r;
-  logic         [NUM_MSHR-1:0]                armed_nxt;
-  logic         [NUM_MSHR-1:0][          1:0] beats_r;
-  logic         [NUM_MSHR-1:0][          1:0] beats_nxt;
-  slot_t        [NUM_MSHR-1:0]                slot_r;
-  slot_t        [NUM_MSHR-1:0]                slot_nxt;
-  logic         [NUM_MSHR-1:0][ NUM_GENS-1:0] orphan_r;
-  logic         [NUM_MSHR-1:0][ NUM_GENS-1:0] orphan_nxt;
-  logic         [NUM_MSHR-1:0][TIMEOUT_W-1:0] deadline_r;
+  entry_state_e [ NUM_MSHR-1:0]               state_r;
+  entry_state_e [ NUM_MSHR-1:0]               state_nxt;
+  gen_t         [ NUM_MSHR-1:0]               gen_r;
+  gen_t         [ NUM_MSHR-1:0]               gen_nxt;
+  logic         [ NUM_MSHR-1:0]               err_r;
+  logic         [ NUM_MSHR-1:0]               err_nxt;
+  logic         [ NUM_MSHR-1:0]               poison_r;
+  logic         [ NUM_MSHR-1:0]               poison_nxt;
+  logic         [ NUM_MSHR-1:0]               first_r;
+  logic         [ NUM_MSHR-1:0]               first_nxt;
+  logic         [ NUM_MSHR-1:0]               from_fwd_r;
+  logic         [ NUM_MSHR-1:0]               from_fwd_nxt;
+  slot_t        [ NUM_MSHR-1:0]               slot_r;
+  slot_t        [ NUM_MSHR-1:0]               slot_nxt;
+  logic         [ NUM_MSHR-1:0][NUM_GENS-1:0] orphan;
 
   // Request fields, written at allocation only
-  line_addr_t                                 addr_r       [NUM_MSHR];
-  set_t                                       set_r        [NUM_MSHR];
-  way_t                                       way_r        [NUM_MSHR];
-  part_t                                      part_r       [NUM_MSHR];
-  logic                                       install_r    [NUM_MSHR];
-  logic                                       prim_write_r [NUM_MSHR];
-  port_t                                      prim_port_r  [NUM_MSHR];
-  req_tag_t                                   prim_rtag_r  [NUM_MSHR];
-  strb_t                                      prim_strb_r  [NUM_MSHR];
+  line_addr_t   [ NUM_MSHR-1:0]               addr_r;
+  set_t         [ NUM_MSHR-1:0]               set_r;
+  way_t         [ NUM_MSHR-1:0]               way_r;
+  part_t        [ NUM_MSHR-1:0]               part_r;
+  logic         [ NUM_MSHR-1:0]               install_r;
+  logic         [ NUM_MSHR-1:0]               prim_write_r;
+  port_t        [ NUM_MSHR-1:0]               prim_port_r;
+  req_tag_t     [ NUM_MSHR-1:0]               prim_rtag_r;
+  strb_t        [ NUM_MSHR-1:0]               prim_strb_r;
 
-  logic         [NUM_MSHR-1:0]                busy;
-  logic         [NUM_MSHR-1:0]                unusable;
-  logic         [NUM_MSHR-1:0]                usable_free;
-  logic         [NUM_MSHR-1:0]                freeing;
-  bank_t        [NUM_MSHR-1:0]                entry_bank;
-  part_t        [NUM_MSHR-1:0]                entry_part;
-  gen_t         [NUM_MSHR-1:0]                next_gen;
+  logic         [ NUM_MSHR-1:0]               busy;
+  logic         [ NUM_MSHR-1:0]               unusable;
+  logic         [ NUM_MSHR-1:0]               usable_free;
+  bank_t        [ NUM_MSHR-1:0]               entry_bank;
+  gen_t         [ NUM_MSHR-1:0]               next_gen;
   logic                                       all_unusable;
 
-  // An entry whose free pulse arrives now leaves the CAM at once and is granted from the next
-  // cycle, so the grant does not wait for the free pulse.
-  always_comb begin
-    freeing = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_mshr_free_valid[b]) freeing[i_mshr_free_idx[b]] = 1'b1;
+  // RELEASE AT THE FILL'S B2
+  // The bank never stalls after its B0, so the fill granted now is in B2 three cycles later
+  // and in B3, where the bank frees the MSHR, four cycles later. The op just ahead of the fill
+  // asks for allocation in the fill's B2 and may park on the entry, so the entry stays in the
+  // CAM in that cycle, but it may already be granted again there: the grant replaces its line
+  // at the end of the cycle, and from B3 on no op of that bank can ask for the old line. The
+  // generation tells the two uses apart.
+  logic         [NUM_BANKS-1:0][  STAGE_B4:1] fg_valid_r;
+  mshr_idx_t    [NUM_BANKS-1:0][  STAGE_B4:1] fg_idx_r;
+  logic         [ NUM_MSHR-1:0]               freeing;
+  logic         [ NUM_MSHR-1:0]               wake_pending;
+  logic         [NUM_BANKS-1:0]               release_valid;
+  part_t        [NUM_BANKS-1:0]               release_part;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fg_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        fg_valid_r[b] <= {fg_valid_r[b][STAGE_B4-1:1], o_fill_valid[b] && i_fill_ready[b]};
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fg_idx_r[b] <= {fg_idx_r[b][STAGE_B4-1:1], o_fill[b].mref.idx};
+    end
+  end
+
+  always_comb begin
+    freeing      = '0;
+    wake_pending = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (fg_valid_r[b][STAGE_B2]) freeing[fg_idx_r[b][STAGE_B2]] = 1'b1;
+      for (int s = STAGE_B2; s <= STAGE_B4; s++) begin
+        if (fg_valid_r[b][s]) wake_pending[fg_idx_r[b][s]] = 1'b1;
+      end
+      // The reservation count lets go a cycle ahead, so the entry counts as free at B2
+      release_valid[b] = fg_valid_r[b][STAGE_B2-1];
+      release_part[b]  = part_r[fg_idx_r[b][STAGE_B2-1]];
+    end
+  end
+
+  // Until the fill's wake has left B5, an entry is granted only under a generation other than
+  // the one the wake carries. The next generation equals the old one only when the other seven
+  // are orphaned.
+  always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      busy[i]        = state_r[i] != ST_IDLE;
-      unusable[i]    = &orphan_r[i];
-      usable_free[i] = !busy[i] && !unusable[i];
-      entry_bank[i]  = line_bank(addr_r[i]);
-      entry_part[i]  = part_r[i];
+      busy[i] = (i < ENTRIES) && state_r[i] != ST_IDLE;
+      unusable[i] = (i >= ENTRIES) || &orphan[i];
+      usable_free[i] = (!busy[i] || freeing[i]) && !unusable[i]
+                       && !(wake_pending[i] && next_gen[i] == gen_r[i]);
+      entry_bank[i] = line_bank(addr_r[i]);
     end
     all_unusable = &unusable;
   end
@@ -131,7 +170,7 @@ module gyb_mshr
       for (int s = 1; s <= NUM_GENS; s++) begin
         gen_t g;
         g = gen_r[i] + gen_t'(s);
-        if (!found && !orphan_r[i][g]) begin
+        if (!found && !orphan[i][g]) begin
           found       = 1'b1;
           next_gen[i] = g;
         end
@@ -141,7 +180,7 @@ module gyb_mshr
 
   // LINE CAM
   // Each entry compares only against the request of its own bank, because the bank is part of
-  // the line address. An entry being freed has left the CAM.
+  // the line address. An entry being released is still in the CAM.
   logic      [ NUM_MSHR-1:0] cam_match;
   logic      [ NUM_MSHR-1:0] victim_match;
   logic      [NUM_BANKS-1:0] cam_hit;
@@ -151,9 +190,9 @@ module gyb_mshr
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      cam_match[i] = busy[i] && !freeing[i] && i_alloc_valid[entry_bank[i]]
+      cam_match[i] = busy[i] && i_alloc_valid[entry_bank[i]]
                      && addr_r[i] == i_alloc[entry_bank[i]].addr;
-      victim_match[i] = busy[i] && !freeing[i] && install_r[i] && i_alloc_valid[entry_bank[i]]
+      victim_match[i] = busy[i] && install_r[i] && i_alloc_valid[entry_bank[i]]
                         && set_r[i] == i_alloc[entry_bank[i]].set
                         && way_r[i] == i_alloc[entry_bank[i]].way;
     end
@@ -238,7 +277,6 @@ module gyb_mshr
   wb_idx_t   [NUM_BANKS-1:0]             grant_wb;
   logic      [NUM_BANKS-1:0]             alloc_we;
   logic      [NUM_BANKS-1:0]             wb_we;
-  part_t     [NUM_BANKS-1:0]             free_part;
   part_t     [NUM_BANKS-1:0]             req_part;
   logic      [NUM_PARTS-1:0][MSHR_W-1:0] mshr_rsv;
   logic      [NUM_PARTS-1:0][  WB_W-1:0] wb_rsv;
@@ -248,10 +286,7 @@ module gyb_mshr
       mshr_rsv[p] = i_cfg.table_active[p].mshr_rsv;
       wb_rsv[p]   = i_cfg.table_active[p].wb_rsv;
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      free_part[b] = part_r[i_mshr_free_idx[b]];
-      req_part[b]  = i_alloc[b].part;
-    end
+    for (int b = 0; b < NUM_BANKS; b++) req_part[b] = i_alloc[b].part;
   end
 
   gyb_mshr_alloc u_alloc (
@@ -265,10 +300,10 @@ module gyb_mshr
       .i_maint            (maint),
       .i_part             (req_part),
       .i_mshr_free        (usable_free),
-      .i_mshr_release     (i_mshr_free_valid),
-      .i_mshr_release_part(free_part),
-      .i_mshr_busy        (busy),
-      .i_mshr_part        (entry_part),
+      .i_mshr_release     (release_valid),
+      .i_mshr_release_part(release_part),
+      .i_mshr_busy        (busy & ~freeing),
+      .i_mshr_part        (part_r),
       .i_wb_free          (i_wb_free),
       .o_grant            (grant),
       .o_mshr_idx         (grant_mshr),
@@ -358,123 +393,102 @@ module gyb_mshr
     end
   end
 
+  // Fill op of an entry with its error and poison still to be applied
+  function automatic fill_op_t entry_op(mshr_idx_t idx);
+    fill_op_t f;
+    f            = '0;
+    f.mref.idx   = idx;
+    f.mref.gen   = gen_r[idx];
+    f.addr       = addr_r[idx];
+    f.set        = set_r[idx];
+    f.way        = way_r[idx];
+    f.owner      = part_r[idx];
+    f.install    = install_r[idx];
+    f.resp       = RESP_OKAY;
+    f.prim_valid = 1'b1;
+    f.prim_write = prim_write_r[idx];
+    f.prim_port  = prim_port_r[idx];
+    f.prim_rtag  = prim_rtag_r[idx];
+    f.prim_strb  = prim_strb_r[idx];
+    return f;
+  endfunction
+
   // FORWARDING QUERIES
-  // A fresh grant takes its bank's query register; otherwise the register carries a waiting
-  // entry of that bank. A query is sent only while a forwarded-line slot is left for it.
-  logic       [NUM_BANKS-1:0] query_valid_r;
-  mshr_idx_t  [NUM_BANKS-1:0] query_idx_r;
-  line_addr_t [NUM_BANKS-1:0] query_addr_r;
+  logic       [ NUM_MSHR-1:0] in_query_wait;
+  logic       [ NUM_MSHR-1:0] in_query;
+  logic       [ NUM_MSHR-1:0] in_line_wait;
+  logic       [NUM_BANKS-1:0] q_held;
+  logic       [NUM_BANKS-1:0] q_issued;
+  mshr_idx_t  [NUM_BANKS-1:0] q_idx;
+  logic       [NUM_BANKS-1:0] q_lost;
+  slot_t      [NUM_BANKS-1:0] q_slot;
   logic       [NUM_BANKS-1:0] requery_valid;
   mshr_idx_t  [NUM_BANKS-1:0] requery_idx;
-  logic       [NUM_BANKS-1:0] query_issue;
-  slot_t      [NUM_BANKS-1:0] query_slot;
-  logic       [FWD_SLOTS-1:0] slot_busy_r;
-  logic       [FWD_SLOTS-1:0] slot_busy_nxt;
-  rank_t                      slot_free_count;
-  slot_t      [FWD_SLOTS-1:0] slot_cand;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_requery
-    logic [NUM_MSHR-1:0] waiting;
-
-    always_comb begin
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        waiting[i] = state_r[i] == ST_QUERY_WAIT && entry_bank[i] == bank_t'(b);
-      end
-    end
-
-    gyb_mshr_prio #(
-        .WIDTH     (NUM_MSHR),
-        .HIGH_FIRST(1'b0)
-    ) u_requery (
-        .i_vec  (waiting),
-        .o_valid(requery_valid[b]),
-        .o_idx  (requery_idx[b])
-    );
-  end
+  logic                       line_valid;
+  mshr_idx_t                  line_idx;
+  slot_t                      line_slot;
+  logic                       slot_release;
+  slot_t                      slot_release_idx;
+  line_addr_t [NUM_BANKS-1:0] grant_addr;
 
   always_comb begin
-    rank_t seen;
-    slot_free_count = '0;
-    slot_cand       = '0;
-    for (int s = 0; s < FWD_SLOTS; s++) begin
-      if (!slot_busy_r[s]) begin
-        slot_cand[slot_free_count[SLOT_W-1:0]] = slot_t'(s);
-        slot_free_count = slot_free_count + rank_t'(1);
-      end
-    end
-    seen = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      query_issue[b] = query_valid_r[b] && seen < slot_free_count;
-      query_slot[b]  = slot_cand[seen[SLOT_W-1:0]];
-      if (query_valid_r[b]) seen = seen + rank_t'(1);
+    for (int b = 0; b < NUM_BANKS; b++) grant_addr[b] = i_alloc[b].addr;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      in_query_wait[i] = state_r[i] == ST_QUERY_WAIT;
+      in_query[i]      = state_r[i] == ST_QUERY;
+      in_line_wait[i]  = state_r[i] == ST_FWD_LINE;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      query_valid_r <= '0;
-    end else begin
-      query_valid_r <= alloc_we | requery_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (alloc_we[b]) begin
-        query_idx_r[b]  <= grant_mshr[b];
-        query_addr_r[b] <= i_alloc[b].addr;
-      end else begin
-        query_idx_r[b]  <= requery_idx[b];
-        query_addr_r[b] <= addr_r[requery_idx[b]];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_fwdq_valid[b] = query_issue[b];
-      o_fwdq[b].idx   = query_idx_r[b];
-      o_fwdq[b].addr  = query_addr_r[b];
-    end
-  end
-
-  // FORWARDED LINE
-  // The line may arrive in the cycle of its DATA answer, so the slot then comes from the query.
-  mshr_idx_t fwd_idx;
-  logic      fwd_waiting;
-  logic      fwd_same;
-  slot_t     fwd_same_slot;
-  logic      fwd_accept;
-  slot_t     fwd_slot;
-
-  always_comb begin
-    fwd_idx       = i_fwd.idx;
-    fwd_waiting   = state_r[fwd_idx] == ST_FWD_LINE;
-    fwd_same      = 1'b0;
-    fwd_same_slot = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (query_issue[b] && i_fwd_ans[b] == FWD_DATA && query_idx_r[b] == fwd_idx) begin
-        fwd_same      = 1'b1;
-        fwd_same_slot = query_slot[b];
-      end
-    end
-    fwd_accept = i_fwd_valid && (fwd_waiting || fwd_same);
-    fwd_slot   = fwd_waiting ? slot_r[fwd_idx] : fwd_same_slot;
-  end
+  gyb_mshr_query #(
+      .FWD_SLOTS(FWD_SLOTS)
+  ) u_query (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_grant           (alloc_we),
+      .i_grant_idx       (grant_mshr),
+      .i_grant_addr      (grant_addr),
+      .i_query_wait      (in_query_wait),
+      .i_query           (in_query),
+      .i_line_wait       (in_line_wait),
+      .i_bank            (entry_bank),
+      .i_addr            (addr_r),
+      .i_slot            (slot_r),
+      .i_lost            (i_lost),
+      .o_fwdq_valid      (o_fwdq_valid),
+      .o_fwdq            (o_fwdq),
+      .i_fwd_ans         (i_fwd_ans),
+      .i_fwd_valid       (i_fwd_valid),
+      .i_fwd_idx         (i_fwd.idx),
+      .o_held            (q_held),
+      .o_issued          (q_issued),
+      .o_idx             (q_idx),
+      .o_lost            (q_lost),
+      .o_slot            (q_slot),
+      .o_requery_valid   (requery_valid),
+      .o_requery_idx     (requery_idx),
+      .o_line_valid      (line_valid),
+      .o_line_idx        (line_idx),
+      .o_line_slot       (line_slot),
+      .i_slot_release    (slot_release),
+      .i_slot_release_idx(slot_release_idx)
+  );
 
   // DOWNSTREAM READS
-  // A read is offered to the regulator in the cycle of its forwarding answer. Each partition
-  // has its own slot, so a partition held by its limit never blocks another's reads.
+  // A read is offered to the regulator in the cycle of its forwarding answer, unless its line
+  // is lost. Each partition has its own slot, so a partition held by its limit never blocks
+  // another's reads.
   logic      [NUM_BANKS-1:0] rdq_push;
   logic      [ NUM_MSHR-1:0] rd_wait;
   dram_rd_t  [ NUM_MSHR-1:0] entry_rd;
   logic                      rd_pop;
   mshr_idx_t                 rdq_idx;
-  logic      [TIMEOUT_W-1:0] now_r;
+  logic      [NUM_PARTS-1:0] rd_drop;
+  mshr_idx_t [NUM_PARTS-1:0] rd_drop_idx;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rdq_push[b] = query_issue[b] && i_fwd_ans[b] == FWD_NONE;
+      rdq_push[b] = q_issued[b] && i_fwd_ans[b] == FWD_NONE && !q_lost[b];
     end
     for (int i = 0; i < NUM_MSHR; i++) begin
       rd_wait[i]       = state_r[i] == ST_AR_QUEUE;
@@ -488,155 +502,100 @@ module gyb_mshr
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_fresh_valid(rdq_push),
-      .i_fresh_idx  (query_idx_r),
+      .i_fresh_idx  (q_idx),
       .i_wait       (rd_wait),
       .i_entry_rd   (entry_rd),
       .o_rd_valid   (o_rd_valid),
       .o_rd         (o_rd),
       .i_rd_ready   (i_rd_ready),
+      .i_lost       (i_lost),
       .o_issue_valid(rd_pop),
-      .o_issue_idx  (rdq_idx)
+      .o_issue_idx  (rdq_idx),
+      .o_drop_valid (rd_drop),
+      .o_drop_idx   (rd_drop_idx)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-    end else begin
-      now_r <= now_r + TIMEOUT_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_pop) begin
-      deadline_r[rdq_idx] <= now_r + i_cfg.rd_timeout;
-    end
-  end
 
   // READ BEATS
-  // The half of a beat is given by RLAST, the only beat order within a line that the master
-  // can see.
-  mshr_idx_t       beat_idx;
-  gen_t            beat_gen;
-  logic            beat_live;
-  logic      [1:0] beat_bit;
-  logic            beat_done;
-  logic            beat_err;
-  logic            beat_orphan_end;
+  logic      [ NUM_MSHR-1:0] in_read;
+  mshr_idx_t                 look_idx;
+  logic      [NUM_BANKS-1:0] bank_open;
+  logic      [NUM_PORTS-1:0] port_open;
+  logic      [NUM_BANKS-1:0] direct_load;
+  logic                      direct_valid;
+  mshr_idx_t                 direct_idx;
+  fill_op_t                  direct_op;
+  logic                      beat_first;
+  logic                      beat_last;
+  mshr_idx_t                 beat_idx;
+  logic                      beat_err;
+  logic                      beat_poison;
+  logic                      ram_we_lo;
+  logic                      ram_we_hi;
+  logic      [ M_DATA_W-1:0] ram_data;
+  logic                      timeout_valid;
+  mshr_idx_t                 timeout_idx;
+  fill_op_t                  look_meta;
 
   always_comb begin
-    beat_idx        = i_rbeat.id[MSHR_W-1:0];
-    beat_gen        = i_rbeat.id[MSHR_W+:GEN_W];
-    beat_live       = i_rbeat_valid && state_r[beat_idx] == ST_READ && gen_r[beat_idx] == beat_gen;
-    beat_bit        = i_rbeat.last ? 2'b10 : 2'b01;
-    beat_done       = beat_live && ((beats_r[beat_idx] | beat_bit) == 2'b11);
-    beat_err        = i_rbeat.resp == RESP_SLVERR || i_rbeat.resp == RESP_DECERR;
-    beat_orphan_end = i_rbeat_valid && !beat_live && orphan_r[beat_idx][beat_gen] && i_rbeat.last;
+    for (int i = 0; i < NUM_MSHR; i++) in_read[i] = state_r[i] == ST_READ;
+    look_meta = entry_op(look_idx);
   end
 
-  // TIMEOUT
-  // Expiry is latched and served one entry per cycle, so every timeout is counted once. A line
-  // that completes in the serving cycle is not timed out.
-  logic      [NUM_MSHR-1:0] timeout_vec;
-  logic                     timeout_found;
-  logic                     timeout_valid;
-  mshr_idx_t                timeout_idx;
-  logic                     beat_record;
-
-  always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      timeout_vec[i] = expired_r[i] && state_r[i] == ST_READ
-                       && !(beat_done && beat_idx == mshr_idx_t'(i));
-    end
-  end
-
-  gyb_mshr_prio #(
-      .WIDTH     (NUM_MSHR),
-      .HIGH_FIRST(1'b0)
-  ) u_timeout (
-      .i_vec  (timeout_vec),
-      .o_valid(timeout_found),
-      .o_idx  (timeout_idx)
+  gyb_mshr_beats #(
+      .ENTRIES(ENTRIES)
+  ) u_beats (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rd_timeout     (i_cfg.rd_timeout),
+      .i_release_orphans(i_cmd.release_rd_orphans),
+      .i_issue_valid    (rd_pop),
+      .i_issue_idx      (rdq_idx),
+      .i_read           (in_read),
+      .i_gen            (gen_r),
+      .i_first          (first_r),
+      .i_err            (err_r),
+      .i_poison         (poison_r),
+      .i_addr           (addr_r),
+      .i_part           (part_r),
+      .i_rbeat_valid    (i_rbeat_valid),
+      .i_rbeat          (i_rbeat),
+      .o_look_idx       (look_idx),
+      .i_look_meta      (look_meta),
+      .i_bank_open      (bank_open),
+      .i_port_open      (port_open),
+      .o_direct_load    (direct_load),
+      .o_direct_valid   (direct_valid),
+      .o_direct_idx     (direct_idx),
+      .o_direct_op      (direct_op),
+      .o_first_valid    (beat_first),
+      .o_last_valid     (beat_last),
+      .o_beat_idx       (beat_idx),
+      .o_beat_err       (beat_err),
+      .o_beat_poison    (beat_poison),
+      .o_ram_we_lo      (ram_we_lo),
+      .o_ram_we_hi      (ram_we_hi),
+      .o_ram_data       (ram_data),
+      .o_timeout_valid  (timeout_valid),
+      .o_timeout_idx    (timeout_idx),
+      .o_orphan         (orphan),
+      .o_rd_timeout_evt (o_rd_timeout_evt),
+      .o_rd_error_evt   (o_rd_error_evt),
+      .o_err            (o_err)
   );
 
-  // A line completing with an error or poison makes the error record of this cycle, so an
-  // expired read waits for a cycle without one. Two records never share a cycle.
-  assign beat_record = beat_done
-                       && (err_r[beat_idx] || beat_err || poison_r[beat_idx] || i_rbeat.poison);
-  assign timeout_valid = timeout_found && !beat_record;
-
-  // FILL ISSUE
+  // FILL OFFERS
   logic                     fill_pick_valid;
   mshr_idx_t                fill_pick_idx;
   mshr_idx_t                meta_idx;
   fill_op_t                 meta;
-  logic                     slot_release;
-  slot_t                    slot_release_idx;
   logic      [NUM_MSHR-1:0] ready_vec;
 
   always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      ready_vec[i] = state_r[i] == ST_READY;
-    end
-  end
-
-  function automatic fill_op_t make_meta(mshr_idx_t idx, gen_t gen, line_addr_t addr, set_t set,
-                                         way_t way, part_t owner, logic install, logic err,
-                                         logic poison, logic prim_write, port_t prim_port,
-                                         req_tag_t prim_rtag, strb_t prim_strb);
-    fill_op_t f;
-    f            = '0;
-    f.mref.idx   = idx;
-    f.mref.gen   = gen;
-    f.addr       = addr;
-    f.set        = set;
-    f.way        = way;
-    f.owner      = owner;
-    f.install    = install && !err;
-    f.poison     = poison;
-    f.resp       = err ? RESP_SLVERR : RESP_OKAY;
-    f.prim_valid = 1'b1;
-    f.prim_write = prim_write;
-    f.prim_port  = prim_port;
-    f.prim_rtag  = prim_rtag;
-    f.prim_strb  = prim_strb;
-    return f;
-  endfunction
-
-  // The completing beat's own error and poison count at once
-  fill_op_t beat_meta;
-  logic     beat_fill;
-
-  always_comb begin
-    meta = make_meta(
-      meta_idx,
-      gen_r[meta_idx],
-      addr_r[meta_idx],
-      set_r[meta_idx],
-      way_r[meta_idx],
-      part_r[meta_idx],
-      install_r[meta_idx],
-      err_r[meta_idx],
-      poison_r[meta_idx],
-      prim_write_r[meta_idx],
-      prim_port_r[meta_idx],
-      prim_rtag_r[meta_idx],
-      prim_strb_r[meta_idx]
-    );
-    beat_meta = make_meta(
-      beat_idx,
-      gen_r[beat_idx],
-      addr_r[beat_idx],
-      set_r[beat_idx],
-      way_r[beat_idx],
-      part_r[beat_idx],
-      install_r[beat_idx],
-      err_r[beat_idx] || beat_err,
-      poison_r[beat_idx] || i_rbeat.poison,
-      prim_write_r[beat_idx],
-      prim_port_r[beat_idx],
-      prim_rtag_r[beat_idx],
-      prim_strb_r[beat_idx]
-    );
+    for (int i = 0; i < NUM_MSHR; i++) ready_vec[i] = state_r[i] == ST_READY;
+    meta         = entry_op(meta_idx);
+    meta.install = install_r[meta_idx] && !err_r[meta_idx];
+    meta.resp    = err_r[meta_idx] ? RESP_SLVERR : RESP_OKAY;
+    meta.poison  = poison_r[meta_idx];
   end
 
   gyb_mshr_fill #(
@@ -644,19 +603,16 @@ module gyb_mshr
   ) u_fill (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_beat_we         (beat_live),
-      .i_beat_done       (beat_done),
-      .i_beat_idx        (beat_idx),
-      .i_beat_half       (i_rbeat.last),
-      .i_beat_data       (i_rbeat.data),
-      .i_beat_bank       (entry_bank[beat_idx]),
-      .i_beat_meta       (beat_meta),
-      .o_beat_fill       (beat_fill),
-      .i_fwd_we          (fwd_accept),
-      .i_fwd_slot        (fwd_slot),
+      .i_ram_we_lo       (ram_we_lo),
+      .i_ram_we_hi       (ram_we_hi),
+      .i_ram_idx         (beat_idx),
+      .i_ram_data        (ram_data),
+      .i_fwd_we          (line_valid),
+      .i_fwd_slot        (line_slot),
       .i_fwd_data        (i_fwd.data),
       .i_ready           (ready_vec),
       .i_bank            (entry_bank),
+      .i_port            (prim_port_r),
       .i_from_fwd        (from_fwd_r),
       .i_slot            (slot_r),
       .o_pick_valid      (fill_pick_valid),
@@ -665,62 +621,66 @@ module gyb_mshr
       .i_meta            (meta),
       .o_slot_release    (slot_release),
       .o_slot_release_idx(slot_release_idx),
+      .o_bank_open       (bank_open),
+      .o_port_open       (port_open),
+      .i_direct_load     (direct_load),
+      .i_direct_op       (direct_op),
       .o_fill_valid      (o_fill_valid),
       .o_fill            (o_fill),
+      .o_fill_ports      (o_fill_ports),
       .i_fill_ready      (i_fill_ready)
   );
 
   // ENTRY TRANSITIONS
+  // Every event acts only on an entry in the state that the event belongs to.
   always_comb begin
     state_nxt    = state_r;
     gen_nxt      = gen_r;
     err_nxt      = err_r;
     poison_nxt   = poison_r;
+    first_nxt    = first_r;
     from_fwd_nxt = from_fwd_r;
-    armed_nxt    = armed_r;
-    beats_nxt    = beats_r;
     slot_nxt     = slot_r;
 
-    // Free from the bank
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_mshr_free_valid[b]) state_nxt[i_mshr_free_idx[b]] = ST_IDLE;
+    // Release at B2
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (freeing[i] && state_r[i] == ST_FILL) state_nxt[i] = ST_IDLE;
     end
 
-    // Grant
+    // Grant, possibly of an entry released in this cycle
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (alloc_we[b]) begin
         state_nxt[grant_mshr[b]]    = ST_QUERY;
         gen_nxt[grant_mshr[b]]      = cand_gen[grant_pick[b]];
         err_nxt[grant_mshr[b]]      = 1'b0;
         poison_nxt[grant_mshr[b]]   = 1'b0;
+        first_nxt[grant_mshr[b]]    = 1'b0;
         from_fwd_nxt[grant_mshr[b]] = 1'b0;
-        armed_nxt[grant_mshr[b]]    = 1'b0;
-        beats_nxt[grant_mshr[b]]    = '0;
       end
     end
 
     // Query answers
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (query_valid_r[b]) begin
-        if (!query_issue[b]) begin
-          state_nxt[query_idx_r[b]] = ST_QUERY_WAIT;
-        end else begin
-          case (i_fwd_ans[b])
-            FWD_NONE: state_nxt[query_idx_r[b]] = ST_AR_QUEUE;
-            FWD_DATA: begin
-              state_nxt[query_idx_r[b]] = ST_FWD_LINE;
-              slot_nxt[query_idx_r[b]]  = query_slot[b];
-            end
-            FWD_WAIT: state_nxt[query_idx_r[b]] = i_wb_done ? ST_QUERY_WAIT : ST_FWD_WAIT;
-            FWD_HELD: begin
-              state_nxt[query_idx_r[b]] = ST_READY;
-              err_nxt[query_idx_r[b]]   = 1'b1;
-            end
-            default:  ;
-          endcase
-        end
+      if (q_held[b]) state_nxt[q_idx[b]] = ST_QUERY_WAIT;
+      if (q_issued[b]) begin
+        case (i_fwd_ans[b])
+          FWD_NONE: begin
+            state_nxt[q_idx[b]] = q_lost[b] ? ST_READY : ST_AR_QUEUE;
+            err_nxt[q_idx[b]]   = q_lost[b];
+          end
+          FWD_DATA: begin
+            state_nxt[q_idx[b]] = ST_FWD_LINE;
+            slot_nxt[q_idx[b]]  = q_slot[b];
+          end
+          FWD_WAIT: state_nxt[q_idx[b]] = i_wb_done ? ST_QUERY_WAIT : ST_FWD_WAIT;
+          FWD_HELD: begin
+            state_nxt[q_idx[b]] = ST_READY;
+            err_nxt[q_idx[b]]   = 1'b1;
+          end
+          default:  ;
+        endcase
       end
-      if (!alloc_we[b] && requery_valid[b]) state_nxt[requery_idx[b]] = ST_QUERY;
+      if (requery_valid[b]) state_nxt[requery_idx[b]] = ST_QUERY;
     end
 
     // Write in flight done
@@ -729,26 +689,35 @@ module gyb_mshr
     end
 
     // Forwarded line
-    if (fwd_accept) begin
-      state_nxt[fwd_idx]    = ST_READY;
-      slot_nxt[fwd_idx]     = fwd_slot;
-      from_fwd_nxt[fwd_idx] = 1'b1;
-      poison_nxt[fwd_idx]   = i_fwd.poison;
+    if (line_valid) begin
+      state_nxt[line_idx]    = ST_READY;
+      slot_nxt[line_idx]     = line_slot;
+      from_fwd_nxt[line_idx] = 1'b1;
+      poison_nxt[line_idx]   = i_fwd.poison;
     end
 
-    // Read accepted
-    if (rd_pop) begin
-      state_nxt[rdq_idx] = ST_READ;
-      armed_nxt[rdq_idx] = i_cfg.rd_timeout != '0;
+    // Read taken, or turned back by a lost line
+    // A fresh read is taken in the cycle of its query answer
+    if (rd_pop && state_r[rdq_idx] inside {ST_QUERY, ST_AR_QUEUE}) state_nxt[rdq_idx] = ST_READ;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (rd_drop[p] && state_r[rd_drop_idx[p]] == ST_AR_QUEUE) begin
+        state_nxt[rd_drop_idx[p]] = ST_READY;
+        err_nxt[rd_drop_idx[p]]   = 1'b1;
+      end
     end
 
-    // Beat
-    if (beat_live) begin
-      beats_nxt[beat_idx]  = beats_r[beat_idx] | beat_bit;
+    // Beats
+    if (beat_first) begin
+      first_nxt[beat_idx]  = 1'b1;
       err_nxt[beat_idx]    = err_r[beat_idx] | beat_err;
-      poison_nxt[beat_idx] = poison_r[beat_idx] | i_rbeat.poison;
-      if (beat_done) state_nxt[beat_idx] = beat_fill ? ST_FILL : ST_READY;
+      poison_nxt[beat_idx] = poison_r[beat_idx] | beat_poison;
     end
+    if (beat_last) begin
+      state_nxt[beat_idx]  = ST_READY;
+      err_nxt[beat_idx]    = err_r[beat_idx] | beat_err | !first_r[beat_idx];
+      poison_nxt[beat_idx] = poison_r[beat_idx] | beat_poison;
+    end
+    if (direct_valid && state_r[direct_idx] == ST_READ) state_nxt[direct_idx] = ST_FILL;
 
     // Timeout
     if (timeout_valid) begin
@@ -756,136 +725,84 @@ module gyb_mshr
       err_nxt[timeout_idx]   = 1'b1;
     end
 
-    // Fill op picked
-    if (fill_pick_valid) state_nxt[fill_pick_idx] = ST_FILL;
+    // Fill op picked from the buffer
+    if (fill_pick_valid && state_r[fill_pick_idx] == ST_READY) state_nxt[fill_pick_idx] = ST_FILL;
+
+    // Entries left out for a reduced proof stay idle
+    for (int i = ENTRIES; i < NUM_MSHR; i++) state_nxt[i] = ST_IDLE;
   end
 
-  always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      expired_nxt[i] = state_nxt[i] == ST_READ && state_r[i] == ST_READ
-                       && (expired_r[i] || (armed_r[i] && now_r == deadline_r[i]));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= {NUM_MSHR{ST_IDLE}};
+      gen_r      <= '0;
+      err_r      <= '0;
+      poison_r   <= '0;
+      first_r    <= '0;
+      from_fwd_r <= '0;
+      slot_r     <= '0;
+    end else begin
+      state_r    <= state_nxt;
+      gen_r      <= gen_nxt;
+      err_r      <= err_nxt;
+      poison_r   <= poison_nxt;
+      first_r    <= first_nxt;
+      from_fwd_r <= from_fwd_nxt;
+      slot_r     <= slot_nxt;
     end
   end
 
-  // ORPHANED READ IDS
-  // A new timeout is kept even when the release pulse comes in the same cycle, because its
-  // response may still be on the way.
-  always_comb begin
-    orphan_nxt = orphan_r;
-    if (i_cmd.release_rd_orphans) orphan_nxt = '0;
-    if (beat_orphan_end) orphan_nxt[beat_idx][beat_gen] = 1'b0;
-    if (timeout_valid) orphan_nxt[timeout_idx][gen_r[timeout_idx]] = 1'b1;
-  end
-
-  // SLOTS
-  always_comb begin
-    slot_busy_nxt = slot_busy_r;
-    if (slot_release) slot_busy_nxt[slot_release_idx] = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (query_issue[b] && i_fwd_ans[b] == FWD_DATA) slot_busy_nxt[query_slot[b]] = 1'b1;
-    end
-  end
-
-  // STATE REGISTERS
+  // STATUS
   logic free_evt_r;
-  logic timeout_evt_r;
-  logic error_evt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= {NUM_MSHR{ST_IDLE}};
-      gen_r         <= '0;
-      err_r         <= '0;
-      poison_r      <= '0;
-      from_fwd_r    <= '0;
-      expired_r     <= '0;
-      armed_r       <= '0;
-      beats_r       <= '0;
-      slot_r        <= '0;
-      orphan_r      <= '0;
-      slot_busy_r   <= '0;
-      free_evt_r    <= 1'b0;
-      timeout_evt_r <= 1'b0;
-      error_evt_r   <= 1'b0;
+      free_evt_r <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      gen_r         <= gen_nxt;
-      err_r         <= err_nxt;
-      poison_r      <= poison_nxt;
-      from_fwd_r    <= from_fwd_nxt;
-      expired_r     <= expired_nxt;
-      armed_r       <= armed_nxt;
-      beats_r       <= beats_nxt;
-      slot_r        <= slot_nxt;
-      orphan_r      <= orphan_nxt;
-      slot_busy_r   <= slot_busy_nxt;
-      free_evt_r    <= |i_mshr_free_valid || |i_wb_free;
-      timeout_evt_r <= timeout_valid;
-      error_evt_r   <= beat_done && (err_r[beat_idx] || beat_err);
+      free_evt_r <= |freeing || |i_wb_free;
     end
   end
 
-  assign o_free_evt       = free_evt_r;
-  assign o_busy           = busy;
-  assign o_unusable       = unusable;
-  assign o_rd_timeout_evt = timeout_evt_r;
-  assign o_rd_error_evt   = error_evt_r;
-
-  // ERROR RECORDS
-  // Only lines read from DRAM make a poison record. A forwarded line was recorded when its
-  // poisoned writeback was staged, and it reaches the fill op poisoned all the same.
-  dram_err_evt_t err_evt_r;
-  dram_err_evt_t err_evt_nxt;
-
-  always_comb begin
-    err_evt_nxt = '0;
-    if (beat_record) begin
-      err_evt_nxt.valid = 1'b1;
-      err_evt_nxt.kind  = (err_r[beat_idx] || beat_err) ? ERR_FILL_RESP : ERR_FILL_POISON;
-      err_evt_nxt.addr  = addr_r[beat_idx];
-      err_evt_nxt.part  = part_r[beat_idx];
-    end else if (timeout_valid) begin
-      err_evt_nxt.valid = 1'b1;
-      err_evt_nxt.kind  = ERR_RD_TIMEOUT;
-      err_evt_nxt.addr  = addr_r[timeout_idx];
-      err_evt_nxt.part  = part_r[timeout_idx];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_evt_r <= '0;
-    end else begin
-      err_evt_r <= err_evt_nxt;
-    end
-  end
-
-  assign o_err = err_evt_r;
+  assign o_free_evt = free_evt_r;
+  assign o_busy     = busy;
+  assign o_unusable = unusable;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic cam_duplicate;
-  logic victim_duplicate;
+  // At most one live MSHR per line address, checked for every entry against all others
+  logic [NUM_MSHR-1:0] line_twin;
+  logic                line_dup;
+  logic                victim_dup;
 
   always_comb begin
-    cam_duplicate    = 1'b0;
-    victim_duplicate = 1'b0;
+    line_twin  = '0;
+    victim_dup = 1'b0;
     for (int i = 0; i < NUM_MSHR; i++) begin
-      for (int j = i + 1; j < NUM_MSHR; j++) begin
-        if (busy[i] && busy[j] && addr_r[i] == addr_r[j]) cam_duplicate = 1'b1;
-        if (busy[i] && busy[j] && install_r[i] && install_r[j] && entry_bank[i] == entry_bank[j]
-            && set_r[i] == set_r[j] && way_r[i] == way_r[j]) begin
-          victim_duplicate = 1'b1;
+      for (int j = 0; j < NUM_MSHR; j++) begin
+        if (i != j && busy[i] && busy[j] && addr_r[i] == addr_r[j]) line_twin[i] = 1'b1;
+        if (i < j && busy[i] && busy[j] && install_r[i] && install_r[j]
+            && entry_bank[i] == entry_bank[j] && set_r[i] == set_r[j] && way_r[i] == way_r[j]) begin
+          victim_dup = 1'b1;
         end
       end
     end
+    line_dup = |line_twin;
   end
 
-  a_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cam_duplicate);
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unique
+    a_line_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[i] |-> !line_twin[i]);
+
+    a_release_at_b2 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) freeing[i] |-> state_r[i] == ST_FILL);
+  end
+
+  // One-expression form, as the formal harness states it
+  a_line_unique_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_dup);
 
   a_way_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !victim_duplicate);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !victim_dup);
 
   // A request in the last reset cycle gets no answer, because its bank was reset with it
   a_one_answer :
@@ -895,33 +812,36 @@ module gyb_mshr
       i_alloc_valid
   ));
 
-  a_fwd_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_valid |-> fwd_accept);
-
-  a_query_ports :
-  assert property (@(posedge i_clk) WB_QUERY_PORTS == NUM_BANKS);
-
   a_err_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err.valid |-> o_err.kind inside {ERR_FILL_RESP, ERR_FILL_POISON, ERR_RD_TIMEOUT});
 
-  // Every timeout and every failed line read is recorded
+  // Every timeout is recorded
   a_err_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     timeout_valid |=> o_err.valid && o_err.kind == ERR_RD_TIMEOUT);
 
-  a_err_fill :
+  // Both beats and their responses are in before a fill from DRAM is offered
+  a_direct_from_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_done && (err_r[beat_idx] || beat_err) |=> o_err.valid && o_err.kind == ERR_FILL_RESP);
+    direct_valid |-> state_r[direct_idx] == ST_READ && first_r[direct_idx] || beat_first
+                     && beat_idx == direct_idx);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
-    a_free_busy :
+    // The bank frees the entry at the fill's B3, the cycle after its release
+    a_bank_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mshr_free_valid[b] |-> state_r[i_mshr_free_idx[b]] == ST_FILL
-                               && entry_bank[i_mshr_free_idx[b]] == bank_t'(b));
+      i_mshr_free_valid[b] == fg_valid_r[b][STAGE_B3]
+      && (!i_mshr_free_valid[b] || i_mshr_free_idx[b] == fg_idx_r[b][STAGE_B3]));
 
     a_grant_new_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_we[b] |-> !cam_hit[b]);
+
+    // An entry reused before its fill's wake has left takes a generation its old use never had
+    a_reuse_new_gen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_we[b] && wake_pending[grant_mshr[b]]
+      |-> cand_gen[grant_pick[b]] != gen_r[grant_mshr[b]]);
 
     a_alloc_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid[b] |-> line_bank(
@@ -930,7 +850,8 @@ module gyb_mshr
 
     a_fill_sink :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_valid[b] && i_fill_ready[b] |-> state_r[o_fill[b].mref.idx] == ST_FILL);
+      o_fill_valid[b] |-> state_r[o_fill[b].mref.idx] == ST_FILL
+                          && gen_r[o_fill[b].mref.idx] == o_fill[b].mref.gen);
   end
 `endif
 

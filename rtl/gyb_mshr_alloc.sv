@@ -183,8 +183,8 @@ module gyb_mshr_alloc
   // RESERVATION SLACK
   // A partition is granted from its own unused reservation first; otherwise it needs free
   // entries beyond the sum of every unused reservation (slack above zero). The reservations are
-  // registered, so a new table counts from the next cycle, and an MSHR released now is free and
-  // no longer held from the next cycle.
+  // registered, so a new table counts from the next cycle. An MSHR is released a cycle before it
+  // is offered as free, so in that cycle it is free and no longer held.
   logic   [NUM_PARTS-1:0][MSHR_W-1:0] mshr_rsv_r;
   logic   [NUM_PARTS-1:0][  WB_W-1:0] wb_rsv_r;
   mcnt_t  [NUM_PARTS-1:0]             mshr_unused;

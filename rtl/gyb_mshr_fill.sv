@@ -1,25 +1,22 @@
-// Fill buffer, forwarded-line slots and fill op issue toward the four bank arbiters.
+// Fill buffer, forwarded-line slots and fill offers toward the four bank arbiters.
 module gyb_mshr_fill
   import gyb_pkg::*;
 #(
-    parameter int unsigned FWD_SLOTS = 4,
-    localparam int unsigned SLOT_W = $clog2(FWD_SLOTS)
+    parameter  int unsigned FWD_SLOTS = 4,
+    localparam int unsigned SLOT_W    = $clog2(FWD_SLOTS)
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
-    input  logic                                  i_beat_we,
-    input  logic                                  i_beat_done,
-    input  mshr_idx_t                             i_beat_idx,
-    input  logic                                  i_beat_half,
-    input  logic      [ M_DATA_W-1:0]             i_beat_data,
-    input  bank_t                                 i_beat_bank,
-    input  fill_op_t                              i_beat_meta,
-    output logic                                  o_beat_fill,
+    input  logic                                  i_ram_we_lo,
+    input  logic                                  i_ram_we_hi,
+    input  mshr_idx_t                             i_ram_idx,
+    input  logic      [ M_DATA_W-1:0]             i_ram_data,
     input  logic                                  i_fwd_we,
     input  logic      [   SLOT_W-1:0]             i_fwd_slot,
     input  line_t                                 i_fwd_data,
     input  logic      [ NUM_MSHR-1:0]             i_ready,
     input  bank_t     [ NUM_MSHR-1:0]             i_bank,
+    input  port_t     [ NUM_MSHR-1:0]             i_port,
     input  logic      [ NUM_MSHR-1:0]             i_from_fwd,
     input  logic      [ NUM_MSHR-1:0][SLOT_W-1:0] i_slot,
     output logic                                  o_pick_valid,
@@ -28,31 +25,34 @@ module gyb_mshr_fill
     input  fill_op_t                              i_meta,
     output logic                                  o_slot_release,
     output logic      [   SLOT_W-1:0]             o_slot_release_idx,
+    output logic      [NUM_BANKS-1:0]             o_bank_open,
+    output logic      [NUM_PORTS-1:0]             o_port_open,
+    input  logic      [NUM_BANKS-1:0]             i_direct_load,
+    input  fill_op_t                              i_direct_op,
     output logic      [NUM_BANKS-1:0]             o_fill_valid,
     output fill_op_t  [NUM_BANKS-1:0]             o_fill,
+    output logic      [NUM_PORTS-1:0]             o_fill_ports,
     input  logic      [NUM_BANKS-1:0]             i_fill_ready
 );
 
   // FILL BUFFER
-  // One line per MSHR, kept as two half-line RAMs. A beat writes its half through that RAM's
-  // write enable, so the beat half drives two enables instead of every write mask bit. Reads
-  // happen a cycle ahead of the output register.
+  // One line per MSHR, kept as two half-line RAMs, read a cycle ahead of the offer.
   logic      [M_DATA_W-1:0] buffer_rdata_lo;
   logic      [M_DATA_W-1:0] buffer_rdata_hi;
-  line_t                    buffer_rdata;
   line_t                    slot_rdata;
   logic                     s0_valid;
   mshr_idx_t                s0_idx;
   bank_t                    s0_bank;
+  port_t                    s0_port;
 
   gyb_ram_1r1w #(
       .DEPTH(NUM_MSHR),
       .WIDTH(M_DATA_W)
   ) u_buffer_lo (
       .i_clk  (i_clk),
-      .i_we   (i_beat_we && !i_beat_half),
-      .i_waddr(i_beat_idx),
-      .i_wdata(i_beat_data),
+      .i_we   (i_ram_we_lo),
+      .i_waddr(i_ram_idx),
+      .i_wdata(i_ram_data),
       .i_wmask({M_DATA_W{1'b1}}),
       .i_re   (s0_valid),
       .i_raddr(s0_idx),
@@ -64,16 +64,14 @@ module gyb_mshr_fill
       .WIDTH(M_DATA_W)
   ) u_buffer_hi (
       .i_clk  (i_clk),
-      .i_we   (i_beat_we && i_beat_half),
-      .i_waddr(i_beat_idx),
-      .i_wdata(i_beat_data),
+      .i_we   (i_ram_we_hi),
+      .i_waddr(i_ram_idx),
+      .i_wdata(i_ram_data),
       .i_wmask({M_DATA_W{1'b1}}),
       .i_re   (s0_valid),
       .i_raddr(s0_idx),
       .o_rdata(buffer_rdata_hi)
   );
-
-  assign buffer_rdata = {buffer_rdata_hi, buffer_rdata_lo};
 
   // FORWARDED LINES
   gyb_ram_1r1w #(
@@ -90,30 +88,41 @@ module gyb_mshr_fill
       .o_rdata(slot_rdata)
   );
 
-  // HELD BEAT
-  // The latest beat that did not complete its line. When the other half arrives next, the
-  // line goes straight into the fill op and skips the buffer read.
-  logic                     hold_valid_r;
-  mshr_idx_t                hold_idx_r;
-  logic      [M_DATA_W-1:0] hold_data_r;
-  logic                     hold_hit;
-  line_t                    beat_line;
+  // OFFERS
+  // One offer register per bank. No two offers have their primary on one port, so the ports
+  // can keep out of the way of every offered fill at once.
+  logic      [NUM_BANKS-1:0] offer_valid_r;
+  fill_op_t  [NUM_BANKS-1:0] offer_r;
+  logic      [NUM_PORTS-1:0] fill_ports_r;
+  logic      [NUM_BANKS-1:0] offer_stay;
+  logic      [NUM_PORTS-1:0] port_stay;
+  logic                      s1_valid_r;
+  mshr_idx_t                 s1_idx_r;
+  bank_t                     s1_bank_r;
+  port_t                     s1_port_r;
+  logic                      s1_fwd_r;
+  logic      [   SLOT_W-1:0] s1_slot_r;
+  logic      [NUM_BANKS-1:0] s1_push;
 
-  assign hold_hit  = hold_valid_r && hold_idx_r == i_beat_idx;
-  assign beat_line = i_beat_half ? {i_beat_data, hold_data_r} : {hold_data_r, i_beat_data};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_valid_r <= 1'b0;
-      hold_idx_r   <= '0;
-    end else if (i_beat_we) begin
-      hold_valid_r <= !i_beat_done;
-      hold_idx_r   <= i_beat_idx;
+  always_comb begin
+    port_stay = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      offer_stay[b] = offer_valid_r[b] && !i_fill_ready[b];
+      s1_push[b]    = s1_valid_r && s1_bank_r == bank_t'(b);
+      if (offer_stay[b]) port_stay[offer_r[b].prim_port] = 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_beat_we && !i_beat_done) hold_data_r <= i_beat_data;
+  // Room for a direct fill: the bank's offer is free by the end of the cycle and neither it nor
+  // the port is promised to a buffer read.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_bank_open[b] = !offer_stay[b] && !s1_push[b] && !(s0_valid && s0_bank == bank_t'(b));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_port_open[p] = !port_stay[p] && !(s1_valid_r && s1_port_r == port_t'(p))
+                       && !(s0_valid && s0_port == port_t'(p));
+    end
   end
 
   // CANDIDATES
@@ -121,6 +130,7 @@ module gyb_mshr_fill
   // round-robin above it, replaces it, so the pick itself is only a four-way choice.
   logic      [NUM_BANKS-1:0]               cand_valid_r;
   mshr_idx_t [NUM_BANKS-1:0]               cand_idx_r;
+  port_t     [NUM_BANKS-1:0]               cand_port_r;
   logic      [NUM_BANKS-1:0][NUM_MSHR-1:0] cand_vec;
   logic      [NUM_BANKS-1:0]               next_any;
   mshr_idx_t [NUM_BANKS-1:0]               next_idx;
@@ -144,45 +154,18 @@ module gyb_mshr_fill
     );
   end
 
-  // OUTPUT QUEUES
-  // Two fill ops per bank, so a buffer read can be in flight while the queue head waits for
-  // its grant and each bank still takes one fill op per cycle.
-  localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-
-  typedef logic [OUT_CNT_W-1:0] out_cnt_t;
-
-  fill_op_t  [NUM_BANKS-1:0][OUT_DEPTH-1:0] out_q_r;
-  logic      [NUM_BANKS-1:0]                out_head_r;
-  logic      [NUM_BANKS-1:0]                out_tail_r;
-  out_cnt_t  [NUM_BANKS-1:0]                out_cnt_r;
-  logic      [NUM_BANKS-1:0]                out_pop;
-  out_cnt_t  [NUM_BANKS-1:0]                out_left;
-
   // PICK
-  logic      [NUM_BANKS-1:0]                can_take;
-  logic      [NUM_BANKS-1:0]                eligible;
-  logic      [NUM_BANKS-1:0]                s1_push;
-  logic      [NUM_BANKS-1:0]                beat_wants;
-  logic      [NUM_BANKS-1:0]                beat_push;
-  bank_t                                    bank_ptr_r;
-  logic                                     s1_valid_r;
-  mshr_idx_t                                s1_idx_r;
-  bank_t                                    s1_bank_r;
-  logic                                     s1_fwd_r;
-  logic      [   SLOT_W-1:0]                s1_slot_r;
+  // A buffer read picked now is offered from the end of the next cycle, so its bank must have
+  // no offer and its port none in any bank. Both stay promised until the offer is made.
+  logic  [NUM_BANKS-1:0] eligible;
+  bank_t                 bank_ptr_r;
 
-  // A buffer read picked now lands in its queue next cycle, so it needs a place that no pop
-  // of the next cycle is counted on. A completing beat takes what the buffer reads leave.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      out_pop[b] = out_cnt_r[b] != '0 && i_fill_ready[b];
-      s1_push[b] = s1_valid_r && s1_bank_r == bank_t'(b);
-      out_left[b] = out_cnt_r[b] - out_cnt_t'(out_pop[b]) + out_cnt_t'(s1_push[b]);
-      beat_wants[b] = i_beat_done && hold_hit && i_beat_bank == bank_t'(b) && !s1_push[b];
-      can_take[b] = out_left[b] == '0 || (out_left[b] == out_cnt_t'(1) && !beat_wants[b]);
+      eligible[b] = cand_valid_r[b] && !offer_valid_r[b] && !s1_push[b]
+                    && !fill_ports_r[cand_port_r[b]]
+                    && !(s1_valid_r && s1_port_r == cand_port_r[b]);
     end
-    eligible = cand_valid_r & can_take;
     s0_valid = 1'b0;
     s0_bank  = '0;
     for (int k = NUM_BANKS - 1; k >= 0; k--) begin
@@ -193,26 +176,17 @@ module gyb_mshr_fill
         s0_bank  = b;
       end
     end
-    s0_idx = cand_idx_r[s0_bank];
-    taken = '0;
+    s0_idx         = cand_idx_r[s0_bank];
+    s0_port        = cand_port_r[s0_bank];
+    taken          = '0;
     taken[s0_bank] = s0_valid;
-
-    beat_push = '0;
-    o_beat_fill = 1'b0;
-    if (beat_wants[i_beat_bank]) begin
-      if (s0_valid && s0_bank == i_beat_bank) begin
-        o_beat_fill = out_left[i_beat_bank] == '0;
-      end else begin
-        o_beat_fill = out_left[i_beat_bank] < out_cnt_t'(OUT_DEPTH);
-      end
-    end
-    beat_push[i_beat_bank] = o_beat_fill;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= '0;
       cand_idx_r   <= '0;
+      cand_port_r  <= '0;
       bank_ptr_r   <= '0;
       s1_valid_r   <= 1'b0;
     end else begin
@@ -220,6 +194,7 @@ module gyb_mshr_fill
         if (taken[b] || !cand_valid_r[b]) begin
           cand_valid_r[b] <= next_any[b];
           cand_idx_r[b]   <= next_idx[b];
+          cand_port_r[b]  <= i_port[next_idx[b]];
         end
       end
       if (s0_valid) bank_ptr_r <= s0_bank + bank_t'(1);
@@ -231,50 +206,53 @@ module gyb_mshr_fill
     if (s0_valid) begin
       s1_idx_r  <= s0_idx;
       s1_bank_r <= s0_bank;
+      s1_port_r <= s0_port;
       s1_fwd_r  <= i_from_fwd[s0_idx];
       s1_slot_r <= i_slot[s0_idx];
     end
   end
 
-  // QUEUE WRITE
-  // A bank's queue takes the buffer read or the completing beat, never both in one cycle.
   assign o_meta_idx = s1_idx_r;
+
+  // OFFER REGISTERS
+  fill_op_t [NUM_BANKS-1:0] offer_nxt;
+  logic     [NUM_BANKS-1:0] offer_valid_nxt;
+  logic     [NUM_PORTS-1:0] fill_ports_nxt;
+
+  always_comb begin
+    fill_ports_nxt = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      offer_valid_nxt[b] = offer_stay[b] || s1_push[b] || i_direct_load[b];
+      offer_nxt[b]       = offer_r[b];
+      if (s1_push[b]) begin
+        offer_nxt[b]      = i_meta;
+        offer_nxt[b].data = s1_fwd_r ? slot_rdata : {buffer_rdata_hi, buffer_rdata_lo};
+      end else if (i_direct_load[b]) begin
+        offer_nxt[b] = i_direct_op;
+      end
+      if (offer_valid_nxt[b]) fill_ports_nxt[offer_nxt[b].prim_port] = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_head_r <= '0;
-      out_tail_r <= '0;
-      out_cnt_r  <= '0;
+      offer_valid_r <= '0;
+      fill_ports_r  <= '0;
     end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        logic push;
-        push = s1_push[b] || beat_push[b];
-        if (push) out_tail_r[b] <= !out_tail_r[b];
-        if (out_pop[b]) out_head_r[b] <= !out_head_r[b];
-        out_cnt_r[b] <= out_cnt_r[b] + out_cnt_t'(push) - out_cnt_t'(out_pop[b]);
-      end
+      offer_valid_r <= offer_valid_nxt;
+      fill_ports_r  <= fill_ports_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (s1_push[b]) begin
-        out_q_r[b][out_tail_r[b]]      <= i_meta;
-        out_q_r[b][out_tail_r[b]].data <= s1_fwd_r ? slot_rdata : buffer_rdata;
-      end else if (beat_push[b]) begin
-        out_q_r[b][out_tail_r[b]]      <= i_beat_meta;
-        out_q_r[b][out_tail_r[b]].data <= beat_line;
-      end
+      if (s1_push[b] || i_direct_load[b]) offer_r[b] <= offer_nxt[b];
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_fill_valid[b] = out_cnt_r[b] != '0;
-      o_fill[b]       = out_q_r[b][out_head_r[b]];
-    end
-  end
-
+  assign o_fill_valid       = offer_valid_r;
+  assign o_fill             = offer_r;
+  assign o_fill_ports       = fill_ports_r;
   assign o_pick_valid       = s0_valid;
   assign o_pick_idx         = s0_idx;
   assign o_slot_release     = s1_valid_r && s1_fwd_r;
@@ -282,12 +260,36 @@ module gyb_mshr_fill
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
-    a_out_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_cnt_r[b] <= out_cnt_t'(OUT_DEPTH));
+  logic [NUM_PORTS-1:0] port_offers_r;
 
-    a_one_push :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_push[b] && beat_push[b]));
+  always_comb begin
+    port_offers_r = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (offer_valid_r[b]) port_offers_r[offer_r[b].prim_port] = 1'b1;
+    end
+  end
+
+  // At most one offer per port, and the port vector names exactly the offered primaries
+  a_ports_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_ports_r == port_offers_r);
+
+  a_ports_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      offer_valid_r
+  ) == $countones(
+      fill_ports_r
+  ));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
+    a_one_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_push[b] && i_direct_load[b]));
+
+    a_load_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_push[b] || i_direct_load[b] |-> !offer_stay[b]);
+
+    a_ready_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_ready[b] |-> offer_valid_r[b]);
 
     a_fill_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -297,16 +299,14 @@ module gyb_mshr_fill
 
     a_cand_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cand_valid_r[b] |-> i_ready[cand_idx_r[b]] && i_bank[cand_idx_r[b]] == bank_t'(b));
+      cand_valid_r[b] |-> i_ready[cand_idx_r[b]] && i_bank[cand_idx_r[b]] == bank_t'(b)
+                          && i_port[cand_idx_r[b]] == cand_port_r[b]);
 
     a_fill_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid[b] |-> line_bank(
         o_fill[b].addr
     ) == bank_t'(b));
   end
-
-  a_beat_fill_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_fill |-> i_beat_done && hold_hit);
 
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_valid |-> i_ready[s0_idx]);

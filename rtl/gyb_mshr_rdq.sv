@@ -11,8 +11,11 @@ module gyb_mshr_rdq
     output logic      [NUM_PARTS-1:0] o_rd_valid,
     output dram_rd_t  [NUM_PARTS-1:0] o_rd,
     input  logic      [NUM_PARTS-1:0] i_rd_ready,
+    input  lost_tab_t [NUM_BANKS-1:0] i_lost,
     output logic                      o_issue_valid,
-    output mshr_idx_t                 o_issue_idx
+    output mshr_idx_t                 o_issue_idx,
+    output logic      [NUM_PARTS-1:0] o_drop_valid,
+    output mshr_idx_t [NUM_PARTS-1:0] o_drop_idx
 );
 
   // SLOTS
@@ -63,6 +66,22 @@ module gyb_mshr_rdq
     );
   end
 
+  // LOST LINES
+  // A read is issued only while its line matches no lost-line record. A waiting read whose line
+  // becomes lost leaves its slot, and its MSHR completes with an error.
+  logic [NUM_PARTS-1:0] slot_lost;
+  logic [NUM_PARTS-1:0] slot_live;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      slot_lost[p] = lost_match(i_lost[line_bank(slot_rd_r[p].addr)], slot_rd_r[p].addr);
+      slot_live[p] = slot_valid_r[p] && !slot_lost[p];
+    end
+  end
+
+  assign o_drop_valid = slot_valid_r & slot_lost;
+  assign o_drop_idx   = slot_idx_r;
+
   // OFFER AND RELOAD
   logic      [NUM_PARTS-1:0] fresh_shown;
   logic      [NUM_PARTS-1:0] popped;
@@ -73,9 +92,9 @@ module gyb_mshr_rdq
     o_issue_valid = 1'b0;
     o_issue_idx   = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      fresh_shown[p] = !slot_valid_r[p] && fresh_any[p];
-      o_rd_valid[p]  = slot_valid_r[p] || fresh_any[p];
-      o_rd[p]        = slot_valid_r[p] ? slot_rd_r[p] : i_entry_rd[fresh_idx[p]];
+      fresh_shown[p] = !slot_live[p] && fresh_any[p];
+      o_rd_valid[p]  = slot_live[p] || fresh_any[p];
+      o_rd[p]        = slot_live[p] ? slot_rd_r[p] : i_entry_rd[fresh_idx[p]];
       popped[p]      = o_rd_valid[p] && i_rd_ready[p];
       load[p]        = 1'b0;
       load_idx[p]    = wait_idx[p];
@@ -84,7 +103,7 @@ module gyb_mshr_rdq
       if (fresh_shown[p] && !popped[p]) begin
         load[p]     = 1'b1;
         load_idx[p] = fresh_idx[p];
-      end else if (!slot_valid_r[p] || popped[p]) begin
+      end else if (!slot_live[p] || popped[p]) begin
         if (wait_any[p]) begin
           load[p] = 1'b1;
         end else if (fresh_any[p] && !fresh_shown[p]) begin
@@ -95,7 +114,7 @@ module gyb_mshr_rdq
 
       if (popped[p]) begin
         o_issue_valid = 1'b1;
-        o_issue_idx   = slot_valid_r[p] ? slot_idx_r[p] : fresh_idx[p];
+        o_issue_idx   = slot_live[p] ? slot_idx_r[p] : fresh_idx[p];
       end
     end
   end
@@ -109,7 +128,7 @@ module gyb_mshr_rdq
         if (load[p]) begin
           slot_valid_r[p] <= 1'b1;
           slot_idx_r[p]   <= load_idx[p];
-        end else if (popped[p]) begin
+        end else if (popped[p] || slot_lost[p]) begin
           slot_valid_r[p] <= 1'b0;
         end
       end
@@ -128,9 +147,11 @@ module gyb_mshr_rdq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(popped));
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_check
+    // An offer stays until taken, unless its line has become lost
     a_rd_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid[p] && !i_rd_ready[p] |=> o_rd_valid[p] && $stable(
+      o_rd_valid[p] && !i_rd_ready[p] ##1 !(slot_valid_r[p] && slot_lost[p]) |-> o_rd_valid[p]
+                                                                                 && $stable(
         o_rd[p]
     ));
 

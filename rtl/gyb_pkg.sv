@@ -562,6 +562,16 @@ package gyb_pkg;
     if (!e.pooled && |(e.way_mask & ~cfg.retired[b])) return p;
     return cfg.pool_id;
   endfunction
+
+  // Whether a line of the table's bank matches a lost-line record or the overflow flag.
+  function automatic logic lost_match(lost_tab_t tab, line_addr_t a);
+    logic hit;
+    hit = tab.overflow;
+    for (int r = 0; r < LOST_RECS; r++) begin
+      if (tab.rec[r].valid && ((line_index(a) & tab.rec[r].mask) == tab.rec[r].idx)) hit = 1'b1;
+    end
+    return hit;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

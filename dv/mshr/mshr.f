@@ -5,6 +5,8 @@ rtl/gyb_mshr_prio.sv
 rtl/gyb_mshr_rr.sv
 rtl/gyb_mshr_alloc.sv
 rtl/gyb_mshr_rdq.sv
+rtl/gyb_mshr_query.sv
+rtl/gyb_mshr_beats.sv
 rtl/gyb_mshr_fill.sv
 rtl/gyb_mshr.sv
 dv/mshr/tb_mshr.sv

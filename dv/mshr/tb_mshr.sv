@@ -7,6 +7,9 @@ module tb_mshr;
   localparam longint HANG_CYCLES = 40_000;
   localparam longint RD_WAIT_LIMIT = 400;  // an offered read of a served partition
   localparam int NUM_KINDS = 7;
+  localparam int RELEASE_DELAY = 3;  // fill grant to its MSHR's release, the fill's B2
+  localparam int FREE_DELAY = 4;  // fill grant to the bank's free pulse, the fill's B3
+  localparam int WAKE_DELAY = 6;  // fill grant to its wake leaving the bank, the fill's B5
 
   // PHASES OF A MODEL ENTRY
   localparam int P_IDLE = 0;
@@ -38,6 +41,7 @@ module tb_mshr;
   logic          [NUM_BANKS-1:0] fill_valid;
   fill_op_t      [NUM_BANKS-1:0] fill;
   logic          [NUM_BANKS-1:0] fill_ready;
+  logic          [NUM_PORTS-1:0] fill_ports;
   logic          [NUM_BANKS-1:0] fwdq_valid;
   fwd_query_t    [NUM_BANKS-1:0] fwdq;
   fwd_ans_e      [NUM_BANKS-1:0] fwd_ans;
@@ -47,6 +51,7 @@ module tb_mshr;
   logic          [NUM_PARTS-1:0] rd_valid;
   dram_rd_t      [NUM_PARTS-1:0] rd;
   logic          [NUM_PARTS-1:0] rd_ready;
+  lost_tab_t     [NUM_BANKS-1:0] lost;
   logic                          rbeat_valid;
   dram_rbeat_t                   rbeat;
   logic                          free_evt;
@@ -72,6 +77,7 @@ module tb_mshr;
       .i_mshr_free_idx  (mshr_free_idx),
       .o_fill_valid     (fill_valid),
       .o_fill           (fill),
+      .o_fill_ports     (fill_ports),
       .i_fill_ready     (fill_ready),
       .o_fwdq_valid     (fwdq_valid),
       .o_fwdq           (fwdq),
@@ -79,6 +85,7 @@ module tb_mshr;
       .i_fwd_valid      (fwd_valid),
       .i_fwd            (fwd),
       .i_wb_done        (wb_done),
+      .i_lost           (lost),
       .o_rd_valid       (rd_valid),
       .o_rd             (rd),
       .i_rd_ready       (rd_ready),
@@ -155,13 +162,14 @@ module tb_mshr;
   int wb_free_min;
   int wb_free_max;
   int fill_ready_pct;
-  int free_min;
-  int free_max;
   int ar_ready_pct;
   logic [NUM_PARTS-1:0] rd_blocked;  // partitions the regulator model never serves
   longint rd_wait_since[NUM_PARTS];
   int n_ar_part[NUM_PARTS];
   int r_pct;
+  bit beats_in_order;  // both beats of the oldest due line first, no interleaving
+  int beat_stay_pct;  // a started line's second beat follows at once with this chance
+  int last_serial;
   int lat_min;
   int lat_max;
   int err_pct;
@@ -170,6 +178,7 @@ module tb_mshr;
   int late_pct;
   int late_min;
   int late_max;
+  int lost_flip_pct;
   bit hold_new;
   bit release_req;
 
@@ -237,7 +246,7 @@ module tb_mshr;
   } fwd_item_t;
 
   dram_rsp_t                   rsp_q             [        $];
-  due_t                        free_q            [NUM_BANKS] [$];
+  due_t                        free_q            [NUM_BANKS]                                [$];
   due_t                        wb_free_q         [        $];
   fwd_item_t                   fwd_q             [        $];
   int                          next_serial;
@@ -247,6 +256,8 @@ module tb_mshr;
   int                          cur_mfree         [        $];
   int                          cur_wfree         [        $];
   orphan_evt_t                 cur_orphan        [        $];
+  orphan_evt_t                 dly_orphan        [        $];
+  orphan_evt_t                 pend_orphan       [        $];
   bit                          cur_release;
   int                          sav_mfree         [        $];
   int                          sav_wfree         [        $];
@@ -263,6 +274,11 @@ module tb_mshr;
   alloc_ans_t                  last_ans          [NUM_BANKS];
 
   // Driven items
+  logic        [NUM_BANKS-1:0] fill_ready_en;
+  logic                        rd_take_en;
+  int                          rd_start_r;
+  lost_tab_t   [NUM_BANKS-1:0] lost_cfg;
+  int                          beat_script       [        $];  // response serials, -1 a gap
   fwd_ans_e    [NUM_BANKS-1:0] fwd_ans_r;
   bit                          same_fwd_en_r;
   line_t                       same_fwd_line_r;
@@ -299,11 +315,46 @@ module tb_mshr;
   int ar_lat_n;
   int ar_lat_max;
   int ar_lat_min = 1 << 30;
+  int n_reuse_now;  // grants of an entry in the cycle of its free
+  int n_offer_dram;
+  int n_offer_next;  // offered in the cycle after the last beat
+  longint offer_lat_sum;
+  int offer_lat_max;
+  longint life_sum;
+  int life_n;
+  int n_fill_lost;
+  int n_ports_busy;  // cycles with an offer on every port
+  bit m_lost_seen[NUM_MSHR];
+  longint m_offer_at[NUM_MSHR];
+  longint m_fill_at[NUM_MSHR];
+  int m_late_gen[NUM_MSHR];
+  longint m_late_until[NUM_MSHR];
+  longint m_last_grant_at[NUM_MSHR];  // decision cycle of the latest grant
+  int m_old_gen[NUM_MSHR];  // generation before the latest grant
 
   task automatic fail(string msg);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cyc, msg);
   endtask
+
+  // READY OF FILLS AND READS
+  // The bank arbiter grants an offered fill and the regulator takes one offered read in the
+  // cycle of the offer, as the real units do.
+  assign fill_ready = fill_valid & fill_ready_en;
+
+  always_comb begin
+    rd_ready = '0;
+    if (rd_take_en) begin
+      /*verilator unroll_disable*/ for (int k = NUM_PARTS - 1; k >= 0; k--) begin
+        int p;
+        p = (rd_start_r + k) % NUM_PARTS;
+        if (rd_valid[p] && !rd_blocked[p]) begin
+          rd_ready    = '0;
+          rd_ready[p] = 1'b1;
+        end
+      end
+    end
+  end
 
   // FORWARD ANSWER AND SAME-CYCLE LINE
   always_comb begin
@@ -364,9 +415,21 @@ module tb_mshr;
     return 1'b0;
   endfunction
 
+  // A read answered after its deadline may have timed out in the unit just before; its ID is
+  // then orphaned until two cycles after the last beat, which the unit takes registered.
+  function automatic bit late_orphan(int i, int g);
+    return g == m_late_gen[i] && cyc <= m_late_until[i];
+  endfunction
+
   function automatic bit unusable_hi(int i);
     /*verilator unroll_disable*/ for (int g = 0; g < 8; g++) begin
-      if (!m_orphan[i][g] && !orphan_on_way(i, g) && !(timeout_pending(i) && g == m_gen[i]))
+      if (!m_orphan[i][g] && !orphan_on_way(
+              i, g
+          ) && !(timeout_pending(
+              i
+          ) && g == m_gen[i]) && !late_orphan(
+              i, g
+          ))
         return 1'b0;
     end
     return 1'b1;
@@ -411,6 +474,11 @@ module tb_mshr;
     bit lo;
     bit hi;
     bit taken_m[NUM_MSHR];
+    bit released_now[NUM_MSHR];
+    bit wake_pend[NUM_MSHR];
+    int cam_of[NUM_BANKS];
+    int vic_of[NUM_BANKS];
+    int gen_of[NUM_MSHR];
     bit taken_w[NUM_WB];
     bit refused[NUM_BANKS];
     bit rneed_m[NUM_BANKS];
@@ -433,13 +501,27 @@ module tb_mshr;
     maint_w = 0;
     lo = 1'b1;
     hi = 1'b1;
-    // An MSHR freed in the decision cycle has left the CAM but is granted only from the next
-    // cycle, so it still counts as held
-    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) taken_m[i] = 1'b0;
-    foreach (sav_mfree[k]) taken_m[sav_mfree[k]] = 1'b1;
+    // An MSHR released in the decision cycle (its fill's B2) is still in the CAM and may be
+    // granted in that cycle under a new generation. Until its fill's wake has left the bank it
+    // is not granted under the generation of that wake; when every other generation is
+    // orphaned it is then neither held nor free.
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
-      if (m_busy[i] || taken_m[i]) held_m[m_part[i]]++;
-      else if (!fully_orphaned(i)) free_m++;
+      taken_m[i] = 1'b0;
+      released_now[i] = m_busy[i] && m_phase[i] == P_FILLED
+                        && m_fill_at[i] == cyc - 1 - RELEASE_DELAY;
+      wake_pend[i] = m_fill_at[i] >= cyc - WAKE_DELAY && m_fill_at[i] <= cyc - 1 - RELEASE_DELAY;
+    end
+    // The CAM is looked up before any grant of the cycle replaces a released entry
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
+      cam_of[b] = cam_find(req_prev[b].addr);
+      vic_of[b] = way_find(b, req_prev[b].set, req_prev[b].way);
+    end
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) gen_of[i] = m_gen[i];
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && !released_now[i]) held_m[m_part[i]]++;
+      else if (fully_orphaned(i) || (wake_pend[i] && next_gen_model(i) == m_gen[i]))
+        taken_m[i] = 1'b1;
+      else free_m++;
       if (!fully_orphaned(i)) lo = 1'b0;
       if (!unusable_hi(i)) hi = 1'b0;
     end
@@ -485,13 +567,13 @@ module tb_mshr;
       last_ans_new[b] = 1'b1;
       // A maintenance writeback is a full-line request that is not a write
       rmaint[b] = r.kind == ALLOC_FULLW && !r.is_write;
-      cam = cam_find(r.addr);
-      vic = way_find(b, r.set, r.way);
+      cam = cam_of[b];
+      vic = vic_of[b];
       resource = 1'b0;
       case (r.kind)
         ALLOC_MISS, ALLOC_BYPASS_RD: begin
           if (cam >= 0) begin
-            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(m_gen[cam]))
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(gen_of[cam]))
               fail($sformatf(
                    "bank %0d miss on a CAM line: want PARK(%0d) got %s", b, cam, a.ans.name()));
           end else if (lo) begin
@@ -522,7 +604,7 @@ module tb_mshr;
         end
         ALLOC_SECONDARY: begin
           if (cam >= 0) begin
-            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(m_gen[cam]))
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(gen_of[cam]))
               fail($sformatf("bank %0d secondary: want PARK(%0d) got %s", b, cam, a.ans.name()));
           end else if (a.ans != ANS_RETRY) begin
             fail($sformatf("bank %0d secondary without MSHR: want RETRY got %s", b, a.ans.name()));
@@ -530,7 +612,7 @@ module tb_mshr;
         end
         ALLOC_VICPEND: begin
           if (vic >= 0) begin
-            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(vic) || a.mref.gen != gen_t'(m_gen[vic]))
+            if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(vic) || a.mref.gen != gen_t'(gen_of[vic]))
               fail($sformatf("bank %0d victim pending: want PARK(%0d) got %s", b, vic, a.ans.name()
                    ));
           end else if (a.ans != ANS_RETRY) begin
@@ -555,7 +637,7 @@ module tb_mshr;
           if (rneed_m[b]) begin
             int i;
             i = int'(a.mref.idx);
-            if (m_busy[i] || fully_orphaned(i) || taken_m[i]) begin
+            if ((m_busy[i] && !released_now[i]) || fully_orphaned(i) || taken_m[i]) begin
               fail($sformatf("bank %0d granted MSHR %0d that is not free", b, i));
             end else if (int'(a.mref.gen) != next_gen_model(i)) begin
               fail($sformatf(
@@ -564,22 +646,30 @@ module tb_mshr;
             end
             taken_m[i] = 1'b1;
             g_m[r.part]++;
-            m_busy[i]      = 1'b1;
-            m_phase[i]     = P_QUERY;
-            m_line[i]      = r.addr;
-            m_gen[i]       = int'(a.mref.gen);
-            m_part[i]      = r.part;
-            m_set[i]       = r.set;
-            m_way[i]       = r.way;
-            m_install[i]   = r.kind == ALLOC_MISS;
-            m_pwrite[i]    = r.is_write;
-            m_pport[i]     = r.port;
-            m_prtag[i]     = r.rtag;
-            m_pstrb[i]     = r.is_write ? r.strb : '0;
-            m_held[i]      = 1'b0;
-            m_grant_at[i]  = cyc;
-            m_complete[i]  = 1'b0;
-            m_rec_valid[i] = 1'b0;
+            if (released_now[i]) begin
+              n_reuse_now++;
+              if (int'(a.mref.gen) == gen_of[i])
+                fail($sformatf("MSHR %0d reused in its release cycle under its old generation", i));
+            end
+            m_last_grant_at[i] = cyc - 1;
+            m_old_gen[i]       = m_gen[i];
+            m_lost_seen[i]     = 1'b0;
+            m_busy[i]          = 1'b1;
+            m_phase[i]         = P_QUERY;
+            m_line[i]          = r.addr;
+            m_gen[i]           = int'(a.mref.gen);
+            m_part[i]          = r.part;
+            m_set[i]           = r.set;
+            m_way[i]           = r.way;
+            m_install[i]       = r.kind == ALLOC_MISS;
+            m_pwrite[i]        = r.is_write;
+            m_pport[i]         = r.port;
+            m_prtag[i]         = r.rtag;
+            m_pstrb[i]         = r.is_write ? r.strb : '0;
+            m_held[i]          = 1'b0;
+            m_grant_at[i]      = cyc;
+            m_complete[i]      = 1'b0;
+            m_rec_valid[i]     = 1'b0;
           end
           if (a.wb_valid != rneed_w[b]) begin
             fail($sformatf("bank %0d writeback entry %0b, want %0b", b, a.wb_valid, rneed_w[b]));
@@ -656,7 +746,26 @@ module tb_mshr;
         keep = rmaint[b] ? 0 : 1;
         ok_m = !rneed_m[b] || (free_m > 0 && (unused_m[p] - g_m[p] > 0 || slack_m > 0));
         ok_w = !rneed_w[b] || (free_w > keep && (unused_w[p] - g_w[p] > 0 || slack_w > keep));
-        if (ok_m && ok_w) fail($sformatf("bank %0d RETRY although entries were left", b));
+        if (ok_m && ok_w) begin
+          fail($sformatf("bank %0d RETRY although entries were left", b));
+          if (debug) begin
+            $display("  free_m %0d slack_m %0d free_w %0d slack_w %0d need %0b%0b", free_m,
+                     slack_m, free_w, slack_w, rneed_m[b], rneed_w[b]);
+            /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++)
+            if (!m_busy[i] || released_now[i])
+              $display(
+                  "  MSHR %0d busy %0b phase %0d fill_at %0d gen %0d next %0d",
+                  i,
+                  m_busy[i],
+                  m_phase[i],
+                  m_fill_at[i],
+                  m_gen[i],
+                  next_gen_model(
+                      i
+                  )
+              );
+          end
+        end
         if (rneed_m[b] && unused_m[p] - g_m[p] > 0 && free_m > 0
             && (!rneed_w[b] || (unused_w[p] - g_w[p] > 0 && free_w > keep))) begin
           n_rsv_violation++;
@@ -683,16 +792,24 @@ module tb_mshr;
     end
   endtask
 
-  // EVENTS OF THE PREVIOUS CYCLE
-  // An MSHR freed in the decision cycle is out of the CAM for that cycle's requests
-  task automatic apply_mshr_frees();
-    foreach (sav_mfree[k]) begin
-      int i;
-      i = sav_mfree[k];
-      m_busy[i] = 1'b0;
-      m_phase[i] = P_IDLE;
+  // RELEASES
+  // An MSHR not granted again in its release cycle is idle from the next one. The bank's free
+  // pulse a cycle later is checked by the unit itself.
+  task automatic apply_releases();
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && m_phase[i] == P_FILLED && m_fill_at[i] == cyc - 1 - RELEASE_DELAY) begin
+        m_busy[i]  = 1'b0;
+        m_phase[i] = P_IDLE;
+      end
     end
   endtask
+
+  function automatic bit release_in(longint c);
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && m_phase[i] == P_FILLED && m_fill_at[i] == c - RELEASE_DELAY) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic apply_events();
     foreach (sav_wfree[k]) w_busy[sav_wfree[k]] = 1'b0;
@@ -709,6 +826,9 @@ module tb_mshr;
   endtask
 
   task automatic save_events();
+    foreach (pend_orphan[k]) cur_orphan.push_back(pend_orphan[k]);
+    pend_orphan = dly_orphan;
+    dly_orphan.delete();
     sav_mfree   = cur_mfree;
     sav_wfree   = cur_wfree;
     sav_orphan  = cur_orphan;
@@ -737,7 +857,19 @@ module tb_mshr;
       if (busy[i] !== m_busy[i])
         fail($sformatf("o_busy[%0d] = %0b, model %0b", i, busy[i], m_busy[i]));
       if (fully_orphaned(i) && !unusable[i]) fail($sformatf("o_unusable[%0d] low", i));
-      if (unusable[i] && !unusable_hi(i)) fail($sformatf("o_unusable[%0d] high", i));
+      if (unusable[i] && !unusable_hi(i)) begin
+        fail($sformatf("o_unusable[%0d] high", i));
+        if (debug)
+          $display(
+              "  orphans %p gen %0d phase %0d pending %0b",
+              m_orphan[i],
+              m_gen[i],
+              m_phase[i],
+              timeout_pending(
+                  i
+              )
+          );
+      end
       if (unusable[i]) any_unusable = 1'b1;
       if (m_busy[i]) held_m[m_part[i]]++;
     end
@@ -778,7 +910,16 @@ module tb_mshr;
         continue;
       end
       case (fwd_ans[b])
-        FWD_NONE: m_phase[i] = P_AR;
+        FWD_NONE: begin
+          // A lost line is never read: the MSHR completes with an error
+          if (lost_match(lost[b], m_line[i])) begin
+            m_phase[i] = P_DONE;
+            m_held[i]  = 1'b1;
+            n_fill_lost++;
+          end else begin
+            m_phase[i] = P_AR;
+          end
+        end
         FWD_DATA: begin
           if (same_fwd_port == b) begin
             m_phase[i]      = P_DONE;
@@ -845,6 +986,8 @@ module tb_mshr;
       fail($sformatf("unexpected read id %0h addr %0h", rd[p].id, rd[p].addr));
       return;
     end
+    if (lost_match(lost[line_bank(rd[p].addr)], rd[p].addr))
+      fail($sformatf("read of lost line %0h issued", rd[p].addr));
     ar_lat_sum += cyc - m_grant_at[i];
     ar_lat_n++;
     if (int'(cyc - m_grant_at[i]) > ar_lat_max) ar_lat_max = int'(cyc - m_grant_at[i]);
@@ -893,20 +1036,25 @@ module tb_mshr;
       if (last) begin
         m_complete[i]    = 1'b1;
         m_complete_at[i] = cyc;
+        if (cfg.rd_timeout != 0 && cyc > m_ar_at[i] + longint'(cfg.rd_timeout)) begin
+          m_late_gen[i]   = g;
+          m_late_until[i] = cyc + 2;
+        end
       end
     end else begin
       n_late_beats++;
       if (last) begin
         if (!m_orphan[i][g]) fail($sformatf("late response %0d.%0d was not orphaned", i, g));
-        cur_orphan.push_back('{idx: i, gen: g, set: 1'b0});
+        // The unit registers every beat first, so its orphan bit clears a cycle later
+        dly_orphan.push_back('{idx: i, gen: g, set: 1'b0});
       end
     end
     if (last) rsp_q.delete(k);
   endtask
 
   // ERROR RECORDS
-  // A record comes the cycle after its line completes, or at least two cycles after the
-  // read's deadline, and always before the fill op of that read.
+  // A line's record comes two cycles after its last beat, a timeout's at least two cycles
+  // after the read's deadline. Either comes no later than the cycle after the fill's grant.
   localparam longint REC_LATE_LIMIT = 100;
 
   task automatic observe_err();
@@ -927,7 +1075,8 @@ module tb_mshr;
     t = longint'(cfg.rd_timeout);
     case (err_rec.kind)
       ERR_FILL_RESP, ERR_FILL_POISON: begin
-        if (m_phase[i] != P_DRAM || !m_complete[i] || m_complete_at[i] != cyc - 1)
+        if (!(m_phase[i] inside {P_DRAM, P_FILLED}) || !m_complete[i]
+            || m_complete_at[i] != cyc - 2)
           fail($sformatf(
                "%s record of MSHR %0d not the cycle after its line", err_rec.kind.name(), i));
         else if (err_rec.kind == ERR_FILL_RESP && !m_exp_err[i])
@@ -1038,11 +1187,89 @@ module tb_mshr;
             fail($sformatf("fill of MSHR %0d with response %0d", i, f.resp));
           end
         end
+        P_AR: begin
+          // A read withdrawn because its line became lost
+          n_fill_lost++;
+          if (!m_lost_seen[i] || f.resp != RESP_SLVERR || f.install)
+            fail($sformatf("fill of MSHR %0d without its read", i));
+        end
         default: fail($sformatf("fill of MSHR %0d in phase %0d", i, m_phase[i]));
       endcase
-      check_record(i, exp_rec, alt_rec);
+      rec_checks.push_back('{idx: i, exp: exp_rec, alt: alt_rec, due: cyc + 1});
       m_phase[i] = P_FILLED;
-      free_q[b].push_back('{idx: i, due: cyc + longint'(range(free_min, free_max))});
+      // The answer comes a cycle after the grant
+      life_sum += cyc + RELEASE_DELAY - (m_grant_at[i] - 1);
+      life_n++;
+      m_fill_at[i] = cyc;
+      free_q[b].push_back('{idx: i, due: cyc + FREE_DELAY});
+    end
+  endtask
+
+  // A fill granted in the cycle after its last beat may come a cycle before its record
+  typedef struct {
+    int idx;
+    err_kind_e exp;
+    err_kind_e alt;
+    longint due;
+  } rec_check_t;
+
+  rec_check_t rec_checks[$];
+
+  task automatic run_record_checks();
+    /*verilator unroll_disable*/ for (int k = rec_checks.size() - 1; k >= 0; k--) begin
+      if (rec_checks[k].due <= cyc) begin
+        check_record(rec_checks[k].idx, rec_checks[k].exp, rec_checks[k].alt);
+        rec_checks.delete(k);
+      end
+    end
+  endtask
+
+  // FILL OFFERS
+  // A fill read from DRAM is offered no earlier than the cycle after its last beat, and no two
+  // offers have their primary on one port. The port vector names exactly the offered ports.
+  bit        seen_offer[NUM_BANKS];
+  mshr_ref_t seen_ref  [NUM_BANKS];
+
+  task automatic observe_offers();
+    logic [NUM_PORTS-1:0] ports;
+    ports = '0;
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
+      int i;
+      if (!fill_valid[b]) begin
+        seen_offer[b] = 1'b0;
+        continue;
+      end
+      if (ports[fill[b].prim_port])
+        fail($sformatf("two fills offered for port %0d", fill[b].prim_port));
+      ports[fill[b].prim_port] = 1'b1;
+      if (seen_offer[b] && seen_ref[b] == fill[b].mref) continue;
+      seen_offer[b] = 1'b1;
+      seen_ref[b] = fill[b].mref;
+      i = int'(fill[b].mref.idx);
+      m_offer_at[i] = cyc;
+      if (!m_busy[i] || int'(fill[b].mref.gen) != m_gen[i]) begin
+        fail($sformatf("offer for MSHR %0d.%0d that is not live", i, fill[b].mref.gen));
+      end else if (m_phase[i] == P_DRAM && m_complete[i]
+                   && (cfg.rd_timeout == 0 || m_complete_at[i] <= m_ar_at[i] + cfg.rd_timeout)) begin
+        int lat;
+        lat = int'(cyc - m_complete_at[i]);
+        n_offer_dram++;
+        offer_lat_sum += lat;
+        if (lat > offer_lat_max) offer_lat_max = lat;
+        if (lat < 1) fail($sformatf("fill of MSHR %0d offered with its last beat", i));
+        if (lat == 1) n_offer_next++;
+      end
+    end
+    if (fill_ports !== ports)
+      fail($sformatf("o_fill_ports %b, offers on ports %b", fill_ports, ports));
+    if (&ports) n_ports_busy++;
+  endtask
+
+  // Reads waiting for the regulator while their line becomes lost
+  task automatic observe_lost();
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && m_phase[i] == P_AR && lost_match(lost[line_bank(m_line[i])], m_line[i]))
+        m_lost_seen[i] = 1'b1;
     end
   endtask
 
@@ -1197,7 +1424,7 @@ module tb_mshr;
     nxt = cyc + 1;
     req_prev_valid = alloc_valid;
     req_prev = alloc;
-    prev_free_any = |mshr_free_valid || |wb_free;
+    prev_free_any = release_in(cyc) || |wb_free;
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (dir_valid[b]) begin
@@ -1227,8 +1454,18 @@ module tb_mshr;
         mshr_free_valid[b] <= 1'b0;
         mshr_free_idx[b]   <= '0;
       end
-      fill_ready[b] <= chance(fill_ready_pct);
+      fill_ready_en[b] <= chance(fill_ready_pct);
     end
+    if (chance(lost_flip_pct)) begin
+      int b;
+      int k;
+      b = below(NUM_BANKS);
+      k = below(LOST_RECS);
+      lost_cfg[b].rec[k].valid = !lost_cfg[b].rec[k].valid;
+      lost_cfg[b].rec[k].mask = chance(50) ? 8'hff : 8'h0f;
+      lost_cfg[b].rec[k].idx = set_t'(below(lines_per_bank)) & lost_cfg[b].rec[k].mask;
+    end
+    lost <= lost_cfg;
 
     begin
       logic [NUM_WB-1:0] frees;
@@ -1265,23 +1502,32 @@ module tb_mshr;
     end
 
     wb_done <= chance(wb_done_pct);
-    // The regulator model serves one offered partition per cycle, picked at random
-    begin
-      int cand[$];
-      /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
-        if (rd_valid[p] && !rd_blocked[p]) cand.push_back(p);
-      end
-      rd_ready <= '0;
-      if (cand.size() > 0 && chance(ar_ready_pct)) rd_ready[cand[below(cand.size())]] <= 1'b1;
-    end
+    rd_take_en <= chance(ar_ready_pct);
+    rd_start_r <= below(NUM_PARTS);
 
+    // Beats: a script of responses and gaps when a test gives one, else any due response
     begin
       int cand[$];
       rbeat_valid <= 1'b0;
-      if (chance(r_pct)) begin
-        foreach (rsp_q[k]) if (rsp_q[k].ready_at <= nxt && rsp_q[k].sent < 2) cand.push_back(k);
+      if (beat_script.size() > 0) begin
+        int serial;
+        serial = beat_script.pop_front();
+        if (serial >= 0) cand.push_back(find_rsp(serial));
+        if (serial >= 0 && cand[0] < 0) fail("scripted beat without its response");
+      end else if (chance(r_pct)) begin
+        int cur;
+        cur = find_rsp(last_serial);
+        if (cur >= 0 && rsp_q[cur].sent == 1 && chance(beat_stay_pct)) begin
+          cand.push_back(cur);
+        end else begin
+          foreach (rsp_q[k]) begin
+            if (rsp_q[k].ready_at <= nxt && rsp_q[k].sent < 2) begin
+              if (!beats_in_order || cand.size() == 0) cand.push_back(k);
+            end
+          end
+        end
       end
-      if (cand.size() > 0) begin
+      if (cand.size() > 0 && cand[0] >= 0) begin
         int k;
         int beat;
         line_t data;
@@ -1290,6 +1536,7 @@ module tb_mshr;
         beat = rsp_q[k].sent;
         rsp_q[k].sent++;
         drv_rsp_serial = rsp_q[k].serial;
+        last_serial    = rsp_q[k].serial;
         drv_rsp_beat   = beat;
         rbeat_valid  <= 1'b1;
         rbeat.id     <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
@@ -1344,7 +1591,8 @@ module tb_mshr;
     wb_free <= '0;
     mshr_free_valid <= '0;
     mshr_free_idx <= '0;
-    fill_ready <= '0;
+    fill_ready_en <= '0;
+    lost <= '0;
     for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= FWD_NONE;
     same_fwd_en_r <= 1'b0;
     same_fwd_line_r <= '0;
@@ -1352,7 +1600,8 @@ module tb_mshr;
     fwd_send_valid_r <= 1'b0;
     fwd_send_r <= '0;
     wb_done <= 1'b0;
-    rd_ready <= '0;
+    rd_take_en <= 1'b0;
+    rd_start_r <= 0;
     rbeat_valid <= 1'b0;
     rbeat <= '0;
     cmd <= '0;
@@ -1360,15 +1609,18 @@ module tb_mshr;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.timeout_found && u_dut.beat_record) n_rec_collision++;
+      if (u_dut.u_beats.timeout_found && u_dut.u_beats.line_record) n_rec_collision++;
       observe_err();
-      apply_mshr_frees();
+      run_record_checks();
       check_answers();
+      apply_releases();
       apply_events();
       check_status();
       observe_queries();
+      observe_lost();
       observe_ar();
       observe_beat();
+      observe_offers();
       observe_fills();
       observe_frees();
       hang_check();
@@ -1399,11 +1651,14 @@ module tb_mshr;
     wb_free_min = 5;
     wb_free_max = 60;
     fill_ready_pct = 60;
-    free_min = 1;
-    free_max = 6;
     ar_ready_pct = 80;
     rd_blocked = '0;
+    lost_cfg = '0;
+    lost_flip_pct = 0;
     r_pct = 85;
+    beats_in_order = 1'b0;
+    beat_stay_pct = 0;
+    last_serial = -1;
     lat_min = 20;
     lat_max = 120;
     err_pct = 3;
@@ -1432,7 +1687,11 @@ module tb_mshr;
       w_busy[e]  = 1'b0;
       w_maint[e] = 1'b0;
     end
-    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) m_rec_valid[i] = 1'b0;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      m_rec_valid[i] = 1'b0;
+      m_late_gen[i]  = -1;
+      m_fill_at[i]   = -1000;
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
       free_q[b].delete();
       dir_valid[b] = 1'b0;
@@ -1441,9 +1700,15 @@ module tb_mshr;
     rsp_q.delete();
     wb_free_q.delete();
     fwd_q.delete();
+    rec_checks.delete();
+    beat_script.delete();
+    foreach (seen_offer[b]) seen_offer[b] = 1'b0;
+    foreach (m_lost_seen[i]) m_lost_seen[i] = 1'b0;
     cur_mfree.delete();
     cur_wfree.delete();
     cur_orphan.delete();
+    dly_orphan.delete();
+    pend_orphan.delete();
     sav_mfree.delete();
     sav_wfree.delete();
     sav_orphan.delete();
@@ -1616,8 +1881,6 @@ module tb_mshr;
     cfg.rd_timeout = 16'd100;
     fwd_w = '{100, 0, 0, 0};
     fill_ready_pct = 100;
-    free_min = 2;
-    free_max = 4;
     err_pct = 0;
     poison_pct = 0;
     r_pct = 100;
@@ -1774,23 +2037,359 @@ module tb_mshr;
     part_count = 1;
     fwd_w = '{100, 0, 0, 0};
     fill_ready_pct = 100;
-    free_min = 4;
-    free_max = 4;
     ar_ready_pct = 100;
     r_pct = 100;
+    beats_in_order = 1'b1;
     lat_min = 58;
     lat_max = 58;
     err_pct = 0;
     poison_pct = 0;
     window_start = cyc + 1000;
     window_end = cyc + 5000;
-    run_random(5000);
-    $display("MEASURE mshr_fill_rate %0.3f lines/cycle",
-             real'(n_window_fills) / real'(window_end - window_start));
-    $display("MEASURE mshr_reads_in_flight %0.1f",
-             real'(n_inflight_sum) / real'(window_end - window_start));
+    traffic_on = 1'b1;
+    repeat (1000) @(negedge clk);
+    life_sum = 0;
+    life_n   = 0;
+    repeat (4000) @(negedge clk);
+    bandwidth_report("in order", 0.5, 64.0);
+
+    // The same stream with the beats of different reads interleaved at random
+    beats_in_order = 1'b0;
+    repeat (1000) @(negedge clk);
+    window_start = cyc;
+    window_end = cyc + 4000;
+    n_window_fills = 0;
+    n_inflight_sum = 0;
+    life_sum = 0;
+    life_n = 0;
+    repeat (4000) @(negedge clk);
+    bandwidth_report("interleaved", 0.0, 0.0);
+    drain();
     $display("MEASURE mshr_answer_to_ar min %0d avg %0.2f max %0d cycles", ar_lat_min,
              real'(ar_lat_sum) / real'(ar_lat_n), ar_lat_max);
+    $display(
+        "MEASURE mshr_offer_after_last_beat %0d of %0d fills in the next cycle, avg %0.2f max %0d",
+        n_offer_next, n_offer_dram, real'(offer_lat_sum) / real'(n_offer_dram), offer_lat_max);
+    $display("MEASURE mshr_reuse_in_release_cycle %0d grants", n_reuse_now);
+  endtask
+
+  // With a 58-cycle round trip an MSHR lives at most 64 cycles (grant, read taken in the next
+  // cycle, 58 cycles to the first beat, the second beat, the fill offered and granted in the
+  // next cycle, three cycles to its release in the fill's B2 and a grant in that cycle), so 32
+  // of them fill half a line per cycle.
+  task automatic bandwidth_report(string what, real min_rate, real max_life);
+    real rate;
+    real life;
+    rate = real'(n_window_fills) / real'(window_end - window_start);
+    life = real'(life_sum) / real'(life_n);
+    $display("MEASURE mshr_fill_rate %s %0.3f lines/cycle", what, rate);
+    $display("MEASURE mshr_reads_in_flight %s %0.1f", what,
+             real'(n_inflight_sum) / real'(window_end - window_start));
+    $display("MEASURE mshr_lifetime %s %0.2f cycles", what, life);
+    if (min_rate > 0.0 && rate < min_rate)
+      fail($sformatf("fill rate %0.3f below %0.3f", rate, min_rate));
+    if (max_life > 0.0 && life > max_life)
+      fail($sformatf("MSHR lifetime %0.2f above %0.2f", life, max_life));
+  endtask
+
+
+  // INTERLEAVED AND STALLED BEATS
+  // Two reads whose beats interleave, with R idle between a line's beats, an error response on
+  // the second beat of one and poison on the second beat of the other. Each fill is offered in
+  // the cycle after its own last beat, with the response and poison of both beats.
+  task automatic two_reads(int b0, longint t0, port_t p0, int b1, longint t1, port_t p1,
+                           output int ma, output int mb);
+    alloc_ans_t a;
+    alloc_req_t r;
+    ma = -1;
+    mb = -1;
+    r = miss_req(b0, t0, ALLOC_MISS);
+    r.port = p0;
+    request(b0, r, a);
+    if (a.ans != ANS_GRANT) begin
+      fail("first read not granted");
+      return;
+    end
+    ma = int'(a.mref.idx);
+    r = miss_req(b1, t1, ALLOC_MISS);
+    r.port = p1;
+    request(b1, r, a);
+    if (a.ans != ANS_GRANT) begin
+      fail("second read not granted");
+      return;
+    end
+    mb = int'(a.mref.idx);
+    wait_phase(ma, P_DRAM, 50);
+    wait_phase(mb, P_DRAM, 50);
+  endtask
+
+  task automatic expect_next_cycle_offer(string what, int m);
+    if (m_offer_at[m] != m_complete_at[m] + 1)
+      fail($sformatf(
+           "%s: MSHR %0d offered at %0d, last beat at %0d", what, m, m_offer_at[m], m_complete_at[m]
+           ));
+  endtask
+
+  task automatic test_beats_interleave();
+    int ma;
+    int mb;
+    int sa;
+    int sb;
+    int base[3];
+    cfg.rd_timeout = 16'd2000;
+    hold_new = 1'b1;
+    fwd_w = '{100, 0, 0, 0};
+    err_pct = 0;
+    poison_pct = 0;
+    fill_ready_pct = 100;
+    repeat (4) @(negedge clk);
+
+    /*verilator unroll_disable*/ for (int round = 0; round < 4; round++) begin
+      // Rounds 2 and 3 put both primaries on one port, and round 3 holds the first offer
+      int bb;
+      port_t pb;
+      bb   = round % 2 == 0 ? 1 : 0;
+      pb   = round >= 2 ? port_t'(0) : port_t'(1);
+      base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
+      two_reads(0, 4000 + 2 * round, port_t'(0), bb, 4001 + 2 * round, pb, ma, mb);
+      if (ma < 0 || mb < 0) return;
+      sa = rsp_of(ma, m_gen[ma]);
+      sb = rsp_of(mb, m_gen[mb]);
+      set_rsp(sa, RESP_OKAY, round % 2 == 0 ? RESP_SLVERR : RESP_DECERR, 1'b0, 1'b0);
+      set_rsp(sb, RESP_OKAY, RESP_OKAY, 1'b0, 1'b1);
+      if (round == 3) fill_ready_pct = 0;
+      beat_script = '{sa, sb, -1, -1, sa, -1, -1, -1, sb};
+      repeat (12) @(negedge clk);
+      if (round == 3) begin
+        // The held offer keeps the second fill of the port out
+        if (!fill_valid[0] || fill[0].mref.idx != mshr_idx_t'(ma)) fail("first offer not held");
+        /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++)
+        if (fill_valid[b] && fill[b].mref.idx == mshr_idx_t'(mb))
+          fail("second fill of the port offered");
+        repeat (5) @(negedge clk);
+        fill_ready_pct = 100;
+      end
+      wait_idle(ma, 200);
+      wait_idle(mb, 200);
+      repeat (4) @(negedge clk);
+      if (round != 3) begin
+        expect_next_cycle_offer("error on the second beat", ma);
+        expect_next_cycle_offer("poison on the second beat", mb);
+      end
+      expect_records("second-beat error and poison", 1, 1, 0, base);
+    end
+
+    // Random traffic with errors and poison on any beat. Like the DRAM controller model, a
+    // started line's second beat follows at once half of the time and R is never idle while a
+    // beat is due, and the banks take every fill at once, as they serve fills first.
+    hold_new = 1'b0;
+    kind_w = '{70, 5, 5, 5, 15, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 50;
+    r_pct = 100;
+    beat_stay_pct = 50;
+    lat_min = 20;
+    lat_max = 90;
+    err_pct = 10;
+    poison_pct = 10;
+    fill_ready_pct = 100;
+    n_offer_next = 0;
+    n_offer_dram = 0;
+    offer_lat_max = 0;
+    run_random(20000);
+    $display(
+        "MEASURE mshr_offer_after_last_beat stay 50%% %0d of %0d fills in the next cycle, max %0d",
+        n_offer_next, n_offer_dram, offer_lat_max);
+    if (n_offer_next < n_offer_dram * 9 / 10)
+      fail("fewer than nine in ten fills offered in the cycle after the last beat");
+
+    // Every beat from any due line, R idle more than half of the time and banks that take a
+    // fill seven times in ten: reported only, since more lines are then half in than there are
+    // first-half slots, and such lines complete through the fill buffer
+    beat_stay_pct = 0;
+    r_pct = 45;
+    fill_ready_pct = 70;
+    n_offer_next = 0;
+    n_offer_dram = 0;
+    offer_lat_max = 0;
+    run_random(20000);
+    $display(
+        "MEASURE mshr_offer_after_last_beat uniform %0d of %0d fills in the next cycle, max %0d",
+        n_offer_next, n_offer_dram, offer_lat_max);
+  endtask
+
+  // REUSE IN THE RELEASE CYCLE
+  // Every MSHR busy and requests in every bank and cycle: a released entry is granted again in
+  // the cycle of its release under a new generation while its old line is still in the CAM.
+  task automatic test_reuse();
+    alloc_ans_t a;
+    int m;
+    int g;
+    int serial;
+    longint rel;
+    kind_w = '{60, 0, 25, 15, 0, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 100;
+    wb_pct = 0;
+    fwd_w = '{100, 0, 0, 0};
+    fill_ready_pct = 100;
+    r_pct = 100;
+    lat_min = 30;
+    lat_max = 60;
+    err_pct = 2;
+    poison_pct = 2;
+    run_random(8000);
+    $display("MEASURE mshr_reuse_in_release_cycle %0d grants, %0d parks", n_reuse_now, n_park);
+    if (n_reuse_now < 500) fail("few grants in the release cycle");
+
+    // With every other generation orphaned the next one would repeat the old: the entry then
+    // waits until its old fill's wake has left the bank, so no result of the new use can meet
+    // that wake at a port
+    cfg.rd_timeout = 16'd24;
+    hold_new = 1'b1;
+    kind_w = '{100, 0, 0, 0, 0, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 60;
+    traffic_on = 1'b1;
+    while (!(&unusable)) begin
+      @(negedge clk);
+      if (cyc > 300000) begin
+        fail("MSHRs never became unusable");
+        return;
+      end
+    end
+    traffic_on = 1'b0;
+    repeat (8) @(negedge clk);
+    while (model_busy_count() != 0) @(negedge clk);
+    // One late response makes its MSHR usable under exactly one generation
+    m = int'(rsp_q[0].idx);
+    release_rsp(rsp_q[0].serial);
+    while (unusable[m]) @(negedge clk);
+    cfg.rd_timeout = 16'd0;
+    hold_new = 1'b0;
+    lat_min = 40;
+    lat_max = 40;
+    req_pct = 100;
+    traffic_on = 1'b1;
+    while (!m_busy[m]) @(negedge clk);
+    g = m_gen[m];
+    wait_phase(m, P_FILLED, 400);
+    rel = m_fill_at[m] + RELEASE_DELAY;
+    while (!m_busy[m] || m_phase[m] == P_FILLED) begin
+      @(negedge clk);
+      if (cyc > rel + 40) break;
+    end
+    traffic_on = 1'b0;
+    $display("MSHR %0d: released at %0d, granted again at %0d with generation %0d (was %0d)", m,
+             rel, m_last_grant_at[m], m_gen[m], g);
+    if (m_last_grant_at[m] != rel + WAKE_DELAY - RELEASE_DELAY || m_gen[m] != g)
+      fail("single-generation MSHR not granted once its fill's wake has left");
+    // The rest of the late responses end their orphaning and the block recovers
+    foreach (rsp_q[k]) release_rsp(rsp_q[k].serial);
+    drain();
+  endtask
+
+  // LOST LINES AND HELD LINES
+  // A read whose line matches a lost-line record is never issued: at its forwarding answer, or
+  // while it waits for the regulator, it completes with an error. A line held after a failed
+  // write completes every MSHR that waits for it with an error.
+  function automatic lost_tab_t one_record(line_addr_t l, set_t mask);
+    lost_tab_t t;
+    t = '0;
+    t.rec[1].valid = 1'b1;
+    t.rec[1].mask = mask;
+    t.rec[1].idx = line_index(l) & mask;
+    return t;
+  endfunction
+
+  task automatic test_lost();
+    alloc_ans_t a;
+    alloc_req_t r;
+    int m;
+    int lost_before;
+    fwd_w = '{100, 0, 0, 0};
+    err_pct = 0;
+    poison_pct = 0;
+    fill_ready_pct = 100;
+    repeat (4) @(negedge clk);
+
+    // Exact record, then a masked one, then the overflow flag
+    lost_before = n_fill_lost;
+    r = miss_req(2, 7000, ALLOC_MISS);
+    lost_cfg[2] = one_record(r.addr, 8'hff);
+    repeat (2) @(negedge clk);
+    request(2, r, a);
+    if (a.ans != ANS_GRANT) fail("miss to a lost line not granted");
+    else wait_idle(int'(a.mref.idx), 100);
+    r = miss_req(2, 7001, ALLOC_BYPASS_RD);
+    request(2, r, a);
+    if (a.ans != ANS_GRANT) fail("miss to a line of no record not granted");
+    else wait_idle(int'(a.mref.idx), 1000);
+    lost_cfg[2] = one_record(r.addr, 8'h0f);
+    r = miss_req(2, 7001 + 16 * 64, ALLOC_MISS);
+    request(2, r, a);
+    if (a.ans != ANS_GRANT) fail("masked lost miss not granted");
+    else wait_idle(int'(a.mref.idx), 100);
+    lost_cfg[2] = '0;
+    lost_cfg[1].overflow = 1'b1;
+    r = miss_req(1, 7002, ALLOC_MISS);
+    request(1, r, a);
+    if (a.ans != ANS_GRANT) fail("miss in an overflowed bank not granted");
+    else wait_idle(int'(a.mref.idx), 100);
+    lost_cfg[1] = '0;
+    if (n_fill_lost - lost_before != 3) fail("lost lines read from DRAM");
+
+    // A read held back by its partition's limit becomes lost while it waits
+    rd_blocked = 8'b0000_0100;
+    r = miss_req(3, 7003, ALLOC_MISS);
+    r.part = 3'd2;
+    request(3, r, a);
+    if (a.ans != ANS_GRANT) begin
+      fail("held-back read not granted");
+    end else begin
+      m = int'(a.mref.idx);
+      wait_phase(m, P_AR, 20);
+      repeat (20) @(negedge clk);
+      if (!rd_valid[2]) fail("held-back read not offered");
+      lost_cfg[3] = one_record(r.addr, 8'hff);
+      wait_idle(m, 100);
+      if (!m_lost_seen[m]) fail("waiting read not seen lost");
+      lost_cfg[3] = '0;
+    end
+    rd_blocked = '0;
+    if (n_fill_lost - lost_before != 4) fail("a waiting lost read was issued");
+
+    // A line whose write is in flight, then held
+    fwd_w = '{0, 0, 100, 0};
+    wb_done_pct = 0;
+    r = miss_req(0, 7004, ALLOC_MISS);
+    request(0, r, a);
+    if (a.ans != ANS_GRANT) begin
+      fail("miss behind a write not granted");
+    end else begin
+      m = int'(a.mref.idx);
+      repeat (10) @(negedge clk);
+      if (!m_busy[m] || m_phase[m] != P_QUERY) fail("miss did not wait for the write");
+      fwd_w = '{0, 0, 0, 100};
+      wb_done_pct = 100;
+      wait_idle(m, 100);
+      if (!m_held[m]) fail("miss behind a failed write not completed as held");
+    end
+    fwd_w = '{100, 0, 0, 0};
+    wb_done_pct = 8;
+
+    // Random traffic with records coming and going
+    kind_w = '{60, 5, 10, 5, 15, 0, 5};
+    lines_per_bank = 12;
+    req_pct = 50;
+    ar_ready_pct = 30;
+    fwd_w = '{80, 5, 10, 5};
+    lost_flip_pct = 2;
+    run_random(20000);
+    lost_flip_pct = 0;
+    lost_cfg = '0;
+    $display("lost-line completions %0d", n_fill_lost - lost_before);
+    if (n_fill_lost - lost_before < 30) fail("too few lost-line completions in random traffic");
   endtask
 
   // A partition whose reads the regulator holds back must not delay another partition's reads
@@ -1927,8 +2526,6 @@ module tb_mshr;
     poison_pct = 0;
     r_pct = 100;
     fill_ready_pct = 100;
-    free_min = 2;
-    free_max = 4;
     repeat (4) @(negedge clk);
 
     // One record per failed or poisoned line, with its address and partition
@@ -1976,8 +2573,9 @@ module tb_mshr;
     fwd_w = '{100, 0, 0, 0};
     fwd_poison_pct = 10;
 
-    // A line fails in the cycle another read's timeout is served: both records, the failed
-    // line first and the timeout in the next cycle
+    // A line's record is due in the cycle another read's timeout is served: both records, the
+    // failed line first and the timeout in the next cycle. The line's last beat comes two
+    // cycles before the timeout would be served.
     base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
     request(0, miss_req(0, 3200, ALLOC_MISS), a);
     if (a.ans != ANS_GRANT) fail("collision read A not granted");
@@ -1991,9 +2589,9 @@ module tb_mshr;
     wait_phase(mb, P_DRAM, 50);
     set_rsp(rsp_of(mb, int'(a.mref.gen)), RESP_SLVERR, RESP_OKAY, 1'b0, 1'b0);
     target = ar_a + longint'(cfg.rd_timeout) + 1;
-    if (cyc >= target - 2) fail("collision set up too late");
+    if (cyc >= target - 3) fail("collision set up too late");
     foreach (rsp_q[k])
-      if (rsp_q[k].idx == mb && rsp_q[k].gen == m_gen[mb]) rsp_q[k].ready_at = target - 1;
+      if (rsp_q[k].idx == mb && rsp_q[k].gen == m_gen[mb]) rsp_q[k].ready_at = target - 2;
     wait_idle(ma, 1000);
     wait_idle(mb, 1000);
     expect_records("failed line and timeout in one cycle", 1, 0, 1, base);
@@ -2198,6 +2796,9 @@ module tb_mshr;
       "mshr_random": test_random();
       "mshr_err_events": test_err_events();
       "mshr_maint_entry": test_maint_entry();
+      "mshr_beats_interleave": test_beats_interleave();
+      "mshr_reuse": test_reuse();
+      "mshr_lost": test_lost();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_to_dut + n_err_dut != n_to_model + n_err_model + n_ambig || n_to_dut < n_to_model
