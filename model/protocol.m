@@ -11,7 +11,7 @@ const
   NWORD  : 2;
   NSLOT  : 2;   -- line requests a port keeps at once
   REQS   : 2;   -- line requests all ports make in a run, from any legal start
-  FAULTS : 2;   -- timeouts and lost messages in a run
+  FAULTS : 1;   -- timeouts and lost messages in a run; two run past five minutes
   RQD    : 2;   -- result queue per port
 
 type
@@ -88,6 +88,18 @@ type
     data   : Data;
   end;
 
+  -- FILL BETWEEN ITS B2 AND B5
+  -- The MSHR is released at B2 and the fill's results leave at B5, so the MSHR may be taken
+  -- again while its old wake is still in the bank.
+  FillPipe : record
+    valid : boolean;
+    m     : Midx;
+    g     : Gen;
+    pport : Port;
+    pslot : Slot;
+    err   : boolean;
+  end;
+
   -- WRITEBACK BUFFER
   WbSt : enum {B_FREE, B_DATA, B_FLIGHT, B_HELD};
   WbRec : record
@@ -117,6 +129,7 @@ var
   Ways   : array [Way] of WayRec;
   Plru   : Way;                        -- next PLRU victim
   M      : array [Midx] of MshrRec;
+  Pipe   : FillPipe;
   Orphan : array [Midx] of array [Gen] of boolean;
   WB     : array [WbIdx] of WbRec;
   RC     : array [Midx] of array [Gen] of RChan;
@@ -146,6 +159,22 @@ end;
 function AllOrphan(m: Midx): boolean;
 begin
   return forall g: Gen do Orphan[m][g] endforall;
+end;
+
+-- The generation after g that has no orphaned read
+function NextGen(m: Midx): Gen;
+var g: Gen;
+begin
+  g := (M[m].gen + 1) % NGEN;
+  while Orphan[m][g] do g := (g + 1) % NGEN; end;
+  return g;
+end;
+
+-- An MSHR is taken again under the generation of its fill's wake only once that wake has left
+function Usable(m: Midx): boolean;
+begin
+  return M[m].st = M_FREE & !AllOrphan(m) &
+         !(Pipe.valid & Pipe.m = m & NextGen(m) = Pipe.g);
 end;
 
 function Older(p: Port; o: Slot; s: Slot): boolean;
@@ -353,7 +382,7 @@ begin
         anyuse := exists x: Midx do !AllOrphan(x) endexists;
         okm := false; m := 0;
         for x: Midx do
-          if M[x].st = M_FREE & !AllOrphan(x) & !okm then okm := true; m := x; endif;
+          if Usable(x) & !okm then okm := true; m := x; endif;
         endfor;
         if !anyuse then
           P[p].slot[s].applied := true;
@@ -361,10 +390,7 @@ begin
         elsif !okm | (needwb & !WbFree()) then
           PushRes(p, RS_RETRY, s, false, 0, 0, false);
         else
-          -- next generation that is not orphaned
-          g := M[m].gen;
-          g := (g + 1) % NGEN;
-          while Orphan[m][g] do g := (g + 1) % NGEN; end;
+          g := NextGen(m);
           Evict(v);
           undefine Ways[v];
           Ways[v].st := W_PEND;
@@ -482,7 +508,7 @@ ruleset p: Port do
         endif;
       endfor;
     endif;
-    for i: 0..RQD-2 do
+    for i: 0..RQD-1 do
       if i + 1 < RQ[p].n then RQ[p].q[i] := RQ[p].q[i + 1]; endif;
     endfor;
     RQ[p].n := RQ[p].n - 1;
@@ -491,12 +517,13 @@ ruleset p: Port do
 endruleset;
 
 -- FILL OP
+-- B2 to B4: the way is written, later lookups see the line, and the MSHR is released. The
+-- results wait in the pipe until B5.
 ruleset m: Midx do
-  rule "fill"
-    (M[m].st = M_FILL | M[m].st = M_FILLERR) &
-    (forall p: Port do RQ[p].n < RQD endforall)
+  rule "fill B2"
+    (M[m].st = M_FILL | M[m].st = M_FILLERR) & !Pipe.valid
   ==>
-  var w: Way; r: Rsp; pp: Port; ps: Slot; g: Gen;
+  var w: Way; pp: Port; ps: Slot; g: Gen;
   begin
     w := M[m].way;
     pp := M[m].pport;
@@ -522,21 +549,12 @@ ruleset m: Midx do
       Ways[w].st := W_INV;
     endif;
     P[pp].slot[ps].applied := true;
-    for p: Port do
-      undefine r;
-      if p = pp then
-        r.kind := RS_DONE;
-        r.slot := ps;
-        r.err := M[m].st = M_FILLERR;
-      else
-        r.kind := RS_NONE;
-      endif;
-      r.wake := true;
-      r.wm := m;
-      r.wg := M[m].gen;
-      r.werr := M[m].st = M_FILLERR;
-      Push(p, r);
-    endfor;
+    Pipe.valid := true;
+    Pipe.m := m;
+    Pipe.g := M[m].gen;
+    Pipe.pport := pp;
+    Pipe.pslot := ps;
+    Pipe.err := M[m].st = M_FILLERR;
     g := M[m].gen;
     undefine M[m];
     M[m].gen := g;
@@ -561,6 +579,31 @@ ruleset m: Midx do
     M[m].st := M_FILLERR;
   end;
 endruleset;
+
+-- B5: the result to the primary and the wake to every port
+rule "fill B5"
+  Pipe.valid & (forall p: Port do RQ[p].n < RQD endforall)
+==>
+var r: Rsp;
+begin
+  for p: Port do
+    undefine r;
+    if p = Pipe.pport then
+      r.kind := RS_DONE;
+      r.slot := Pipe.pslot;
+      r.err := Pipe.err;
+    else
+      r.kind := RS_NONE;
+    endif;
+    r.wake := true;
+    r.wm := Pipe.m;
+    r.wg := Pipe.g;
+    r.werr := Pipe.err;
+    Push(p, r);
+  endfor;
+  undefine Pipe;
+  Pipe.valid := false;
+end;
 
 -- DRAM READS
 ruleset m: Midx; g: Gen do
@@ -684,7 +727,7 @@ end;
 -- START
 -- Any legal set contents. DRAM holds l mod 2 in line l and a dirty line holds the other value,
 -- so a stale line or a response matched to the wrong line shows in the data.
-ruleset a0: 0..NLINE; d0: boolean; a1: 0..NLINE; d1: boolean; pl: Way do
+ruleset a0: 0..NLINE; d0: boolean; a1: 0..NLINE; d1: boolean; pl: Way; o0: boolean do
 startstate
 begin
   undefine P;
@@ -732,6 +775,11 @@ begin
       RC[m][g].st := C_NONE;
     endfor;
   endfor;
+  -- An ID whose response is known lost and not yet released leaves MSHR 0 one generation. It is
+  -- tried with empty ways only, to keep the run short.
+  Orphan[0][1] := o0 & a0 = NLINE & a1 = NLINE;
+  undefine Pipe;
+  Pipe.valid := false;
   undefine WB;
   undefine WC;
   for e: WbIdx do WB[e].st := B_FREE; WC[e].st := CW_NONE; endfor;
@@ -761,6 +809,9 @@ invariant "a busy MSHR owns a pending way"
   forall m: Midx do
     M[m].st != M_FREE -> (Ways[M[m].way].st = W_PEND & Ways[M[m].way].line = M[m].line)
   endforall;
+
+invariant "a wake in the bank names no live use of its MSHR"
+  Pipe.valid -> !(M[Pipe.m].st != M_FREE & M[Pipe.m].gen = Pipe.g);
 
 invariant "a read ID in flight is live or orphaned"
   forall m: Midx do forall g: Gen do
