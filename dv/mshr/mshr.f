@@ -6,6 +6,7 @@ rtl/gyb_mshr_rr.sv
 rtl/gyb_mshr_alloc.sv
 rtl/gyb_mshr_rdq.sv
 rtl/gyb_mshr_query.sv
+rtl/gyb_mshr_req.sv
 rtl/gyb_mshr_beats.sv
 rtl/gyb_mshr_fill.sv
 rtl/gyb_mshr.sv

@@ -1,0 +1,257 @@
+// Allocation requests of the four banks: line CAM, grants under the reservations, answers.
+module gyb_mshr_req
+  import gyb_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic       [NUM_PARTS-1:0][MSHR_W-1:0] i_mshr_rsv,
+    input  logic       [NUM_PARTS-1:0][  WB_W-1:0] i_wb_rsv,
+    input  logic       [NUM_BANKS-1:0]             i_alloc_valid,
+    input  alloc_req_t [NUM_BANKS-1:0]             i_alloc,
+    input  logic       [ NUM_MSHR-1:0]             i_busy,
+    input  logic       [ NUM_MSHR-1:0]             i_free,
+    input  logic       [ NUM_MSHR-1:0]             i_held,
+    input  logic       [ NUM_MSHR-1:0]             i_install,
+    input  line_addr_t [ NUM_MSHR-1:0]             i_addr,
+    input  set_t       [ NUM_MSHR-1:0]             i_set,
+    input  way_t       [ NUM_MSHR-1:0]             i_way,
+    input  part_t      [ NUM_MSHR-1:0]             i_part,
+    input  gen_t       [ NUM_MSHR-1:0]             i_gen,
+    input  gen_t       [ NUM_MSHR-1:0]             i_next_gen,
+    input  logic                                   i_all_unusable,
+    input  logic       [NUM_BANKS-1:0]             i_release,
+    input  part_t      [NUM_BANKS-1:0]             i_release_part,
+    input  logic       [   NUM_WB-1:0]             i_wb_free,
+    output logic       [NUM_BANKS-1:0]             o_grant,
+    output mshr_idx_t  [NUM_BANKS-1:0]             o_grant_idx,
+    output gen_t       [NUM_BANKS-1:0]             o_grant_gen,
+    output logic       [NUM_BANKS-1:0]             o_ans_valid,
+    output alloc_ans_t [NUM_BANKS-1:0]             o_ans,
+    output logic       [NUM_BANKS-1:0]             o_wb_open_valid,
+    output wb_open_t   [NUM_BANKS-1:0]             o_wb_open
+);
+
+  bank_t [NUM_MSHR-1:0] entry_bank;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) entry_bank[i] = line_bank(i_addr[i]);
+  end
+
+  // LINE CAM
+  // Each entry compares only against the request of its own bank, because the bank is part of
+  // the line address. An entry being released is still in the CAM.
+  logic      [ NUM_MSHR-1:0] cam_match;
+  logic      [ NUM_MSHR-1:0] victim_match;
+  logic      [NUM_BANKS-1:0] cam_hit;
+  logic      [NUM_BANKS-1:0] victim_hit;
+  mshr_ref_t [NUM_BANKS-1:0] cam_ref;
+  mshr_ref_t [NUM_BANKS-1:0] victim_ref;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      cam_match[i] = i_busy[i] && i_alloc_valid[entry_bank[i]]
+                     && i_addr[i] == i_alloc[entry_bank[i]].addr;
+      victim_match[i] = i_busy[i] && i_install[i] && i_alloc_valid[entry_bank[i]]
+                        && i_set[i] == i_alloc[entry_bank[i]].set
+                        && i_way[i] == i_alloc[entry_bank[i]].way;
+    end
+    cam_hit    = '0;
+    victim_hit = '0;
+    cam_ref    = '0;
+    victim_ref = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (entry_bank[i] == bank_t'(b)) begin
+          if (cam_match[i]) begin
+            cam_hit[b] = 1'b1;
+            cam_ref[b] = cam_ref[b] | {mshr_idx_t'(i), i_gen[i]};
+          end
+          if (victim_match[i]) begin
+            victim_hit[b] = 1'b1;
+            victim_ref[b] = victim_ref[b] | {mshr_idx_t'(i), i_gen[i]};
+          end
+        end
+      end
+    end
+  end
+
+  // REQUEST DECODE
+  logic      [NUM_BANKS-1:0] want;
+  logic      [NUM_BANKS-1:0] need_mshr;
+  logic      [NUM_BANKS-1:0] need_wb;
+  logic      [NUM_BANKS-1:0] maint;
+  logic      [NUM_BANKS-1:0] park;
+  logic      [NUM_BANKS-1:0] refuse_error;
+  mshr_ref_t [NUM_BANKS-1:0] park_ref;
+
+  // Whether a request needs an MSHR or a writeback entry does not depend on the CAM, so the
+  // allocation judges it while the CAM compares; only want waits for the CAM.
+  // A maintenance writeback arrives as a full-line request that is not a write. Only it may
+  // take the writeback entry kept for maintenance.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      want[b]         = 1'b0;
+      need_mshr[b]    = 1'b0;
+      need_wb[b]      = 1'b0;
+      maint[b]        = i_alloc[b].kind == ALLOC_FULLW && !i_alloc[b].is_write;
+      park[b]         = 1'b0;
+      refuse_error[b] = 1'b0;
+      park_ref[b]     = cam_ref[b];
+      case (i_alloc[b].kind)
+        ALLOC_MISS, ALLOC_BYPASS_RD: begin
+          park[b]         = cam_hit[b];
+          refuse_error[b] = !cam_hit[b] && i_all_unusable;
+          want[b]         = !cam_hit[b] && !i_all_unusable;
+          need_mshr[b]    = 1'b1;
+          need_wb[b]      = i_alloc[b].kind == ALLOC_MISS && i_alloc[b].need_wb;
+        end
+        ALLOC_FULLW: begin
+          park[b]    = cam_hit[b];
+          want[b]    = !cam_hit[b];
+          need_wb[b] = i_alloc[b].need_wb;
+        end
+        ALLOC_BYPASS_WR: begin
+          want[b]    = 1'b1;
+          need_wb[b] = 1'b1;
+        end
+        ALLOC_SECONDARY: begin
+          park[b] = cam_hit[b];
+        end
+        ALLOC_VICPEND: begin
+          park[b]     = victim_hit[b];
+          park_ref[b] = victim_ref[b];
+        end
+        default: ;
+      endcase
+      want[b] = want[b] && i_alloc_valid[b];
+    end
+  end
+
+  // ALLOCATION
+  logic      [NUM_BANKS-1:0]      grant;
+  mshr_idx_t [NUM_BANKS-1:0]      grant_mshr;
+  logic      [NUM_BANKS-1:0][1:0] grant_pick;
+  mshr_idx_t [          3:0]      mshr_cand;
+  gen_t      [          3:0]      cand_gen;
+  wb_idx_t   [NUM_BANKS-1:0]      grant_wb;
+  logic      [NUM_BANKS-1:0]      wb_we;
+  part_t     [NUM_BANKS-1:0]      req_part;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) req_part[b] = i_alloc[b].part;
+  end
+
+  gyb_mshr_alloc u_alloc (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_mshr_rsv         (i_mshr_rsv),
+      .i_wb_rsv           (i_wb_rsv),
+      .i_req_valid        (want),
+      .i_need_mshr        (need_mshr),
+      .i_need_wb          (need_wb),
+      .i_maint            (maint),
+      .i_part             (req_part),
+      .i_mshr_free        (i_free),
+      .i_mshr_release     (i_release),
+      .i_mshr_release_part(i_release_part),
+      .i_mshr_busy        (i_held),
+      .i_mshr_part        (i_part),
+      .i_wb_free          (i_wb_free),
+      .o_grant            (grant),
+      .o_mshr_idx         (grant_mshr),
+      .o_mshr_pick        (grant_pick),
+      .o_mshr_cand        (mshr_cand),
+      .o_wb_idx           (grant_wb)
+  );
+
+  assign o_grant = want & grant & need_mshr;
+  assign wb_we   = want & grant & need_wb;
+
+  // Generation of each candidate, ahead of the grant
+  always_comb begin
+    for (int j = 0; j < 4; j++) cand_gen[j] = i_next_gen[mshr_cand[j]];
+  end
+
+  // ANSWERS
+  logic       [NUM_BANKS-1:0] ans_valid_r;
+  alloc_ans_t [NUM_BANKS-1:0] ans_r;
+  alloc_ans_t [NUM_BANKS-1:0] ans_nxt;
+  logic       [NUM_BANKS-1:0] wb_open_valid_r;
+  wb_open_t   [NUM_BANKS-1:0] wb_open_r;
+  wb_open_t   [NUM_BANKS-1:0] wb_open_nxt;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic bypass_write;
+      bypass_write = i_alloc[b].kind == ALLOC_BYPASS_WR;
+      ans_nxt[b]   = '0;
+      if (park[b]) begin
+        ans_nxt[b].ans  = ANS_PARK;
+        ans_nxt[b].mref = park_ref[b];
+      end else if (refuse_error[b]) begin
+        ans_nxt[b].ans = ANS_ERROR;
+      end else if (want[b] && grant[b]) begin
+        ans_nxt[b].ans = ANS_GRANT;
+        if (need_mshr[b]) begin
+          ans_nxt[b].mref.idx = grant_mshr[b];
+          ans_nxt[b].mref.gen = cand_gen[grant_pick[b]];
+        end
+        ans_nxt[b].wb_valid = need_wb[b];
+        ans_nxt[b].wb_idx   = need_wb[b] ? grant_wb[b] : '0;
+      end else begin
+        ans_nxt[b].ans = ANS_RETRY;
+      end
+      wb_open_nxt[b].idx     = grant_wb[b];
+      wb_open_nxt[b].addr    = bypass_write ? i_alloc[b].addr : i_alloc[b].victim_addr;
+      wb_open_nxt[b].charge  = i_alloc[b].part;
+      wb_open_nxt[b].partial = bypass_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ans_valid_r     <= '0;
+      wb_open_valid_r <= '0;
+    end else begin
+      ans_valid_r     <= i_alloc_valid;
+      wb_open_valid_r <= wb_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ans_r     <= ans_nxt;
+    wb_open_r <= wb_open_nxt;
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) o_grant_gen[b] = cand_gen[grant_pick[b]];
+  end
+
+  assign o_grant_idx     = grant_mshr;
+  assign o_ans_valid     = ans_valid_r;
+  assign o_ans           = ans_r;
+  assign o_wb_open_valid = wb_open_valid_r;
+  assign o_wb_open       = wb_open_r;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // A request in the last reset cycle gets no answer, because its bank was reset with it
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ans_valid == $past(
+      i_alloc_valid
+  ));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
+    a_grant_new_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant[b] |-> !cam_hit[b]);
+
+    a_alloc_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid[b] |-> line_bank(
+        i_alloc[b].addr
+    ) == bank_t'(b));
+  end
+`endif
+
+endmodule
