@@ -53,7 +53,8 @@ model:
 	@$(MAKE) --no-print-directory -C model
 
 # SymbiYosys proofs of the maintenance sweep, one PASS or FAIL line per .sby task
-FORMAL_RUNS := gyb_fv_sweep:bmc gyb_fv_sweep:cover gyb_fv_engine:prove gyb_fv_engine:cover gyb_fv_plan:
+FORMAL_RUNS := gyb_fv_sweep:bmc gyb_fv_sweep:cover gyb_fv_engine:prove gyb_fv_engine:cover gyb_fv_plan: \
+               gyb_fv_mshr:prove gyb_fv_mshr:cover
 formal:
 	@mkdir -p $(BUILD)/formal
 	@f=0; for run in $(FORMAL_RUNS); do sby_file=$${run%%:*}; task=$${run#*:}; \
