@@ -131,22 +131,56 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
    * - ALLOC_FULLW
      - GRANT without an MSHR, or PARK when the CAM finds the line
    * - ALLOC_SECONDARY
-     - PARK on the MSHR of the line, or RETRY when that MSHR has just been freed
+     - PARK on the MSHR of the line, or RETRY when no MSHR holds it
    * - ALLOC_VICPEND
      - PARK on the MSHR that owns the pending victim way, or RETRY
    * - ALLOC_BYPASS_RD / _WR
      - GRANT of a non-installing MSHR, or of a partial writeback entry
 
 Partition p gets an entry when it holds fewer than its reservation, or when the free entries
-exceed the sum of the other partitions' unused reservations. After a grant the MSHR asks the
-writeback buffer whether the line is buffered (data forwarded), in flight (wait for its B), held
-after a timeout (complete with SLVERR) or absent (AR in the next cycle). Read IDs are
-{generation, MSHR index}. An ID whose read timed out is orphaned until its late response is
+exceed the sum of the other partitions' unused reservations. In the cycle after a grant the MSHR
+asks the writeback buffer whether the line is buffered (data forwarded), in flight (wait for its
+B and ask again), held after a failed or timed-out write (complete with SLVERR) or absent. An
+absent line is offered to the regulator in that same cycle unless it matches the lost-line table
+of its bank (complete with SLVERR). A read that waits for the regulator is checked against the
+table in every cycle and completes with SLVERR, never issued, when its line becomes lost. Read IDs
+are {generation, MSHR index}. An ID whose read timed out is orphaned until its late response is
 dropped or firmware releases it, and an MSHR whose eight IDs are all orphaned leaves allocation.
+
+Every R beat is registered on entry. The first beat of a line is written to the fill buffer and,
+while one of four slots is free, kept with the line's fill op in a slot. When the last beat
+arrives its ID is compared with the slots and with the registered beat, and the fill op, with the
+RRESP and RUSER of both beats, is offered from the next cycle. A line whose first beat found no
+slot, or whose bank offer or port is taken, completes through the fill buffer three cycles later.
+Each bank has one offer register, and no two offers have their primary on one port;
+``o_fill_ports`` names the ports of the offered primaries and is registered with the offers.
 
 A granted partial write miss writes its bytes into the allocated way in its second slot, and the
 MSHR keeps only the strobes. The fill of a write primary reads the row at B3 and writes the merge
-at B5. A fill frees its MSHR, its ID and its CAM entry at B3.
+at B5. The MSHR counts its fill from the grant: the entry is released in the fill's B2, where the
+op just ahead of the fill may still park on it, so it stays in the CAM for that cycle but may be
+granted again in it. The grant replaces its line at the end of the cycle, and from B3 on no op of
+the bank can ask for the old line. The bank's free pulse at B3 is only checked against the count.
+Until the fill's wake has left B5 the entry is granted only under a generation other than the
+wake's, which matters only when its other seven generations are orphaned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - a read miss with a 58-cycle DRAM round trip (AR handshake to first R beat)
+   * - G
+     - grant in the MSHR unit (the bank's B3)
+   * - G + 1
+     - forwarding answer, read offered to the regulator and taken; the master's AR register
+       puts ARVALID out at G + 2
+   * - G + 60, G + 61
+     - first and last R beat at the MSHR unit (G + 59 and G + 60 with AR on the bus at G + 1)
+   * - G + 62
+     - fill offered and granted by the bank arbiter
+   * - G + 65
+     - release in the fill's B2, and a grant of the entry in the same cycle
 
 Error unit
 ==========
@@ -321,8 +355,10 @@ Budgets
    * - read-hit bandwidth
      - one line per 5 cycles per port, so one op per 5 cycles per bank on average
    * - miss bandwidth
-     - an MSHR lives about 64 cycles, so 32 MSHRs keep about 29 reads in flight, one line per 2
-       cycles
+     - 6 cycles beyond the round trip in the MSHR unit (AR the cycle after the grant, the second
+       beat, the fill offered the cycle after it and granted at once, release three cycles later
+       and a grant in that cycle), so an MSHR lives 64 cycles and 32 of them keep one line per 2
+       cycles. The master's AR register adds a cycle
    * - per-port miss limits
      - 16 read slots give about 0.21 line per cycle, 8 write slots about 0.11 for partial write
        misses
@@ -355,11 +391,14 @@ can never be answered leaves a state with no enabled rule).
    * - protocol
      - 2 ports with 2 request slots, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs with 2
        generations, 1 writeback entry, DRAM with unordered responses; 2 line requests per run
-       from any legal start contents; up to 2 faults (early timeout, lost AR, R, W or B);
-       firmware releases
-     - pipeline timing (each bank op is atomic), partitions, bypass and aliases, victim staging
-       (merged into the writeback entry), a second writeback entry, more than two allocations of
-       one MSHR, so generation wrap onto an orphaned ID is not reached
+       from any legal start contents, and from empty ways with one orphaned ID of MSHR 0; one
+       fault per run (early timeout, lost AR, R, W or B); firmware releases; a fill in two
+       steps, its MSHR released at B2 and its results at B5, with lookups and reuse of the MSHR
+       in between
+     - pipeline timing (each bank op is atomic, and results of ops after a fill may reach a
+       port before the fill's, as from another bank), two faults in one run (cut to keep the run
+       within five minutes), partitions, bypass and aliases, victim staging (merged into the
+       writeback entry), a second writeback entry, more than two allocations of one MSHR
    * - pipeline
      - 2 ports, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs, 1 writeback entry, stages B0 to B6
        cycle by cycle, arbitration with fill priority, set hold and second-slot check; 2 line
@@ -369,7 +408,10 @@ can never be answered leaves a state with no enabled rule).
        internal ops, the 16-way tree PLRU (one bit for two ways), livelock (only states with no
        enabled rule are reported)
 
-Two rules came out of the models. The tag forwarding window must reach B6, because the tag RAM
+Three rules came out of the models. The tag forwarding window must reach B6, because the tag RAM
 read in B0 misses a same-cycle write from B4. A fill (or its timeout) may reach its primary's
 port before the port has taken the MISS, so the MISS and the fill's DONE must travel in the same
-ordered stream.
+ordered stream. An MSHR released at its fill's B2 must not be granted again under the
+generation of the fill's wake while that wake is still in the bank: with the other generation
+orphaned, the protocol model reached a live use named by a wake still to come
+(``mshr_reuse`` in the MSHR bench covers it).

@@ -74,9 +74,10 @@ First review
      - An MSHR lives about 68 cycles, so 32 MSHRs keep only 27 reads in flight against the 29
        needed for DRAM bandwidth. Per-port miss limits were not stated.
      - medium
-     - AR issues the cycle after the grant and the MSHR is freed at the fill's B3. The budget
-       states the per-port limits.
-     - test_miss_bandwidth
+     - AR issues the cycle after the grant, the fill is offered the cycle after its last beat,
+       and the MSHR is released in the fill's B2 and may be granted again in that cycle. The
+       budget states the per-port limits.
+     - mshr_bandwidth, mshr_reuse, test_miss_bandwidth (missed, see the README)
    * - 8
      - A double-bit error in the tag of a pending way makes it look clean and invalid. Another miss
        takes the way and a second MSHR, and its fill overwrites the first line's dirty bytes.
