@@ -351,36 +351,6 @@ module gyb_l2_top
     end
   end
 
-  // FILL PORTS
-  // Placeholder until the MSHR unit offers at most one fill per port and drives its registered
-  // o_fill_ports: at most one fill per primary port reaches the arbiters, from a bank order that
-  // rotates every cycle, and fill_ports marks the ports of the fills passed on.
-  logic [NUM_BANKS-1:0] fill_pass;
-  bank_t fill_start_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_start_r <= '0;
-    end else begin
-      fill_start_r <= fill_start_r + bank_t'(1);
-    end
-  end
-
-  always_comb begin
-    bank_t b;
-    fill_pass  = '0;
-    fill_ports = '0;
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      b = fill_start_r + bank_t'(k);
-      if (fill_valid[b] && !(fill[b].prim_valid && fill_ports[fill[b].prim_port])) begin
-        fill_pass[b] = 1'b1;
-        if (fill[b].prim_valid) begin
-          fill_ports[fill[b].prim_port] = 1'b1;
-        end
-      end
-    end
-  end
-
   // RESULT ROUTING
   // Each result goes to its own port and each wake to every port, in the cycle it leaves B5.
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rsp_sel;
@@ -421,7 +391,7 @@ module gyb_l2_top
         .i_req_valid  (arb_req_valid[b]),
         .i_req        (arb_req[b]),
         .o_req_grant  (arb_req_grant[b]),
-        .i_fill_valid (fill_pass[b]),
+        .i_fill_valid (fill_valid[b]),
         .i_fill       (fill[b]),
         .o_fill_ready (fill_ready[b]),
         .i_maint_valid(maint_iop_valid[b]),
@@ -481,6 +451,7 @@ module gyb_l2_top
       .i_mshr_free_idx  (mshr_free_idx),
       .o_fill_valid     (fill_valid),
       .o_fill           (fill),
+      .o_fill_ports     (fill_ports),
       .i_fill_ready     (fill_ready),
       .o_fwdq_valid     (fwdq_valid),
       .o_fwdq           (fwdq),
@@ -488,6 +459,7 @@ module gyb_l2_top
       .i_fwd_valid      (fwd_valid),
       .i_fwd            (fwd),
       .i_wb_done        (wb_done),
+      .i_lost           (lost),
       .o_rd_valid       (dram_rd_valid),
       .o_rd             (dram_rd),
       .i_rd_ready       (dram_rd_ready),
