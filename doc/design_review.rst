@@ -184,13 +184,121 @@ settle them are in the interface specification.
        and firmware can release orphaned read IDs
      - test_orphan_ids
 
+Result path, fill timing and write holds
+========================================
+
+The result queues were removed, the MSHR overhead was cut to six cycles and failed writes were
+given holds. The changed plan was reviewed the same way before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 28 16
+
+   * - #
+     - failing case
+     - severity
+     - outcome
+     - covering test
+   * - 1
+     - A fill is offered on its first beat, and the second beat comes late behind a beat of
+       another ID. The pipeline never stalls, so it installs half a stale line as valid and
+       returns it with OKAY, and an SLVERR or poison on the second beat comes after the tag write.
+     - high
+     - fixed: the fill is offered in the cycle after its last beat, with both beats' RRESP and
+       RUSER in hand
+     - test_fill_beat_errors_s1, _s2, mshr_beats_interleave
+   * - 2
+     - A read meets a tag single-bit error and replays in the bank while another bank grants the
+       same port's next read. Both results leave B5 for that port in one cycle, and with no queue
+       one of them is lost.
+     - high
+     - fixed: nothing replays in a bank. The lookup answers RETRY and a tag fix op rewrites the
+       entry, so every result leaves a fixed number of cycles after its grant. The top level
+       asserts at most one result per port per cycle.
+     - test_tag_ce_traffic_s1, _s2, bank_err_tag_ce_busy_s1, _s2
+   * - 3
+     - A read waits in an MSHR for a strobed bypass write of its line, and the write's B is
+       SLVERR (or never comes and is released by firmware). The MSHR then reads DRAM's older line
+       and returns it with OKAY.
+     - high
+     - fixed: a failed or timed-out write holds its line. Waiting MSHRs and new misses answer
+       SLVERR, a release makes an exact lost-line record, and the MSHR unit checks the table
+       again when it issues its read.
+     - test_wr_err_hold_bypass, wbuf_holds, err_hold_release, mshr_lost
+   * - 4
+     - One partition's writes keep failing. Every failed line becomes a lost-line record until the
+       bank's table overflows, and then every miss in the bank answers SLVERR, a safety
+       partition's included.
+     - high
+     - fixed: exact records never widen to the bank, and a failed write stays as a hold charged
+       to its own partition's writeback reservation
+     - test_wr_err_isolation, wbuf_hold_parts
+   * - 5
+     - A port holds a read, a write to a one-way private set whose data is still coming, and a
+       read of another line. Unloaded, the second read is offered before the write completes and
+       hits. Loaded, the first read's grant comes later, the write is complete by then and evicts
+       the line, so the second read misses and isolation fails.
+     - high
+     - fixed: which writes a read may pass is settled when the read is accepted, and the isolation
+       condition asks that the port's buffers never fill
+     - test_pass_incomplete_write, test_random_unordered_s1 to _s4
+
+Departures from the plan
+========================
+
+Where the RTL departs from the plan (a port stream that also waits on a set its older request
+uses, a bank arbiter that lets an internal op in after two cycles of waiting, MSHR release at the
+fill's B2, the end of a hold by a full-line write, and tag fix ops), a reviewer who had only the
+plan and the specification worked cases through the departures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 28 16
+
+   * - #
+     - failing case
+     - severity
+     - outcome
+     - covering test
+   * - 1
+     - A write burst that waits only for the read burst in the splitter joins the stream before the
+       lines of a read accepted earlier and still queued, and that read returns the write's data.
+       A write whose data was complete before a later read was accepted can still be passed by it.
+     - high
+     - PORTFIX_OUTCOME
+     - PORTFIX_TEST
+   * - 2
+     - Partition 2's read is retried while its holds use up its writeback entries. Its next
+       request to the same set waits on the set rule, and the port's whole stream waits behind it,
+       so an isolated partition on the same port stops until firmware releases the holds.
+     - high
+     - open: the set rule applies to the whole port stream (README, Known issues)
+     - none
+   * - 3
+     - Fills on every other cycle and an internal source that always offers take turns, each
+       after a fill, and a waiting port is granted only after 16 cycles or more.
+     - medium
+     - ARB_OUTCOME
+     - ARB_TEST
+   * - 4
+     - A read waits on a partial bypass write, then a full-line write of the line arrives, then
+       the partial write fails. No hold starts, so the read returns DRAM's older line with OKAY
+       or the newer write's data.
+     - high
+     - WB1_OUTCOME
+     - WB1_TEST
+   * - 5
+     - A write times out after a full-line write of its line has arrived. No hold starts, the
+       release does not free it, and the newer write waits behind it until reset.
+     - medium
+     - WB2_OUTCOME
+     - WB2_TEST
+
 Error handling tests
 ====================
 
 The requirements' error targets and corner cases that no review row names are covered by these
-tests. test_err_rate_s4 fails and is listed as a known issue (a port's requests reach a bank
-out of acceptance order). test_err_inject_regs fails on its check of the address in unreadable-tag
-log entries, which the specification has since changed (README, Known issues). The others pass.
+tests.
 
 .. list-table::
    :header-rows: 1
