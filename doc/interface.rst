@@ -585,10 +585,29 @@ The hold ends in one of two ways.
   Exact records never widen to the bank, so one partition's failed writes never fail another
   partition's misses.
 
-A release also drops the orphaned ID of each entry it frees, and of each entry whose hold has
-already ended but whose late B is still due. Firmware must release only writes that the
-controller will never answer. A B that arrives after the release is dropped only until the AWID
-comes round again, 16 uses of the entry later, and is then taken as that use's answer.
+A miss that waits for a write of its line in the buffer (the buffer answered it WAIT) asks again
+for the same line only. The write it waits for answers it, hold or no hold:
+
+* when that write, or an older write of the line still in the buffer, is answered SLVERR or
+  DECERR or times out, the miss answers SLVERR, even when a line of all 64 bytes entered the
+  buffer after the miss began to wait and so no hold starts or the hold has ended;
+* until that write has its B the miss keeps waiting, and never takes its data from a full line
+  that arrived after it began to wait, since that line is newer than the miss;
+* when that write is answered OKAY the miss asks again as a new one.
+
+A miss that first asks after the full line entered the buffer takes its data from that line. We
+keep no order among the older writes a miss waits behind, so a failure of any of them fails the
+miss, even one whose bytes a full line between them had overwritten; such a miss answers SLVERR
+where its data was whole.
+
+A write that times out after a full line of its line arrived starts no hold, but its ID is
+orphaned and the full line waits behind it (one write per line in flight). HOLD_STATUS.ORPHANS
+counts the entries whose write timed out and whose late B is still due, held or not. A release
+drops the orphaned ID of every such entry and frees it, whether it holds its line or not, and the
+writes of its line behind it may then go. A held one is freed once its line is in an exact record.
+Firmware must release only writes that the controller will never answer. A B that arrives after
+the release is dropped only until the AWID comes round again, 16 uses of the entry later, and is
+then taken as that use's answer.
 
 Maintenance
 -----------

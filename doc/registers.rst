@@ -309,7 +309,9 @@ Offset  Name              Access Reset        Description
 0x450   HOLD_STATUS       RW     0x00000000   [15:0] HELD: writeback entries holding a line,
                                               [16] BUSY: release running, [17] REFUSED: a
                                               release found its bank's exact records full,
-                                              write 1 clears REFUSED
+                                              write 1 clears REFUSED, [22:18] ORPHANS:
+                                              entries whose write timed out with its B still
+                                              due, held or not
 0x480   LOST_REC          RO     0x00000000   16 words, record r of bank b at
                                               0x480 + 4 x (4b + r): [7:0] IDX, [15:8] MASK,
                                               [31] VALID
@@ -446,9 +448,12 @@ Write hold release
 ^^^^^^^^^^^^^^^^^^
 
 A write of CMD with RELEASE_WR_HOLDS takes the entries that hold a line in the cycle after the
-access (HOLD_STATUS.HELD shows them). They are sent to the error unit one at a time, lowest entry
-first, at most one every four cycles, and BUSY reads 1 until each has been answered. An entry whose
-hold ends by a full-line write before its turn is skipped. For each line the error unit looks at
+access (HOLD_STATUS.HELD shows them). In that same cycle it drops the orphaned ID of every
+timed-out write that holds no line, such as one that timed out after a full line of its line
+arrived, and frees its entry (HOLD_STATUS.ORPHANS counts the orphaned entries, held or not).
+The holds are sent to the error unit one at a time, lowest entry first, at most one every four
+cycles, and BUSY reads 1 until each has been answered. An entry whose hold ends by a full-line
+write before its turn is skipped. For each line the error unit looks at
 the exact records of the line's bank: a valid record of the same line takes it again, a free record
 takes it, and otherwise the release is refused, the entry keeps its hold and REFUSED is set. An
 accepted line is in the records two cycles after it was sent, and its entry is free one cycle

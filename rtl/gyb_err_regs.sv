@@ -208,9 +208,10 @@ module gyb_err_regs
         end
       end
       ESEL_HOLD_STATUS: begin
-        rdata[HOLD_STATUS_HELD+:NUM_WB] = i_hold_status.held;
-        rdata[HOLD_STATUS_BUSY]         = i_hold_status.busy;
-        rdata[HOLD_STATUS_REFUSED]      = refused_r;
+        rdata[HOLD_STATUS_HELD+:NUM_WB]    = i_hold_status.held;
+        rdata[HOLD_STATUS_BUSY]            = i_hold_status.busy;
+        rdata[HOLD_STATUS_REFUSED]         = refused_r;
+        rdata[HOLD_STATUS_ORPHANS+:WB_W+1] = i_hold_status.orphans;
       end
       // The bank bits of the line are the record's place, so the word holds addr[39:8]
       ESEL_LOST_EXACT:     rdata = exact.valid ? APB_DATA_W'(line_tag(exact.addr)) : '0;

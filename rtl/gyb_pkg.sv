@@ -552,6 +552,7 @@ package gyb_pkg;
 
   typedef struct packed {
     logic busy;  // release command still working
+    logic [WB_W:0] orphans;  // timed-out writes whose B is still due
     logic [NUM_WB-1:0] held;  // entries holding a line
   } hold_status_t;
 

@@ -218,6 +218,7 @@ package gyb_regs_pkg;
   localparam int unsigned HOLD_STATUS_HELD = 0;
   localparam int unsigned HOLD_STATUS_BUSY = 16;
   localparam int unsigned HOLD_STATUS_REFUSED = 17;
+  localparam int unsigned HOLD_STATUS_ORPHANS = 18;
   localparam int unsigned ERR_COUNT_W = APB_DATA_W;
   localparam int unsigned CORR_COUNT_W = 16;
   localparam int unsigned RETIRE_THRESH_W = 16;

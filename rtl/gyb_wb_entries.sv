@@ -131,8 +131,20 @@ module gyb_wb_entries
   // The youngest entry of the line decides: a full line is forwarded, a hold answers an error
   // and a partial write makes the miss wait for its B. An entry opened in this same cycle is
   // younger than every stored one.
-  logic [WB_QUERY_PORTS-1:0][NUM_WB-1:0] fwd_hit_mask;
-  logic [        NUM_WB-1:0]             fwd_new_hit;
+  logic    [WB_QUERY_PORTS-1:0][NUM_WB-1:0] fwd_hit_mask;
+  logic    [        NUM_WB-1:0]             fwd_new_hit;
+  wb_idx_t [WB_QUERY_PORTS-1:0]             q_wait_idx;
+  logic    [WB_QUERY_PORTS-1:0]             q_wait_fail;
+  logic    [        NUM_WB-1:0]             fail_now;
+  logic    [        NUM_WB-1:0]             fail_reach;  // entries whose waiting MSHRs fail
+
+  // WAITING MISSES
+  // A failed or timed-out write fails every MSHR waiting on it or on a younger write of its
+  // line, hold or no hold: a line of all 64 bytes that arrived after the wait began is newer
+  // than the miss.
+  logic    [      NUM_MSHR-1:0]             wait_r;  // answered WAIT, write not yet finished
+  logic    [      NUM_MSHR-1:0]             wait_fail_r;  // that write or an older one failed
+  wb_idx_t [      NUM_MSHR-1:0]             wait_idx_r;
 
   always_comb begin
     fwd_new_hit = '0;
@@ -195,6 +207,20 @@ module gyb_wb_entries
         o_fwd_ans[q] = FWD_WAIT;
       end else begin
         o_fwd_ans[q] = FWD_NONE;
+      end
+
+      // An MSHR answered WAIT asks again for the same line. The write it waited for decides,
+      // whatever younger line arrived since.
+      q_wait_idx[q]  = open_any ? open_idx : tail_idx;
+      q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : fail_reach[tail_idx];
+      if (wait_fail_r[i_fwdq[q].idx]) begin
+        o_fwd_ans[q]  = FWD_HELD;
+        o_fwd_take[q] = 1'b0;
+      end else if (wait_r[i_fwdq[q].idx] && (o_fwd_ans[q] != FWD_HELD)) begin
+        o_fwd_ans[q]   = FWD_WAIT;
+        o_fwd_take[q]  = 1'b0;
+        q_wait_idx[q]  = wait_idx_r[i_fwdq[q].idx];
+        q_wait_fail[q] = fail_reach[wait_idx_r[i_fwdq[q].idx]];
       end
 
       if (!i_fwdq_valid[q]) o_fwd_take[q] = 1'b0;
@@ -322,7 +348,8 @@ module gyb_wb_entries
       .o_busy       (o_hold_status.busy)
   );
 
-  assign o_hold_status.held = held & hold_r;
+  assign o_hold_status.held    = held & hold_r;
+  assign o_hold_status.orphans = ($bits(o_hold_status.orphans))'($countones(orphan_r));
 
   // ENTRY RELEASE
   logic [NUM_WB-1:0] done_now;
@@ -337,6 +364,41 @@ module gyb_wb_entries
     end
     free_now = done_now & ~i_fwd_busy & ~fwd_new_hit & ~(w_pend_r & ~w_read_now);
     hold_nxt = hold_nxt & ~free_now;
+  end
+
+  // WAIT RECORDS
+  logic [NUM_WB-1:0] b_ok;
+  logic [NUM_MSHR-1:0] wait_nxt;
+  logic [NUM_MSHR-1:0] wait_fail_nxt;
+  wb_idx_t [NUM_MSHR-1:0] wait_idx_nxt;
+
+  always_comb begin
+    fail_now = timeout_now | b_fail;
+    b_ok     = b_ontime & ~b_fail;
+    for (int x = 0; x < NUM_WB; x++) begin
+      fail_reach[x] = fail_now[x] || ((older_r[x] & fail_now) != '0);
+    end
+  end
+
+  always_comb begin
+    wait_idx_nxt  = wait_idx_r;
+    wait_fail_nxt = wait_fail_r;
+    wait_nxt      = wait_r;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (wait_r[m] && fail_reach[wait_idx_r[m]]) wait_fail_nxt[m] = 1'b1;
+      if (wait_r[m] && (fail_reach[wait_idx_r[m]] || b_ok[wait_idx_r[m]])) wait_nxt[m] = 1'b0;
+    end
+    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
+      if (i_fwdq_valid[q]) begin
+        wait_nxt[i_fwdq[q].idx]      = 1'b0;
+        wait_fail_nxt[i_fwdq[q].idx] = 1'b0;
+        if (o_fwd_ans[q] == FWD_WAIT) begin
+          wait_idx_nxt[i_fwdq[q].idx]  = q_wait_idx[q];
+          wait_fail_nxt[i_fwdq[q].idx] = q_wait_fail[q];
+          wait_nxt[i_fwdq[q].idx]      = !q_wait_fail[q] && !b_ok[q_wait_idx[q]];
+        end
+      end
+    end
   end
 
   // NEXT STATE
@@ -408,19 +470,25 @@ module gyb_wb_entries
       covered_r     <= '0;
       cover_r       <= 1'b0;
       cover_idx_r   <= '0;
+      wait_r        <= '0;
+      wait_fail_r   <= '0;
+      wait_idx_r    <= '0;
       wr_ptr_r      <= '0;
       wb_free_r     <= '0;
       wb_done_r     <= 1'b0;
       timeout_evt_r <= 1'b0;
       error_evt_r   <= 1'b0;
     end else begin
-      state_r   <= state_nxt;
-      tail_r    <= tail_nxt;
-      hold_r    <= hold_nxt & ~open_now;
-      orphan_r  <= orphan_nxt & ~open_now;
-      older_r   <= older_nxt;
-      covered_r <= covered & ~open_now;
-      cover_r   <= i_stage_we && (!partial_r[i_stage_idx] || (i_stage_strb == '1));
+      state_r     <= state_nxt;
+      tail_r      <= tail_nxt;
+      hold_r      <= hold_nxt & ~open_now;
+      orphan_r    <= orphan_nxt & ~open_now;
+      older_r     <= older_nxt;
+      covered_r   <= covered & ~open_now;
+      wait_r      <= wait_nxt;
+      wait_fail_r <= wait_fail_nxt;
+      wait_idx_r  <= wait_idx_nxt;
+      cover_r     <= i_stage_we && (!partial_r[i_stage_idx] || (i_stage_strb == '1));
       if (i_stage_we) cover_idx_r <= i_stage_idx;
       wb_free_r <= free_now;
       wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
@@ -584,6 +652,12 @@ module gyb_wb_entries
 
   a_forward_busy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fwd_busy & ~live) == '0);
+
+  // A waiting MSHR's write is still in the buffer until its B or its failure
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_wait_assert
+    a_wait_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[m] |-> wr_pending[wait_idx_r[m]]);
+  end
 
   a_err_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -413,7 +413,7 @@ module tb_err;
       for (int b = 0; b < NUM_BANKS; b++)
       for (int r = 0; r < EXACTS; r++) d[EXACTS*b+r] = exact_v_m[b][r];
     end else if (a == A_HOLD_STATUS) begin
-      d = {14'h0, refused_m, hold_d1.busy, hold_d1.held};
+      d = {9'h0, hold_d1.orphans, refused_m, hold_d1.busy, hold_d1.held};
     end else if (a >= A_LOST_EXACT && a <= 12'h4FC) begin
       int b, r;
       b = (a - A_LOST_EXACT) / 16;
@@ -1554,9 +1554,9 @@ module tb_err;
     expect_read(A_LOST_EXACT + 12'h10, held_line(1, 9)[33:2], "same-cycle clear and record");
 
     // Hold status of the writeback buffer
-    hold_status = '{busy: 1'b1, held: 16'hA501};
+    hold_status = '{busy: 1'b1, orphans: 5'd16, held: 16'hA501};
     idle(2);
-    expect_read(A_HOLD_STATUS, 32'h0001_A501, "held entries and busy");
+    expect_read(A_HOLD_STATUS, 32'h0041_A501, "held entries, orphans and busy");
     hold_status = '0;
     idle(2);
     ereg_access(1'b1, A_LOST_EXACT, 32'h0, 4'hF, d, acc);
@@ -1566,7 +1566,8 @@ module tb_err;
     for (int i = 0; i < 4000; i++) begin
       if ($urandom_range(0, 3) == 0)
         hold_rel = '{valid: 1'b1, addr: held_line($urandom_range(0, 3), $urandom_range(0, 9))};
-      hold_status = '{busy: 1'($urandom()), held: 16'($urandom())};
+      hold_status = '{busy: 1'($urandom()), orphans: 5'($urandom_range(0, 16)),
+                      held: 16'($urandom())};
       case ($urandom_range(0, 9))
         0: reg_write(A_LOST_EXACT_STATUS, $urandom(), 4'($urandom()));
         1: reg_read(A_LOST_EXACT + 12'(4 * $urandom_range(0, 15)), d);

@@ -232,6 +232,28 @@ module tb_gyb_wbuf;
   bit     fwd_exp_poison[   NUM_MSHR];
   longint fwd_exp_cycle [   NUM_MSHR];
 
+  // MSHRs answered WAIT: the write they wait for, and whether it or an older write of the line
+  // failed. Such an MSHR asks again for the same line only.
+  bit         wrec_valid[NUM_MSHR];
+  bit         wrec_fail [NUM_MSHR];
+  int         wrec_entry[NUM_MSHR];
+  line_addr_t wrec_addr [NUM_MSHR];
+
+  function automatic bit wrec_any(int m);
+    return wrec_valid[m] || wrec_fail[m];
+  endfunction
+
+  // A failure of entry f fails the MSHRs waiting on f or on a younger write of its line
+  function automatic void wrec_failed(int f);
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (wrec_valid[m] && (wrec_entry[m] == f || (ent[wrec_entry[m]].addr == ent[f].addr &&
+                                                   ent[wrec_entry[m]].seq > ent[f].seq))) begin
+        wrec_valid[m] = 0;
+        wrec_fail[m]  = 1;
+      end
+    end
+  endfunction
+
   // Victim staging queues per bank
   int     stage_q       [  NUM_BANKS]                                             [$];
 
@@ -412,7 +434,11 @@ module tb_gyb_wbuf;
       ent[e].gen         = 4'd0;
       ent[e].fwd_waiting = 0;
     end
-    for (int m = 0; m < NUM_MSHR; m++) fwd_exp[m] = 0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      fwd_exp[m]    = 0;
+      wrec_valid[m] = 0;
+      wrec_fail[m]  = 0;
+    end
     for (int b = 0; b < NUM_BANKS; b++) stage_q[b].delete();
     rd_expect_q.delete();
     rd_fly.delete();
@@ -517,6 +543,7 @@ module tb_gyb_wbuf;
         ent[cand].timed_out = 1;
         ent[cand].orphan    = 1;
         ent[cand].hold      = !ent[cand].covered;
+        wrec_failed(cand);
         n_rec_timeout++;
       end
       timeouts_seen++;
@@ -571,6 +598,23 @@ module tb_gyb_wbuf;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
       if (fwdq_valid[q]) begin
         exp_ans = model_answer(fwdq[q].addr, de);
+        // A waiting MSHR is answered by the write it waits for
+        begin
+          int m;
+          m = fwdq[q].idx;
+          if (wrec_any(m) && wrec_addr[m] != fwdq[q].addr)
+            fail($sformatf("MSHR %0d asked for another line while waiting", m));
+          if (wrec_fail[m]) exp_ans = FWD_HELD;
+          else if (wrec_valid[m] && exp_ans != FWD_HELD) exp_ans = FWD_WAIT;
+          if (exp_ans == FWD_WAIT) begin
+            if (!wrec_valid[m]) wrec_entry[m] = young_entry[fwdq[q].addr];
+            wrec_valid[m] = 1;
+            wrec_addr[m]  = fwdq[q].addr;
+          end else begin
+            wrec_valid[m] = 0;
+          end
+          wrec_fail[m] = 0;
+        end
         n_ans[exp_ans]++;
         if (part_lines && fwd_ans[q] == FWD_HELD && fwdq[q].addr[33:30] != 0)
           n_held_ans_part[fwdq[q].addr[33:30]-1]++;
@@ -601,6 +645,13 @@ module tb_gyb_wbuf;
     for (int f = 0; f < NUM_WB; f++) exp_held[f] = holding(f);
     if (hold_status.held != exp_held)
       fail($sformatf("held entries %04h, expected %04h", hold_status.held, exp_held));
+    begin
+      int n;
+      n = 0;
+      for (int f = 0; f < NUM_WB; f++) if (ent[f].busy && ent[f].orphan && !ent[f].released) n++;
+      if (int'(hold_status.orphans) != n)
+        fail($sformatf("orphaned write entries %0d, expected %0d", hold_status.orphans, n));
+    end
 
     // Release requests and answers of the error unit model
     if (hold_rel_ans.valid) begin
@@ -820,6 +871,12 @@ module tb_gyb_wbuf;
         exp_err_part   = ent[e].charge;
         if (exp_err_pulse) n_slverr++;
         if (exp_err_pulse && !ent[e].covered) ent[e].hold = 1;
+        // Waits end on an answer in time, and fail on an error response
+        if (exp_err_pulse) wrec_failed(e);
+        if (!ent[e].timed_out && ent[e].fate != FATE_SLVERR) begin
+          for (int m = 0; m < NUM_MSHR; m++)
+          if (wrec_valid[m] && wrec_entry[m] == e) wrec_valid[m] = 0;
+        end
         ent[e].orphan = 0;
       end
       b_cur_valid = 0;
@@ -943,6 +1000,7 @@ module tb_gyb_wbuf;
           if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
           else if (chance(50)) x.addr = ent[rnd()%NUM_WB].addr;
           else x.addr = footprint_line(rnd() % NUM_BANKS);
+          if (wrec_any(m)) x.addr = wrec_addr[m];
           fwdq_valid[q] <= 1'b1;
           fwdq[q]       <= x;
         end
@@ -1186,10 +1244,18 @@ module tb_gyb_wbuf;
     return r;
   endfunction
 
-  // Query one line from MSHR 31 in the next cycle and return the DUT's answer
+  // Query one line, in the next cycle, from an MSHR that waits for no other line, and return
+  // the DUT's answer
   task automatic query_line(line_addr_t a, output fwd_ans_e ans);
+    int m;
+    m = 31;
+    while (m > 0 && (fwd_exp[m] || (wrec_any(m) && wrec_addr[m] != a))) m--;
+    query_from(m, a, ans);
+  endtask
+
+  task automatic query_from(int m, line_addr_t a, output fwd_ans_e ans);
     fwd_query_t x;
-    x.idx = mshr_idx_t'(31);
+    x.idx = mshr_idx_t'(m);
     x.addr = a;
     fwdq_valid[3] = 1'b1;
     fwdq[3] = x;
@@ -1731,6 +1797,111 @@ module tb_gyb_wbuf;
              n_rel_refused);
   endtask
 
+  // MISSES WAITING ON A WRITE THAT FAILS BEHIND A FULL LINE
+  // A full line that arrives after a miss began to wait must not answer that miss; a timed-out
+  // write behind a full line is shown to firmware and freed by the release.
+  task automatic expect_from(int m, line_addr_t a, fwd_ans_e exp, string what);
+    fwd_ans_e ans;
+    query_from(m, a, ans);
+    if (ans != exp)
+      fail($sformatf(
+           "%s: MSHR %0d line %h answered %s, expected %s", what, m, a, ans.name(), exp.name()));
+  endtask
+
+  // Case 0: misses waiting on a failed write; case 1: a timed-out victim behind a full victim
+  task automatic test_hold_waits(int which);
+    line_addr_t x;
+    line_addr_t y;
+    line_addr_t z;
+    int         e1;
+    int         e2;
+
+    $display("hold waits: writes that fail after a full line of their line arrived, case %0d",
+             which);
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    i_cfg.wr_timeout = 16'd64;
+    x = line_addr_t'({24'h0C_0001, 8'h10, 2'd0});
+    y = line_addr_t'({24'h0C_0002, 8'h20, 2'd1});
+    z = line_addr_t'({24'h0C_0003, 8'h30, 2'd2});
+    run(10);
+
+    if (which == 0) begin
+      // Error response: a partial write, a miss waiting on it, then a full line of the line
+      b_lat_min = 80;
+      b_lat_max = 80;
+      open_write(x, 1, 0, FATE_SLVERR);
+      e1 = find_entry(x);
+      run(6);
+      if (!ent[e1].aw_done) fail("partial write of line x not issued");
+      expect_from(5, x, FWD_WAIT, "miss behind a partial write");
+      b_lat_min = 30;
+      b_lat_max = 30;
+      open_write(x, 0, 0, FATE_OK);
+      e2 = find_entry(x);
+      expect_from(5, x, FWD_WAIT, "waiting miss after a full line arrived");
+      expect_from(6, x, FWD_DATA, "new miss after the full line");
+      wait_until_b(e1, 200);
+      if (hold_status.held[e1]) fail("hold started behind a younger full write");
+      run(2);
+      expect_from(5, x, FWD_HELD, "waiting miss after the error response");
+      expect_from(5, x, FWD_DATA, "same MSHR's next miss");
+      drain(2000);
+
+      // Timeout: the same with a dropped B, then the release frees the orphan
+      b_lat_min = 30;
+      b_lat_max = 30;
+      open_write(y, 1, 0, FATE_RELEASE);
+      e1 = find_entry(y);
+      run(6);
+      expect_from(7, y, FWD_WAIT, "miss behind a partial write without B");
+      open_write(y, 0, 0, FATE_OK);
+      e2 = find_entry(y);
+      wait_until_timeout(e1, 200);
+      run(2);
+      if (hold_status.held[e1]) fail("hold started behind a younger full write");
+      expect_from(7, y, FWD_HELD, "waiting miss after the timeout");
+      if (hold_status.orphans != 1) fail("timed-out write not shown as orphaned");
+      run(100);
+      if (ent[e2].aw_done) fail("full write issued while the old write's ID is orphaned");
+      i_cmd.release_wr_holds = 1'b1;
+      step();
+      run(20);
+      if (ent[e1].busy) fail("timed-out write behind a full line not freed by the release");
+      if (hold_status.orphans != 0) fail("orphan still shown after the release");
+      if (!ent[e2].aw_done) fail("full write did not go out after the release");
+      wait_until_b(e2, 200);
+    end else begin
+      // Victims: the first one's B is lost, a second full victim arrives, then the timeout
+      open_write(z, 0, 0, FATE_RELEASE);
+      e1 = find_entry(z);
+      run(6);
+      if (!ent[e1].aw_done) fail("first victim of line z not issued");
+      open_write(z, 0, 0, FATE_OK);
+      e2 = find_entry(z);
+      wait_until_timeout(e1, 200);
+      run(2);
+      if (hold_status.held != '0) fail("hold shown for a covered timeout");
+      if (hold_status.orphans != 1) fail("covered timed-out victim not shown as orphaned");
+      i_cmd.release_wr_holds = 1'b1;
+      step();
+      run(20);
+      if (ent[e1].busy) fail("covered timed-out victim not freed by the release");
+      if (!ent[e2].aw_done) fail("second victim did not go out after the release");
+      wait_until_b(e2, 200);
+    end
+    drain(2000);
+    check_memory("hold waits");
+    i_cfg.wr_timeout = '0;
+  endtask
+
   // One partition's failing writes hold only its own entries
   task automatic test_hold_parts();
     int c_base;
@@ -1878,6 +2049,8 @@ module tb_gyb_wbuf;
       "wbuf_err_events": test_err_events();
       "wbuf_holds": test_holds();
       "wbuf_hold_parts": test_hold_parts();
+      "wbuf_hold_waits": test_hold_waits(0);
+      "wbuf_hold_orphans": test_hold_waits(1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
