@@ -285,14 +285,16 @@ plan and the specification worked cases through the departures.
        the partial write fails. No hold starts, so the read returns DRAM's older line with OKAY
        or the newer write's data.
      - high
-     - WB1_OUTCOME
-     - WB1_TEST
+     - fixed: a miss answered WAIT is answered HELD once the write it waits for fails, hold or
+       no hold, and it never takes a full line that arrived after it began to wait
+     - wbuf_hold_waits
    * - 5
      - A write times out after a full-line write of its line has arrived. No hold starts, the
        release does not free it, and the newer write waits behind it until reset.
      - medium
-     - WB2_OUTCOME
-     - WB2_TEST
+     - fixed in the register view: the release already freed such an entry and dropped its ID;
+       HOLD_STATUS.ORPHANS now counts the timed-out writes whose B is still due, held or not
+     - wbuf_hold_orphans
 
 Error handling tests
 ====================
