@@ -8,14 +8,20 @@ MACRO_F    := rtl/macros/macros.f
 TOP        := gyb_l2_top
 JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants model formal synth clean
+COVERAGE   ?= 1
 
-# One PASS or FAIL line per check, then the tally
+.PHONY: ci lint lint-verilator lint-slang test coverage coverage-report elab mutants model formal \
+	synth clean
+
+# One PASS or FAIL line per check, then the tally. The tests build with coverage, so the coverage
+# report reads the data of the same run.
 ci:
 	@mkdir -p $(BUILD)
 	@set -o pipefail; { $(MAKE) -s --no-print-directory lint; \
-	  $(MAKE) -s --no-print-directory test; \
+	  $(MAKE) -s --no-print-directory test COVERAGE=1 T=; \
+	  $(MAKE) -s --no-print-directory coverage-report; \
 	  $(MAKE) -s --no-print-directory elab; \
+	  $(MAKE) -s --no-print-directory formal; \
 	  $(MAKE) -s --no-print-directory mutants; } 2>&1 | tee $(BUILD)/ci.log
 	@p=$$(grep -c '^PASS' $(BUILD)/ci.log); f=$$(grep -c '^FAIL' $(BUILD)/ci.log); \
 	  x=$$(grep -c '^XFAIL' $(BUILD)/ci.log); \
@@ -38,7 +44,16 @@ lint-slang:
 	  else echo "FAIL lint/slang"; grep -E 'error|warning' $(BUILD)/lint/slang.log | head -n 40 | sed 's/^/  /'; fi
 
 test:
-	@JOBS=$(JOBS) BUILD_DIR=$(BUILD)/sim dv/run_tests.sh $(T)
+	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) BUILD_DIR=$(BUILD)/sim dv/run_tests.sh $(T)
+
+# Line and branch coverage of every file of rtl/gyb_l2.f and the benches' cover points, merged
+# over all tests; dv/coverage.vlt lists what is left out and why
+coverage:
+	@$(MAKE) -s --no-print-directory test COVERAGE=1 T=
+	@$(MAKE) -s --no-print-directory coverage-report
+
+coverage-report:
+	@python3 dv/coverage.py --build $(BUILD)/sim
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -52,18 +67,17 @@ mutants:
 model:
 	@$(MAKE) --no-print-directory -C model
 
-# SymbiYosys proofs of the maintenance sweep, one PASS or FAIL line per .sby task
-FORMAL_RUNS := gyb_fv_sweep:bmc gyb_fv_sweep:cover gyb_fv_engine:prove gyb_fv_engine:cover gyb_fv_plan:
+# SymbiYosys tasks as file:task (file alone for a file without tasks), each with its CPU limit
+FORMAL_RUNS := \
+	gyb_fv_sweep:bmc \
+	gyb_fv_sweep:cover \
+	gyb_fv_engine:prove \
+	gyb_fv_engine:cover \
+	gyb_fv_plan
+FORMAL_CPU  ?= 600
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	@f=0; for run in $(FORMAL_RUNS); do sby_file=$${run%%:*}; task=$${run#*:}; \
-	  name=$$sby_file$${task:+_$$task}; \
-	  if (cd formal && timeout 300 sby -f $$sby_file.sby $$task -d $(BUILD)/formal/$$name \
-	      >$(BUILD)/formal/$$name.log 2>&1) && grep -q 'DONE (PASS' $(BUILD)/formal/$$name.log; \
-	  then echo "PASS formal/$$name"; \
-	  else echo "FAIL formal/$$name (see $(BUILD)/formal/$$name.log)"; f=1; fi; \
-	  grep -h 'summary: Elapsed clock' $(BUILD)/formal/$$name.log | sed 's/^.*summary: /  /'; \
-	done; test $$f -eq 0
+	@JOBS=$(JOBS) FORMAL_CPU=$(FORMAL_CPU) formal/run_formal.sh $(BUILD)/formal $(FORMAL_RUNS)
 
 # Whole design, or one unit with UNIT=gyb_mshr (unit ports then carry the SDC's port budgets)
 synth:

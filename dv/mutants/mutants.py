@@ -106,11 +106,24 @@ def draw(args):
         w.writerows(rows)
 
 
-def run_one(row, build, jobs):
-    work = os.path.join(build, "m" + row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-    path = os.path.join(work, row["file"])
+# Every mutant of a unit runs in one copy of the tree and one build folder: the copy gets its
+# file back before the next mutant, and the bench rebuilds only the generated files that changed.
+def run_unit(unit, rows, build):
+    work = os.path.join(build, unit)
+    tree = os.path.join(work, "tree")
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    results = []
+    for row in rows:
+        results.append(run_one(row, tree, os.path.join(work, "build")))
+        shutil.copy2(os.path.join(ROOT, row["file"]), os.path.join(tree, row["file"]))
+    return results
+
+
+def run_one(row, tree, build):
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return "FAIL", "file no longer exists"
     lines = open(path).read().split("\n")
     idx = int(row["line"]) - 1
     if idx >= len(lines) or lines[idx].split("//")[0].strip() != row["old"]:
@@ -121,11 +134,11 @@ def run_one(row, build, jobs):
         idx = min(found, key=lambda i: abs(i - idx))
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
-    # The first failing test kills the mutant; a hang fails at the time-out
-    env = dict(os.environ, JOBS=str(jobs), BUILD_DIR=os.path.join(work, "build"),
-               CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), STOP_AT_FAIL="1",
-               TEST_TIMEOUT="300")
-    res = subprocess.run([os.path.join(work, "dv", "run_tests.sh"), test_filter(row)],
+    # The first failing test kills the mutant; a hang fails at the time-out. No coverage here.
+    env = dict(os.environ, JOBS="1", BUILD_DIR=build, COVERAGE="0",
+               CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")),
+               STOP_AT_FAIL="1", TEST_TIMEOUT="300")
+    res = subprocess.run([os.path.join(tree, "dv", "run_tests.sh"), test_filter(row)],
                          capture_output=True, text=True, env=env)
     out = res.stdout
     if "FAIL build-" in out:
@@ -133,7 +146,6 @@ def run_one(row, build, jobs):
     if "wall-clock time-out" in out:
         return "FAIL", "test hit the wall-clock time-out, which is no kill"
     if re.search(r"^FAIL ", out, re.M):
-        shutil.rmtree(work, ignore_errors=True)
         return "PASS", "killed"
     if re.search(r"^PASS ", out, re.M):
         return "FAIL", "survived"
@@ -156,17 +168,29 @@ def run(args):
     skipped = sorted({r["unit"] for r in read_table()} - {r["unit"] for r in rows})
     if skipped:
         print(f"# mutants of {', '.join(skipped)} not run: those units' own tests do not pass yet")
+    if args.units:
+        rows = [r for r in rows if r["unit"] in args.units.split(",")]
     if not rows:
         print("FAIL mutants (no enabled rows)")
         return
-    # One mutant per job, each building and testing on one thread
+    # One unit per job, its mutants one after another on one thread; the units with the most
+    # rows start first
+    by_unit = {}
+    for row in rows:
+        by_unit.setdefault(row["unit"], []).append(row)
+    order = sorted(by_unit, key=lambda u: -len(by_unit[u]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: run_one(row, args.build, 1), rows)
-        for row, (verdict, why) in zip(rows, verdicts):
-            if equivalent(row) and why == "survived":
-                verdict, why = "XFAIL", row["test"].split("#", 1)[1].strip()
-            print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
-            sys.stdout.flush()
+        futures = {u: pool.submit(run_unit, u, by_unit[u], args.build) for u in order}
+        verdicts = {}
+        for u in order:
+            for row, result in zip(by_unit[u], futures[u].result()):
+                verdicts[row["id"]] = result
+    for row in rows:
+        verdict, why = verdicts[row["id"]]
+        if equivalent(row) and why == "survived":
+            verdict, why = "XFAIL", row["test"].split("#", 1)[1].strip()
+        print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
+    sys.stdout.flush()
 
 
 def main():
@@ -179,6 +203,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--units", default="", help="only these units, comma separated")
     args = p.parse_args()
     draw(args) if args.cmd == "draw" else run(args)
 

@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Merges the coverage data of the last full test run and reports it per RTL file."""
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+SHIPPED_LIST = os.path.join(ROOT, "rtl", "gyb_l2.f")
+TESTS = os.path.join(ROOT, "dv", "tests.list")
+GOAL = 90.0  # percent of lines and of branches, per file
+
+
+def shipped_files():
+    files = []
+    with open(SHIPPED_LIST) as f:
+        for line in f:
+            line = line.split("//")[0].strip()
+            if line and not line.startswith(("+", "-")):
+                files.append(line)
+    return files
+
+
+def expected_tests():
+    names = []
+    with open(TESTS) as f:
+        for line in f:
+            fields = line.split()
+            if fields and not fields[0].startswith("#"):
+                names.append((fields[0], fields[1], "#known" in line))
+    return names
+
+
+# Every point of the merged data, keyed without its instance path, so that a point counts as
+# covered when any instance of its module covered it. Types: line, branch, user (cover
+# properties) and covergroup (bins).
+def read_points(path):
+    points = {}
+    with open(path) as f:
+        for line in f:
+            m = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not m:
+                continue
+            fields = dict(kv.split("\x02", 1) for kv in m.group(1).split("\x01") if "\x02" in kv)
+            kind = fields.get("t", "")
+            name = fields.get("o", "")
+            if kind == "covergroup":
+                name = fields.get("page", "").split("/")[-1] + "." + fields.get("h", "")
+            key = (kind, os.path.normpath(fields.get("f", "")), int(fields.get("l", 0)),
+                   fields.get("n", ""), name)
+            points[key] = points.get(key, 0) + int(m.group(2))
+    return points
+
+
+def verdict(ok, partial):
+    return "  partial:" if partial else ("PASS" if ok else "FAIL")
+
+
+def pct(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    p = argparse.ArgumentParser()
+    p.add_argument("--build", default=os.path.join(ROOT, "build", "sim"))
+    args = p.parse_args()
+    cov_dir = os.path.join(args.build, "cov")
+
+    # The data must come from an instrumented run of the whole list
+    problems = []
+    stamp = os.path.join(args.build, "top", "build.stamp")
+    if not os.path.exists(stamp) or "--coverage-line" not in open(stamp).read():
+        problems.append("the benches were not built with coverage (make test COVERAGE=1)")
+    filt = os.path.join(args.build, "run.filter")
+    if not os.path.exists(filt) or open(filt).read().strip():
+        problems.append("the last test run was not the whole list")
+    missing = []
+    for bench, name, _ in expected_tests():
+        result = os.path.join(args.build, f"{bench}.{name}.verdict")
+        data = os.path.join(cov_dir, f"{bench}.{name}.dat")
+        if not os.path.exists(result):
+            missing.append(f"{bench}/{name} did not run")
+        elif open(result).read().strip() == "PASS" and not os.path.exists(data):
+            missing.append(f"{bench}/{name} left no data")
+    partial = bool(problems or missing)
+    if partial:
+        # Figures of a partial run are shown for information only
+        print("FAIL coverage (" + "; ".join(problems + missing[:5]) +
+              (f"; {len(missing) - 5} more" if len(missing) > 5 else "") + ")")
+
+    data = sorted(glob.glob(os.path.join(cov_dir, "*.dat")))
+    if not data:
+        print("FAIL coverage (no coverage data)")
+        return 1
+    merged = os.path.join(args.build, "coverage.dat")
+    annotated = os.path.join(args.build, "annotated")
+    try:
+        subprocess.run(["verilator_coverage", "--write", merged] + data, check=True,
+                       capture_output=True, text=True)
+        subprocess.run(["verilator_coverage", "--annotate", annotated, merged], check=True,
+                       capture_output=True, text=True)
+    except (OSError, subprocess.CalledProcessError) as err:
+        print(f"FAIL coverage (verilator_coverage: {err})")
+        return 1
+    print(f"  coverage: {len(data)} passing tests merged, annotated sources in {annotated}")
+
+    points = read_points(merged)
+    failed = int(partial)
+    total = {"line": [0, 0], "branch": [0, 0]}
+    for path in shipped_files():
+        unit = os.path.splitext(os.path.basename(path))[0]
+        figures = {}
+        for kind in ("line", "branch"):
+            counts = [v for k, v in points.items() if k[0] == kind and k[1] == path]
+            figures[kind] = (sum(1 for v in counts if v > 0), len(counts))
+            total[kind][0] += figures[kind][0]
+            total[kind][1] += figures[kind][1]
+        if not figures["line"][1] and not figures["branch"][1]:
+            # A package of types and constants has no statements to count
+            if path.endswith("_pkg.sv"):
+                print(f"  coverage/{unit}: no line or branch points (types and constants)")
+            else:
+                print(f"{verdict(False, partial)} coverage/{unit} (no coverage data)")
+                failed += 1
+            continue
+        (lh, lf), (bh, bf) = figures["line"], figures["branch"]
+        ok = pct(lh, lf) >= GOAL and pct(bh, bf) >= GOAL
+        failed += not ok
+        print(f"{verdict(ok, partial)} coverage/{unit} lines {pct(lh, lf):.1f}% ({lh}/{lf}) "
+              f"branches {pct(bh, bf):.1f}% ({bh}/{bf})")
+    (lh, lf), (bh, bf) = total["line"], total["branch"]
+    print(f"  coverage total: lines {pct(lh, lf):.1f}% ({lh}/{lf}), branches {pct(bh, bf):.1f}% "
+          f"({bh}/{bf}), goal {GOAL:.0f}% of each per file")
+
+    user = {k: v for k, v in points.items() if k[0] in ("user", "covergroup")}
+    if not user:
+        print(f"{verdict(False, partial)} coverage/cover-points "
+              "(the benches define no cover points or covergroups)")
+        failed += 1
+    else:
+        missed = sorted(k for k, v in user.items() if v == 0)
+        failed += bool(missed)
+        print(f"{verdict(not missed, partial)} coverage/cover-points "
+              f"({len(user) - len(missed)} of {len(user)} hit)")
+        for _, path, line, _, name in missed[:30]:
+            print(f"  never hit: {name} ({path}:{line})")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
