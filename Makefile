@@ -14,15 +14,20 @@ COVERAGE   ?= 1
 	synth clean
 
 # One PASS or FAIL line per check, then the tally. The tests build with coverage, so the coverage
-# report reads the data of the same run.
+# report reads the data of the same run. The proofs run beside the tests on a quarter of the jobs;
+# their limit counts CPU time, so the shared machine does not end them early.
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
+
 ci:
 	@mkdir -p $(BUILD)
 	@set -o pipefail; { $(MAKE) -s --no-print-directory lint; \
+	  $(MAKE) -s --no-print-directory formal JOBS=$(FORMAL_JOBS) >$(BUILD)/formal.out 2>&1 & \
+	  formal_pid=$$!; \
 	  $(MAKE) -s --no-print-directory test COVERAGE=1 T=; \
 	  $(MAKE) -s --no-print-directory coverage-report; \
 	  $(MAKE) -s --no-print-directory elab; \
-	  $(MAKE) -s --no-print-directory formal; \
-	  $(MAKE) -s --no-print-directory mutants; } 2>&1 | tee $(BUILD)/ci.log
+	  wait $$formal_pid; cat $(BUILD)/formal.out; \
+	  $(MAKE) -s --no-print-directory mutants COVERAGE=1; } 2>&1 | tee $(BUILD)/ci.log
 	@p=$$(grep -c '^PASS' $(BUILD)/ci.log); f=$$(grep -c '^FAIL' $(BUILD)/ci.log); \
 	  x=$$(grep -c '^XFAIL' $(BUILD)/ci.log); \
 	  echo "$$x known failures (README, Known issues)"; echo "$$p passed, $$f failed"; test $$f -eq 0
@@ -44,7 +49,7 @@ lint-slang:
 	  else echo "FAIL lint/slang"; grep -E 'error|warning' $(BUILD)/lint/slang.log | head -n 40 | sed 's/^/  /'; fi
 
 test:
-	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) BUILD_DIR=$(BUILD)/sim dv/run_tests.sh $(T)
+	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) BUILD_DIR=$(BUILD)/sim dv/run_tests.sh "$(T)"
 
 # Line and branch coverage of every file of rtl/gyb_l2.f and the benches' cover points, merged
 # over all tests; dv/coverage.vlt lists what is left out and why
@@ -61,8 +66,10 @@ elab:
 	  then echo "PASS elab"; \
 	  else echo "FAIL elab"; grep -E -i 'error|latch|loop|driver|undriven' $(BUILD)/elab/yosys.log | head -n 30 | sed 's/^/  /'; fi
 
+# Each unit's mutants start from that unit's bench of the last test run, if it was built alike
 mutants:
-	@python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	@COVERAGE=$(COVERAGE) python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --from-build $(BUILD)/sim
 
 model:
 	@$(MAKE) --no-print-directory -C model

@@ -11,6 +11,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 SHIPPED_LIST = os.path.join(ROOT, "rtl", "gyb_l2.f")
 TESTS = os.path.join(ROOT, "dv", "tests.list")
 GOAL = 90.0  # percent of lines and of branches, per file
+PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b")
 
 
 def shipped_files():
@@ -118,9 +119,10 @@ def main():
             total[kind][0] += figures[kind][0]
             total[kind][1] += figures[kind][1]
         if not figures["line"][1] and not figures["branch"][1]:
-            # A package of types and constants has no statements to count
-            if path.endswith("_pkg.sv"):
-                print(f"  coverage/{unit}: no line or branch points (types and constants)")
+            # Verilator counts procedural code only: a package or a module of continuous
+            # assignments and instances has nothing to count
+            if path.endswith("_pkg.sv") or not PROCEDURAL.search(open(os.path.join(ROOT, path)).read()):
+                print(f"  coverage/{unit}: no line or branch points (package, or assignments and instances only)")
             else:
                 print(f"{verdict(False, partial)} coverage/{unit} (no coverage data)")
                 failed += 1
@@ -128,8 +130,9 @@ def main():
         (lh, lf), (bh, bf) = figures["line"], figures["branch"]
         ok = pct(lh, lf) >= GOAL and pct(bh, bf) >= GOAL
         failed += not ok
+        branches = f"{pct(bh, bf):.1f}% ({bh}/{bf})" if bf else "none"
         print(f"{verdict(ok, partial)} coverage/{unit} lines {pct(lh, lf):.1f}% ({lh}/{lf}) "
-              f"branches {pct(bh, bf):.1f}% ({bh}/{bf})")
+              f"branches {branches}")
     (lh, lf), (bh, bf) = total["line"], total["branch"]
     print(f"  coverage total: lines {pct(lh, lf):.1f}% ({lh}/{lf}), branches {pct(bh, bf):.1f}% "
           f"({bh}/{bf}), goal {GOAL:.0f}% of each per file")

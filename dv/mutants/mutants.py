@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -108,11 +109,16 @@ def draw(args):
 
 # Every mutant of a unit runs in one copy of the tree and one build folder: the copy gets its
 # file back before the next mutant, and the bench rebuilds only the generated files that changed.
-def run_unit(unit, rows, build):
+# A bench folder of the test run, built with the same options, seeds the unit's build folder.
+def run_unit(unit, rows, build, seed):
     work = os.path.join(build, unit)
     tree = os.path.join(work, "tree")
-    shutil.rmtree(tree, ignore_errors=True)
+    shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    for bench in sorted({test_filter(row).split()[0] for row in rows}):
+        source = os.path.join(seed, bench) if seed else ""
+        if source and os.path.exists(os.path.join(source, "build.stamp")):
+            shutil.copytree(source, os.path.join(work, "build", bench), symlinks=True)
     results = []
     for row in rows:
         results.append(run_one(row, tree, os.path.join(work, "build")))
@@ -134,21 +140,26 @@ def run_one(row, tree, build):
         idx = min(found, key=lambda i: abs(i - idx))
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
-    # The first failing test kills the mutant; a hang fails at the time-out. No coverage here.
-    env = dict(os.environ, JOBS="1", BUILD_DIR=build, COVERAGE="0",
+    # The first failing test kills the mutant; a hang fails at the time-out
+    env = dict(os.environ, JOBS="1", BUILD_DIR=build,
                CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")),
                STOP_AT_FAIL="1", TEST_TIMEOUT="300")
+    start = time.time()
     res = subprocess.run([os.path.join(tree, "dv", "run_tests.sh"), test_filter(row)],
                          capture_output=True, text=True, env=env)
     out = res.stdout
+    # Build and run times, for the CI log
+    built = re.search(r"build-\S+: Verilator (\d+) s, C\+\+ (\d+) s", out)
+    took = f"{time.time() - start:.0f} s" + (f", C++ {built.group(2)} s" if built else "")
     if "FAIL build-" in out:
         return "FAIL", "mutant does not build"
     if "wall-clock time-out" in out:
         return "FAIL", "test hit the wall-clock time-out, which is no kill"
-    if re.search(r"^FAIL ", out, re.M):
-        return "PASS", "killed"
+    killer = re.search(r"^FAIL (\S+)", out, re.M)
+    if killer:
+        return "PASS", f"killed by {killer.group(1)}; {took}"
     if re.search(r"^PASS ", out, re.M):
-        return "FAIL", "survived"
+        return "FAIL", f"survived; {took}"
     return "FAIL", "test did not run"
 
 
@@ -180,14 +191,15 @@ def run(args):
         by_unit.setdefault(row["unit"], []).append(row)
     order = sorted(by_unit, key=lambda u: -len(by_unit[u]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {u: pool.submit(run_unit, u, by_unit[u], args.build) for u in order}
+        futures = {u: pool.submit(run_unit, u, by_unit[u], args.build, args.from_build)
+                   for u in order}
         verdicts = {}
         for u in order:
             for row, result in zip(by_unit[u], futures[u].result()):
                 verdicts[row["id"]] = result
     for row in rows:
         verdict, why = verdicts[row["id"]]
-        if equivalent(row) and why == "survived":
+        if equivalent(row) and why.startswith("survived"):
             verdict, why = "XFAIL", row["test"].split("#", 1)[1].strip()
         print(f"{verdict} mutant-{row['id']} {row['unit']} {row['file']}:{row['line']} ({why})")
     sys.stdout.flush()
@@ -204,6 +216,7 @@ def main():
     r.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--jobs", type=int, default=2)
     r.add_argument("--units", default="", help="only these units, comma separated")
+    r.add_argument("--from-build", default="", help="build folder of a test run to start from")
     args = p.parse_args()
     draw(args) if args.cmd == "draw" else run(args)
 
