@@ -8,7 +8,7 @@ MACRO_F    := rtl/macros/macros.f
 TOP        := gyb_l2_top
 JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 
-.PHONY: ci lint lint-verilator lint-slang test elab mutants model formal synth clean
+.PHONY: ci lint lint-verilator lint-slang test elab mutants model formal synth pnr gate-reset clean
 
 # One PASS or FAIL line per check, then the tally
 ci:
@@ -69,6 +69,16 @@ formal:
 synth:
 	@if [ -n "$(UNIT)" ]; then syn/synth.sh $(BUILD)/synth/units/$(UNIT) $(UNIT); \
 	  else syn/synth.sh $(BUILD)/synth; fi
+
+# Layout of one unit, UNIT=gyb_wbuf: routed, no router DRC violation, no negative slack at WC and BC
+pnr:
+	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
+	@syn/pnr.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
+
+# The unit's synthesized netlist, started from X in Icarus, leaves reset with known control outputs
+gate-reset:
+	@test -n "$(UNIT)" || { echo "FAIL gate-reset: name the unit, make gate-reset UNIT=<module>"; exit 1; }
+	@python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -2,14 +2,11 @@
 set clk_period 2604.0
 create_clock -name core_clk -period $clk_period [get_ports i_clk]
 
-set data_inputs  [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-set data_outputs [all_outputs]
+set inputs  [delete_from_list [all_inputs] [get_ports i_clk]]
+set outputs [all_outputs]
 
 # Ports are registered or one gate from a register on both sides
-set_input_delay  -clock core_clk -max [expr {0.40 * $clk_period}] $data_inputs
-set_input_delay  -clock core_clk -min [expr {0.05 * $clk_period}] $data_inputs
-set_output_delay -clock core_clk -max [expr {0.40 * $clk_period}] $data_outputs
-set_output_delay -clock core_clk -min [expr {0.00 * $clk_period}] $data_outputs
-
-# The reset tree is not built before placement, so only data pins are timed
-set_false_path -from [get_ports i_rst_n]
+set_input_delay  -clock core_clk -max [expr {0.40 * $clk_period}] $inputs
+set_input_delay  -clock core_clk -min [expr {0.05 * $clk_period}] $inputs
+set_output_delay -clock core_clk -max [expr {0.40 * $clk_period}] $outputs
+set_output_delay -clock core_clk -min [expr {0.00 * $clk_period}] $outputs

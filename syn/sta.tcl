@@ -6,6 +6,9 @@ read_verilog $env(STA_NETLIST)
 link_design $env(STA_TOP)
 read_sdc $env(STA_SDC)
 
+# The reset net is buffered only at placement, so synthesis times data pins alone
+set_false_path -from [get_ports i_rst_n]
+
 set reports $env(STA_REPORTS)
 set top $env(STA_TOP)
 
