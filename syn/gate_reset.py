@@ -7,8 +7,19 @@ from pathlib import Path
 
 RESET_CYCLES = 16
 CHECK_CYCLES = 8
-# Handshake, status and event outputs must be known after reset; payload buses may stay X
-CONTROL = re.compile(r"valid|ready|free|ans|grant|req|evt|irq|busy|done|last|ports|_en$")
+# Payload travels beside a valid: AXI and APB payload fields, and any X with an X_valid output
+AXI_PAYLOAD = re.compile(r"^o_(m_)?(aw|w|b|ar|r)(id|addr|len|size|burst|user|data|strb|resp|last)$"
+                         r"|^o_(prdata|pslverr)$")
+# Unit ports whose payload is qualified elsewhere: the qualifier must be known instead
+NUM_BANKS = 4
+QUALIFIER = {
+    "o_aw_fire_entry": lambda width: "o_aw_fire",
+    "o_ram_entry": lambda width: "o_ram_req",
+    "o_ctx": lambda width: "o_iop_valid",
+    # active flag, the top bit of each bank's record
+    "o_restrict": lambda width: "{" + ", ".join(
+        f"o_restrict[{width * (bank + 1) // NUM_BANKS - 1}]" for bank in range(NUM_BANKS)) + "}",
+}
 PORT = re.compile(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+);")
 
 
@@ -38,8 +49,13 @@ def main():
     if "i_clk" not in names or "i_rst_n" not in names:
         sys.exit("FAIL gate-reset: the unit has no i_clk and i_rst_n")
     outputs = [(width, name) for kind, width, name in ports if kind == "output"]
-    control = [name for _, name in outputs if CONTROL.search(name)]
-    if not control:
+    output_names = {name for _, name in outputs}
+    widths = {name: width for width, name in outputs}
+    checks = {name: name for name in sorted(output_names)
+              if not AXI_PAYLOAD.match(name) and f"{name}_valid" not in output_names}
+    for name in sorted(output_names & set(QUALIFIER)):
+        checks[name] = QUALIFIER[name](widths[name])
+    if not checks:
         sys.exit("FAIL gate-reset: no control output found")
 
     # Inputs are held at 0 (idle) through and after reset, every flop starts unknown
@@ -51,19 +67,26 @@ def main():
                          + (" = '0;" if kind == "input" else ";"))
             if kind == "output":
                 bench.append(f"  integer x_{name} = 0;")
+                bench.append(f"  integer q_{name} = 0;")
     bench.append(f"  {top} dut (" + ", ".join(f".{name}({name})" for name in names) + ");")
     bench.append("  always #1.302 i_clk = ~i_clk;")
     bench += ["  initial begin", f"    repeat ({RESET_CYCLES}) @(posedge i_clk);",
               "    #0.5 i_rst_n = 1'b1;", f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle++) begin",
               "      @(posedge i_clk);", "      #1.0;"]
     bench += [f"      if ((^{name}) === 1'bx) x_{name}++;" for _, name in outputs]
+    bench += [f"      if ((^{expr}) === 1'bx) q_{name}++;" for name, expr in checks.items()]
     bench.append("    end")
     for _, name in outputs:
-        kind = "control" if name in control else "payload"
+        kind = "payload"
+        if name in checks:
+            kind = "control" if checks[name] == name else f"payload (qualifier {checks[name]})"
         bench.append(f"    if (x_{name} > 0) $display(\"unknown {kind} output {name} in %0d of "
                      f"{CHECK_CYCLES} cycles\", x_{name});")
-    bench += [f"    unknown = {' + '.join(f'(x_{name} > 0)' for name in control)};",
-              f"    $display(\"%0d of {len(control)} control outputs unknown after reset\", unknown);",
+        if name in checks and checks[name] != name:
+            bench.append(f"    if (q_{name} > 0) $display(\"unknown qualifier {checks[name]} of "
+                         f"{name} in %0d of {CHECK_CYCLES} cycles\", q_{name});")
+    bench += [f"    unknown = {' + '.join(f'(q_{name} > 0)' for name in checks)};",
+              f"    $display(\"%0d of {len(checks)} control outputs unknown after reset\", unknown);",
               "    if (unknown == 0) $display(\"PASS gate-reset\");",
               "    else $display(\"FAIL gate-reset\");",
               "    $finish;", "  end", "endmodule"]
@@ -79,7 +102,8 @@ def main():
     if build.returncode:
         sys.exit("FAIL gate-reset: iverilog\n" + build.stderr[-3000:])
     run = subprocess.run(["vvp", "-n", str(work / "sim")], capture_output=True, text=True)
-    print(f"control outputs: {', '.join(control)}")
+    print("control outputs: " + ", ".join(
+        name if expr == name else f"{name} by {expr}" for name, expr in checks.items()))
     print(run.stdout[-6000:], end="")
     results = [line for line in run.stdout.splitlines() if line.endswith(" gate-reset")]
     ok = run.returncode == 0 and results == ["PASS gate-reset"]
