@@ -70,7 +70,7 @@ synth:
 	@if [ -n "$(UNIT)" ]; then syn/synth.sh $(BUILD)/synth/units/$(UNIT) $(UNIT); \
 	  else syn/synth.sh $(BUILD)/synth; fi
 
-# Layout of one unit, UNIT=gyb_wbuf: routed, no router DRC violation, no negative slack at WC and BC
+# Layout of one unit, UNIT=gyb_axi_master: routed, no router DRC violation, no negative slack at WC and BC
 pnr:
 	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
 	@syn/pnr.sh $(BUILD)/pnr/$(UNIT) $(UNIT)

@@ -16,6 +16,8 @@ QUALIFIER = {
     "o_aw_fire_entry": lambda width: "o_aw_fire",
     "o_ram_entry": lambda width: "o_ram_req",
     "o_ctx": lambda width: "o_iop_valid",
+    # valid, the top bit of an error record
+    "o_err": lambda width: f"o_err[{width - 1}]",
     # active flag, the top bit of each bank's record
     "o_restrict": lambda width: "{" + ", ".join(
         f"o_restrict[{width * (bank + 1) // NUM_BANKS - 1}]" for bank in range(NUM_BANKS)) + "}",
