@@ -11,7 +11,7 @@ JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 COVERAGE   ?= 1
 
 .PHONY: ci lint lint-verilator lint-slang test coverage coverage-report elab mutants model formal \
-	synth clean
+	synth pnr gate-reset clean
 
 # One PASS or FAIL line per check, then the tally. The tests build with coverage, so the coverage
 # report reads the data of the same run. The proofs run beside the tests on a quarter of the jobs;
@@ -92,6 +92,16 @@ formal:
 synth:
 	@if [ -n "$(UNIT)" ]; then syn/synth.sh $(BUILD)/synth/units/$(UNIT) $(UNIT); \
 	  else syn/synth.sh $(BUILD)/synth; fi
+
+# Layout of one unit, UNIT=gyb_axi_master: routed, no router DRC violation, no negative slack at WC and BC
+pnr:
+	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
+	@syn/pnr.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
+
+# The unit's synthesized netlist, started from X in Icarus, leaves reset with known control outputs
+gate-reset:
+	@test -n "$(UNIT)" || { echo "FAIL gate-reset: name the unit, make gate-reset UNIT=<module>"; exit 1; }
+	@python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)
