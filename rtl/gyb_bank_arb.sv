@@ -32,6 +32,8 @@ module gyb_bank_arb
   localparam int unsigned SLOT_GAP = 2;
   localparam int unsigned INTERNAL_WAIT = 2;  // cycles an internal op yields to port requests
   localparam int unsigned INTERNAL_WAIT_W = $clog2(INTERNAL_WAIT + 1);
+  localparam int unsigned FILL_SKIPS = 4;  // non-port slots an internal op yields to fills
+  localparam int unsigned FILL_SKIPS_W = $clog2(FILL_SKIPS + 1);
 
   // OP MAPPING
   function automatic bank_op_t blank_op();
@@ -181,8 +183,9 @@ module gyb_bank_arb
   assign err_ok   = i_err_valid && !set_held(err_op.set, hold_valid_r, hold_set_r);
 
   // GRANT
-  logic internal_last_r;
+  logic nonport_last_r;  // fill or internal grant while ports waited, no port grant since
   logic [INTERNAL_WAIT_W-1:0] internal_wait_r;
+  logic [FILL_SKIPS_W-1:0] internal_skip_r;
   logic err_turn_r;
   logic grant_fill;
   logic grant_internal;
@@ -208,18 +211,29 @@ module gyb_bank_arb
       .o_grant_idx(port_grant_idx)
   );
 
-  // Port requests go ahead of a fresh internal op, so a scrub probe adds no hit latency. An
-  // internal op that has waited INTERNAL_WAIT cycles goes first, but never twice in a row while
-  // a port request waits.
+  // While port requests wait, at most one fill or internal op goes between two port grants, so
+  // four ports round-robin are each served within 8 cycles. Fills take that slot first, and an
+  // internal op leaves it to an offered fill whose set is held, unless the op has yielded
+  // FILL_SKIPS slots to fills. A fill can thus lose a port turn, one internal op and another
+  // port turn: it is granted within 4 cycles in which its bank can take it, also while its
+  // primary port withholds its offer. Port requests go ahead of a fresh internal op, so a scrub
+  // probe adds no hit latency; an internal op goes first once it has waited INTERNAL_WAIT cycles.
+  logic internal_ok;
   logic internal_aged;
+  logic internal_due;
+  logic nonport_slot;
 
+  assign internal_ok = maint_ok || err_ok;
   assign internal_aged = (internal_wait_r == INTERNAL_WAIT_W'(INTERNAL_WAIT));
-  assign grant_fill = open_cycle && fill_ok;
-  assign grant_internal = open_cycle && !fill_ok && (maint_ok || err_ok)
-      && (!port_any || (internal_aged && !internal_last_r));
+  assign internal_due = (internal_skip_r == FILL_SKIPS_W'(FILL_SKIPS));
+  assign nonport_slot = !port_any || !nonport_last_r;
+  assign grant_fill = open_cycle && fill_ok && nonport_slot && !(internal_ok && internal_due);
+  assign grant_internal = open_cycle && internal_ok && nonport_slot
+      && (internal_due || (!fill_ok && !(i_fill_valid && port_any)))
+      && (!port_any || internal_aged);
   assign grant_err = grant_internal && err_ok && (err_turn_r || !maint_ok);
   assign grant_maint = grant_internal && !grant_err;
-  assign grant_port = open_cycle && !fill_ok && !grant_internal && port_any;
+  assign grant_port = open_cycle && !grant_fill && !grant_internal && port_any;
   assign grant_any = grant_fill || grant_internal || grant_port;
 
   always_comb begin
@@ -242,23 +256,31 @@ module gyb_bank_arb
   // STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      internal_last_r <= 1'b0;
+      nonport_last_r  <= 1'b0;
       internal_wait_r <= '0;
+      internal_skip_r <= '0;
       err_turn_r      <= 1'b0;
       hold_valid_r    <= '0;
       slot_r          <= '0;
       o_op_valid      <= 1'b0;
     end else begin
+      if (grant_port) begin
+        nonport_last_r <= 1'b0;
+      end else if ((grant_fill || grant_internal) && port_any) begin
+        nonport_last_r <= 1'b1;
+      end
       if (grant_internal) begin
-        internal_last_r <= 1'b1;
-        err_turn_r      <= !grant_err;
-      end else if (grant_port) begin
-        internal_last_r <= 1'b0;
+        err_turn_r <= !grant_err;
       end
       if (grant_internal) begin
         internal_wait_r <= '0;
-      end else if (open_cycle && (maint_ok || err_ok) && !internal_aged) begin
+      end else if (open_cycle && internal_ok && !internal_aged) begin
         internal_wait_r <= internal_wait_r + INTERNAL_WAIT_W'(1);
+      end
+      if (grant_internal) begin
+        internal_skip_r <= '0;
+      end else if (grant_fill && internal_ok && !internal_due) begin
+        internal_skip_r <= internal_skip_r + FILL_SKIPS_W'(1);
       end
       hold_valid_r <= {hold_valid_r[HOLD_STAGES-2:0], grant_any && grant_op.hold_set};
       slot_r       <= {slot_r[SLOT_GAP-2:0], grant_any && grant_op.second_slot};
@@ -279,6 +301,9 @@ module gyb_bank_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {grant_fill, grant_err, grant_maint, grant_port}
   ));
+  a_port_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      nonport_last_r && port_any && open_cycle |-> grant_port);
   a_no_grant_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !grant_any);
   a_restricted_mask :

@@ -6,9 +6,11 @@ module tb_arb;
   localparam int unsigned HOLD_CYCLES = 6;
   localparam int unsigned WAIT_LIMIT = 8;  // head request granted within eight cycles
   localparam int unsigned INTERNAL_WAIT = 2;  // cycles an internal op yields to ports
+  localparam int unsigned FILL_SKIPS = 4;  // non-port slots an internal op yields to fills
+  localparam int unsigned FILL_WAIT_LIMIT = 4;  // acceptable fill granted within four cycles
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
   localparam int unsigned STALL_LIMIT = 3000;
-  localparam int unsigned NUM_PHASES = 7;
+  localparam int unsigned NUM_PHASES = 8;
   localparam int unsigned PHASE_CYCLES = 4000;
 
   // DEVICE
@@ -220,17 +222,19 @@ module tb_arb;
 
   // STIMULUS
   typedef struct {
-    int unsigned req_pct;        // new request per idle source per cycle
+    int unsigned req_pct;          // new request per idle source per cycle
     int unsigned write_pct;
     int unsigned fill_pct;
     int unsigned maint_pct;
     int unsigned err_pct;
-    int unsigned sets;           // index values in use, fewer means more set conflicts
-    bit          distinct_sets;  // each port keeps to its own index range
-    bit          absolute_wait;  // every source always ready: check the wait from valid to grant
+    int unsigned sets;             // index values in use, fewer means more set conflicts
+    bit          distinct_sets;    // each port keeps to its own index range
+    bit          absolute_wait;    // every source always ready: check the wait from valid to grant
+    bit          alternate_fills;  // a fill offered every other cycle
   } phase_t;
 
   phase_t phase;
+  bit absolute;  // absolute waits checked: requests and slots of an earlier phase are gone
 
   function automatic line_t random_line();
     line_t l;
@@ -282,7 +286,7 @@ module tb_arb;
     f.poison = $urandom_range(1);
     f.resp = axi_resp_e'($urandom_range(3));
     f.prim_valid = $urandom_range(1);
-    f.prim_write = $urandom_range(1);
+    f.prim_write = $urandom_range(1) && !phase.absolute_wait;
     f.prim_port = port_t'($urandom);
     f.prim_rtag = req_tag_t'($urandom);
     f.prim_strb = random_strb();
@@ -328,8 +332,12 @@ module tb_arb;
   logic [HOLD_CYCLES:1] held_valid;  // index k: grant k cycles ago held its set
   set_t held_set[HOLD_CYCLES+1];
   logic [2:1] slot_taken;  // index k: grant k cycles ago owns its second slot
-  bit internal_since_port;  // an internal grant and no port grant after it
+  bit nonport_since_port;  // fill or internal grant while a port waited, no port grant after it
   int unsigned internal_wait;  // acceptable cycles the internal head has waited
+  int unsigned internal_skips;  // fill grants while the internal head was acceptable
+  int unsigned fill_wait;  // acceptable cycles the fill has waited
+  int unsigned max_fill_wait = 0;
+  int unsigned fills_delayed = 0;
   int unsigned internal_ahead = 0;  // internal grants while a port request was acceptable
   int unsigned port_wait[NUM_PORTS];  // acceptable cycles without a grant
   int unsigned port_age[NUM_PORTS];  // cycles since the head became valid
@@ -345,6 +353,9 @@ module tb_arb;
   int unsigned grants_fill = 0;
   int unsigned grants_internal = 0;
   int unsigned blocked_by_hold = 0;
+  int unsigned alt_fill = 0;  // grants with a fill every other cycle
+  int unsigned alt_internal = 0;
+  int unsigned alt_port = 0;
   int unsigned blocked_by_slot = 0;
 
   function automatic bit set_is_held(set_t s);
@@ -403,32 +414,59 @@ module tb_arb;
     if (maint_ready && !maint_ok) fail("maint granted while not acceptable");
     if (err_ready && !err_ok) fail("err granted while not acceptable");
 
-    // fills first, and no idle cycle while something is acceptable
-    if (fill_ok && !fill_ready) fail("acceptable fill not granted");
+    // fills first, except in a port's turn or for an internal op that has yielded enough
+    if (fill_ok && !fill_ready && !(nonport_since_port && any_port_ok) &&
+        !((maint_ready || err_ready) && internal_skips >= FILL_SKIPS)) begin
+      fail("acceptable fill not granted");
+    end
     if ((fill_ok || maint_ok || err_ok || any_port_ok) && n_grants == 0) begin
       fail("idle cycle with an acceptable source");
     end
 
-    // internal ops at most one slot in two while ports wait
-    if ((maint_ready || err_ready) && internal_since_port && any_port_ok) begin
-      fail("second internal grant while a port request waits");
+    // an internal op leaves the slot to an offered fill, unless it has yielded enough
+    if ((maint_ready || err_ready) && fill_valid && any_port_ok && internal_skips < FILL_SKIPS) begin
+      fail("internal op took the slot of an offered fill while ports waited");
+    end
+
+    // at most one fill or internal grant between two port grants while ports wait
+    if ((fill_ready || maint_ready || err_ready) && nonport_since_port && any_port_ok) begin
+      fail("second non-port grant while a port request waits");
+    end
+
+    // a delayed fill, also one whose primary port withholds its offer, is still bounded
+    if (fill_ok && !fill_ready) begin
+      fill_wait++;
+      fills_delayed++;
+      if (fill_wait >= FILL_WAIT_LIMIT) begin
+        fail($sformatf("fill not granted in %0d acceptable cycles", fill_wait + 1));
+      end
+    end else if (fill_ready) begin
+      if (fill_wait + 1 > max_fill_wait) max_fill_wait = fill_wait + 1;
+      fill_wait = 0;
     end
 
     // a port request goes ahead of an internal op until that op has waited two cycles
     if ((maint_ready || err_ready) && any_port_ok && internal_wait < INTERNAL_WAIT) begin
       fail($sformatf("internal op granted ahead of a port after %0d cycles", internal_wait));
     end
-    if ((maint_ok || err_ok) && !fill_ok && internal_wait >= INTERNAL_WAIT &&
-        !(internal_since_port && any_port_ok) && !(maint_ready || err_ready)) begin
+    if ((maint_ok || err_ok) && !fill_valid && internal_wait >= INTERNAL_WAIT &&
+        !(nonport_since_port && any_port_ok) && !(maint_ready || err_ready)) begin
       fail("internal op that has waited two cycles not granted");
+    end
+    if ((maint_ok || err_ok) && internal_skips >= FILL_SKIPS &&
+        !(nonport_since_port && any_port_ok) && !(maint_ready || err_ready)) begin
+      fail("internal op that has yielded four slots to fills not granted");
     end
     if (maint_ready || err_ready) internal_wait = 0;
     else if ((maint_ok || err_ok) && internal_wait < INTERNAL_WAIT) internal_wait++;
+    if (maint_ready || err_ready) internal_skips = 0;
+    else if (fill_ready && (maint_ok || err_ok) && internal_skips < FILL_SKIPS) internal_skips++;
     if ((maint_ready || err_ready) && any_port_ok) internal_ahead++;
 
-    // bounded wait in cycles where the bank can take the port's request
+    // bounded wait in cycles where the bank can take the port's request; a cycle given to a
+    // fill counts, as the bank takes an op in it
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_ok[p] && !fill_ready && !req_grant[p]) begin
+      if (port_ok[p] && !req_grant[p]) begin
         port_wait[p]++;
         if (port_wait[p] >= WAIT_LIMIT) begin
           fail($sformatf("port %0d not granted in %0d acceptable cycles", p, port_wait[p] + 1));
@@ -440,8 +478,8 @@ module tb_arb;
         port_age[p]++;
         if (req_grant[p]) begin
           if (port_age[p] > max_wait[p]) max_wait[p] = port_age[p];
-          if (phase.absolute_wait && port_age[p] > max_age) max_age = port_age[p];
-          if (phase.absolute_wait && port_age[p] > WAIT_LIMIT) begin
+          if (absolute && port_age[p] > max_age) max_age = port_age[p];
+          if (absolute && port_age[p] > WAIT_LIMIT) begin
             fail($sformatf("port %0d granted after %0d cycles", p, port_age[p]));
           end
           port_age[p] = 0;
@@ -473,14 +511,17 @@ module tb_arb;
     slot_taken[1] = twice;
 
     if (|req_grant) begin
-      internal_since_port = 1'b0;
+      nonport_since_port = 1'b0;
       grants_port++;
     end
-    if (maint_ready || err_ready) begin
-      internal_since_port = 1'b1;
-      grants_internal++;
-    end
+    if ((fill_ready || maint_ready || err_ready) && any_port_ok) nonport_since_port = 1'b1;
+    if (maint_ready || err_ready) grants_internal++;
     if (fill_ready) grants_fill++;
+    if (absolute && phase.alternate_fills) begin
+      alt_fill += fill_ready;
+      alt_internal += maint_ready || err_ready;
+      alt_port += |req_grant;
+    end
   endtask
 
   // SEQUENCE
@@ -496,7 +537,9 @@ module tb_arb;
       end
     end
     if (took_fill) fill_valid = 1'b0;
-    if (!fill_valid && $urandom_range(99) < phase.fill_pct) begin
+    if (!fill_valid && (!phase.alternate_fills || cycle % 2 == 0) && $urandom_range(
+            99
+        ) < phase.fill_pct) begin
       fill_valid = 1'b1;
       fill = random_fill();
     end
@@ -528,18 +571,20 @@ module tb_arb;
     phase_t ph;
     case (n)
       // all ports reading distinct sets, internal ops always waiting
-      0: ph = '{100, 0, 0, 100, 100, 256, 1, 1};
+      0: ph = '{100, 0, 0, 100, 100, 256, 1, 1, 0};
       // mixed traffic on few sets
-      1: ph = '{60, 40, 20, 15, 15, 6, 0, 0};
+      1: ph = '{60, 40, 20, 15, 15, 6, 0, 0, 0};
       // busy internal sources
-      2: ph = '{80, 30, 20, 40, 40, 32, 0, 0};
+      2: ph = '{80, 30, 20, 40, 40, 32, 0, 0, 0};
       // fills and writes dominate
-      3: ph = '{70, 70, 70, 20, 20, 4, 0, 0};
+      3: ph = '{70, 70, 70, 20, 20, 4, 0, 0, 0};
       // one set only
-      4: ph = '{90, 50, 30, 30, 30, 1, 0, 0};
+      4: ph = '{90, 50, 30, 30, 30, 1, 0, 0, 0};
       // reads everywhere
-      5: ph = '{100, 5, 5, 5, 5, 256, 0, 0};
-      default: ph = '{50, 50, 10, 10, 10, 16, 0, 0};
+      5: ph = '{100, 5, 5, 5, 5, 256, 0, 0, 0};
+      // a fill every other cycle, internal ops always waiting, all ports reading distinct sets
+      6: ph = '{100, 0, 100, 100, 100, 256, 1, 1, 1};
+      default: ph = '{50, 50, 10, 10, 10, 16, 0, 0, 0};
     endcase
     return ph;
   endfunction
@@ -567,8 +612,10 @@ module tb_arb;
     err = '0;
     held_valid = '0;
     slot_taken = '0;
-    internal_since_port = 1'b0;
+    nonport_since_port = 1'b0;
     internal_wait = 0;
+    internal_skips = 0;
+    fill_wait = 0;
     pending_expect = '0;
     took_port = '0;
     took_fill = 1'b0;
@@ -601,6 +648,7 @@ module tb_arb;
         if (n == NUM_PHASES - 1 && c == 0) cfg = random_cfg();
         // nothing granted before the bank is initialised
         init_done = (n > 0) || (c >= 40);
+        absolute  = phase.absolute_wait && (c >= 64);
         drive_sources();
         #1;
         check_cycle();
@@ -610,12 +658,17 @@ module tb_arb;
 
     $display("grants: %0d port, %0d fill, %0d internal", grants_port, grants_fill, grants_internal);
     $display("port waits blocked: %0d slot, %0d held set", blocked_by_slot, blocked_by_hold);
+    $display("fill every other cycle: %0d port, %0d fill, %0d internal grants", alt_port, alt_fill,
+             alt_internal);
+    $display("fill cycles delayed %0d, longest fill wait %0d (limit %0d)", fills_delayed,
+             max_fill_wait, FILL_WAIT_LIMIT);
     for (int p = 0; p < NUM_PORTS; p++) $display("port %0d longest wait %0d", p, max_wait[p]);
     $display(
         "MEASURE arbiter wait, four ports and internal ops always requesting: %0d cycles (limit %0d)",
         max_age, WAIT_LIMIT);
     if (grants_port == 0 || grants_fill == 0 || grants_internal == 0 || blocked_by_hold == 0
-        || blocked_by_slot == 0 || max_age == 0 || internal_ahead == 0) begin
+        || blocked_by_slot == 0 || max_age == 0 || internal_ahead == 0 || fills_delayed == 0
+        || alt_fill == 0 || alt_internal == 0 || alt_port == 0) begin
       fail("a rule was never exercised");
     end
     if (errors == 0) begin
