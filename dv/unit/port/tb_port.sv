@@ -353,6 +353,11 @@ module tb_port;
       t = null;
     end
     if (t == null) return;
+    enqueue_burst(t);
+  endtask
+
+  // Write data, the master's view of memory and the address queues of a new burst.
+  task automatic enqueue_burst(Burst t);
     if (t.err) n_err_bursts++;
     if (t.kind == BURST_WRAP && !t.err) n_wrap++;
     if (t.size < 4 && !t.err) n_narrow++;
@@ -570,9 +575,10 @@ module tb_port;
         return;
       end
       s = rd_exp.pop_front();
-      // a read passes only writes whose line data was incomplete at its AR handshake
+      // a read line, made after its AR handshake, passes only writes whose line data was
+      // still incomplete at the end of the handshake cycle
       if (wr_exp.size() > 0 && wr_exp[0].b.t_addr < s.b.t_addr) begin
-        if (wr_exp[0].t_data >= 0 && wr_exp[0].t_data < s.b.t_addr)
+        if (wr_exp[0].t_data >= 0 && wr_exp[0].t_data <= s.b.t_addr)
           fail($sformatf(
                "read line %h passed write line %h complete before its AR", q.addr, wr_exp[0].line));
         n_passed++;
@@ -902,6 +908,84 @@ module tb_port;
     retire(t);
   endtask
 
+  // DIRECTED ORDER CASES
+  // Every run starts with two cases of a slow read split (reorder buffer nearly full, R held
+  // low) with a write and a read to one line C queued behind it, then random traffic. The stream
+  // checks in first_issue decide; these only make sure each case happened. Reads and writes of
+  // line C use disjoint bytes, so every order the specification allows returns the same data.
+  // Case 1: AR R1 (lines A, B, C) queued behind the split, then AW W to C.
+  // Case 2: AW W to C during the split, then AR R2 to C two cycles later.
+  int sc_case = 1;  // case running, 3 when both are done
+  longint sc_base = 50;  // first cycle of the case
+  Burst sc_slow;  // read burst whose split stalls
+  Burst sc_rd;  // read to line C
+  Burst sc_wr;  // write to line C
+  bit sc_wr_in_split[3];  // AW taken while sc_slow was being split
+  longint rready_from = 0;
+
+  function automatic longint sc_line(int n);
+    return BASE + 64'h1_0000 + longint'(sc_case) * 64'h1000 + longint'(n) * LINE_B;
+  endfunction
+
+  function automatic Burst sc_burst(bit wr, longint addr, int len);
+    Burst t = new;
+    t.is_write = wr;
+    t.id = wr ? 1 : 0;
+    t.part = 0;
+    t.addr = addr;
+    t.kind = BURST_INCR;
+    t.size = 4;
+    t.len = len;
+    build_burst(t);
+    return t;
+  endfunction
+
+  task automatic script();
+    longint s = cycle - sc_base;
+    if (s == 0 && inflight.size() != 0) begin
+      // the first bursts of the run finish first
+      sc_base++;
+      return;
+    end
+    if (s == 0) begin
+      // 14 of the 16 reorder slots, held while R is low, at most 200 cycles
+      rready_from = cycle + 200;
+      sc_slow = null;
+      sc_rd = null;
+      sc_wr = null;
+      enqueue_burst(sc_burst(0, sc_line(0), 15));
+      enqueue_burst(sc_burst(0, sc_line(4), 15));
+      enqueue_burst(sc_burst(0, sc_line(8), 15));
+      enqueue_burst(sc_burst(0, sc_line(12), 7));
+    end
+    if (s == 1) begin
+      sc_slow = sc_burst(0, sc_line(16), 15);
+      enqueue_burst(sc_slow);
+    end
+    if (s == 2 && sc_case == 1) begin
+      sc_rd = sc_burst(0, sc_line(20), 9);  // A, B and C bytes 0-31
+      enqueue_burst(sc_rd);
+    end
+    if (s > 1 && sc_wr == null && sc_slow.t_addr > 0 && cycle >= sc_slow.t_addr + 3) begin
+      if (sc_case == 1) sc_wr = sc_burst(1, sc_line(22) + 32, 1);  // C bytes 32-63
+      else sc_wr = sc_burst(1, sc_line(30), 0);  // C bytes 0-15
+      enqueue_burst(sc_wr);
+      rready_from = cycle + 40;
+    end
+    if (sc_case == 2 && sc_rd == null && sc_wr != null && cycle >= rready_from - 38) begin
+      sc_rd = sc_burst(0, sc_line(30) + 16, 2);  // C bytes 16-63
+      enqueue_burst(sc_rd);
+    end
+    if (s > 2 && sc_rd != null && inflight.size() == 0) begin
+      $display(
+          "order case %0d: slow read AR %0d, write AW %0d (in the split %0d), last W %0d, read AR %0d",
+          sc_case, sc_slow.t_addr, sc_wr.t_addr, sc_wr_in_split[sc_case], sc_wr.segs[$].t_data,
+          sc_rd.t_addr);
+      sc_case++;
+      sc_base = cycle + 1;
+    end
+  endtask
+
   // ADDRESS DRIVERS
   task automatic drive_ar();
     Burst t = ar_q[0];
@@ -1040,6 +1124,9 @@ module tb_port;
     if (awvalid && awready) begin
       Burst t = aw_q.pop_front();
       t.t_addr = cycle;
+      if (t == sc_wr)
+        sc_wr_in_split[sc_case] = dut.rd_line_valid && sc_slow.t_addr > 0 &&
+            (sc_rd == null || sc_rd.t_addr == 0);
       foreach (t.segs[i]) wr_exp.push_back(t.segs[i]);
       b_ids[t.id].push_back(t);
       w_q.push_back(t);
@@ -1076,7 +1163,8 @@ module tb_port;
     if (!enable && (arready || awready || wready)) fail("transfer accepted before enable");
 
     // model
-    if (created < num_bursts && inflight.size() < MAX_INFLIGHT && chance(40)) create_burst();
+    if (sc_case < 3) script();
+    else if (created < num_bursts && inflight.size() < MAX_INFLIGHT && chance(40)) create_burst();
     run_fills(withhold);
     other_wakes();
 
@@ -1093,7 +1181,7 @@ module tb_port;
       wstrb  <= t.ws[w_beat];
       wlast  <= (w_beat == t.len);
     end
-    rready <= chance(p_rready);
+    rready <= (cycle >= rready_from) && chance(p_rready);
     bready <= chance(p_bready);
     req_grant <= !withhold && chance(p_grant);
     free_evt <= chance(3);
@@ -1166,6 +1254,8 @@ module tb_port;
     if (n_miss == 0 || n_park == 0 || n_retry == 0 || n_reissue == 0 || n_withheld == 0 ||
         n_multi_wake == 0)
       fail("a result kind was never exercised");
+    if (n_resets == 0 && (sc_case != 3 || !sc_wr_in_split[1] || !sc_wr_in_split[2]))
+      fail("an order case did not run as scripted");
     if (errors == 0 && completed == num_bursts) $display("PASS tb_port seed %0d", seed);
     else begin
       $display("FAIL tb_port seed %0d: %0d errors", seed, errors);
