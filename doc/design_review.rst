@@ -265,8 +265,11 @@ plan and the specification worked cases through the departures.
        lines of a read accepted earlier and still queued, and that read returns the write's data.
        A write whose data was complete before a later read was accepted can still be passed by it.
      - high
-     - PORTFIX_OUTCOME
-     - PORTFIX_TEST
+     - not reproduced: the splitter takes a new AR only when its current split ends, and a write
+       accepted during a split takes no W beat until it is released, so neither order can arise.
+       Still open: the writes a read line passes are fixed when that line is split, not when the
+       read is accepted (README, Known issues)
+     - port_seed1 to port_pool (both cases scripted), test_random_unordered_s1 to _s4 (known failures)
    * - 2
      - Partition 2's read is retried while its holds use up its writeback entries. Its next
        request to the same set waits on the set rule, and the port's whole stream waits behind it,
@@ -278,8 +281,9 @@ plan and the specification worked cases through the departures.
      - Fills on every other cycle and an internal source that always offers take turns, each
        after a fill, and a waiting port is granted only after 16 cycles or more.
      - medium
-     - ARB_OUTCOME
-     - ARB_TEST
+     - fixed: while a port waits, at most one fill or internal op goes between two port grants, and
+       an internal op takes that slot after yielding it four times to fills
+     - arb_bounds
    * - 4
      - A read waits on a partial bypass write, then a full-line write of the line arrives, then
        the partial write fails. No hold starts, so the read returns DRAM's older line with OKAY
