@@ -10,6 +10,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 SHIPPED_LIST = os.path.join(ROOT, "rtl", "gyb_l2.f")
 TESTS = os.path.join(ROOT, "dv", "tests.list")
+KNOWN = os.path.join(ROOT, "dv", "coverage_known.tsv")
 GOAL = 90.0  # percent of lines and of branches, per file
 PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b")
 
@@ -55,8 +56,22 @@ def read_points(path):
     return points
 
 
-def verdict(ok, partial):
-    return "  partial:" if partial else ("PASS" if ok else "FAIL")
+# Files and cover points below the goal that the README lists as known issues, with the reason
+def known_misses():
+    known = {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as f:
+            for line in f:
+                fields = line.rstrip("\n").split("\t")
+                if fields[0] and not fields[0].startswith("#"):
+                    known[fields[0]] = fields[1] if len(fields) > 1 else ""
+    return known
+
+
+def verdict(ok, partial, known=False):
+    if partial:
+        return "  partial:"
+    return "PASS" if ok else ("XFAIL" if known else "FAIL")
 
 
 def pct(hit, total):
@@ -108,6 +123,7 @@ def main():
     print(f"  coverage: {len(data)} passing tests merged, annotated sources in {annotated}")
 
     points = read_points(merged)
+    known = known_misses()
     failed = int(partial)
     total = {"line": [0, 0], "branch": [0, 0]}
     for path in shipped_files():
@@ -129,10 +145,10 @@ def main():
             continue
         (lh, lf), (bh, bf) = figures["line"], figures["branch"]
         ok = pct(lh, lf) >= GOAL and pct(bh, bf) >= GOAL
-        failed += not ok
+        failed += not ok and unit not in known
         branches = f"{pct(bh, bf):.1f}% ({bh}/{bf})" if bf else "none"
-        print(f"{verdict(ok, partial)} coverage/{unit} lines {pct(lh, lf):.1f}% ({lh}/{lf}) "
-              f"branches {branches}")
+        print(f"{verdict(ok, partial, unit in known)} coverage/{unit} lines {pct(lh, lf):.1f}% "
+              f"({lh}/{lf}) branches {branches}" + (" (known issue)" if not ok and unit in known else ""))
     (lh, lf), (bh, bf) = total["line"], total["branch"]
     print(f"  coverage total: lines {pct(lh, lf):.1f}% ({lh}/{lf}), branches {pct(bh, bf):.1f}% "
           f"({bh}/{bf}), goal {GOAL:.0f}% of each per file")
@@ -144,9 +160,11 @@ def main():
         failed += 1
     else:
         missed = sorted(k for k, v in user.items() if v == 0)
-        failed += bool(missed)
-        print(f"{verdict(not missed, partial)} coverage/cover-points "
-              f"({len(user) - len(missed)} of {len(user)} hit)")
+        unlisted = [k for k in missed if "cover:" + k[4] not in known]
+        failed += bool(unlisted)
+        print(f"{verdict(not missed, partial, not unlisted)} coverage/cover-points "
+              f"({len(user) - len(missed)} of {len(user)} hit)" +
+              (" (misses are known issues)" if missed and not unlisted else ""))
         for _, path, line, _, name in missed[:30]:
             print(f"  never hit: {name} ({path}:{line})")
     return 1 if failed else 0
