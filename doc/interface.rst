@@ -421,12 +421,13 @@ and is free otherwise.
   handshake and after the WLAST handshake of an earlier write always comes after it. When AR and
   AW are accepted in the same cycle the order between them is free.
 
-Which writes a read passes is fixed when the read's line request is made, so it never depends on
-other traffic. The line requests of a read burst are made one per cycle, the first in the cycle
-after the AR handshake, while the port's reorder buffer has a free slot. A read line request made
-in cycle t passes exactly those earlier write line requests of its port whose last W beat for
-their line had not been accepted by the end of cycle t - 1. A write line request never passes a
-read line request of its port whose AR handshake came before the write's AW handshake.
+Which writes a read passes is fixed at the read's AR handshake, so it never depends on other
+traffic or on when the burst's line requests are made. A read whose AR handshake is in cycle t
+passes, with every line request of the burst, exactly those earlier write line requests of its
+port whose last W beat for their line had not been accepted by the end of cycle t - 1; a write
+line whose last beat comes later waits behind the read's last line request. A write line request
+never passes a read line request of its port whose AR handshake came before the write's AW
+handshake.
 
 DRAM holds, for each line the cache does not hold dirty, the value of the last write in this
 order. A line request answered SLVERR is not part of the order.

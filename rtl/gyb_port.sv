@@ -99,11 +99,17 @@ module gyb_port
   // Write lines enter the request stream when their data is in, and reads when they are split.
   // A write burst accepted while an older read burst is still being split therefore waits for
   // the end of that split, so no write line can pass a read accepted before it.
+  // A write line whose last beat comes in the AR cycle of a read, or later while that read is
+  // split, joins the stream after the read's last line.
   logic rd_split_end;
+  logic rd_split_open;
+  logic rd_accept;
   logic wr_after_rd_r;
   logic wr_line_take;
 
-  assign rd_split_end = rd_line_valid && rd_line_ready && rd_line.last;
+  assign rd_split_end  = rd_line_valid && rd_line_ready && rd_line.last;
+  assign rd_split_open = rd_line_valid && !rd_split_end;
+  assign rd_accept     = i_arvalid && o_arready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,6 +254,8 @@ module gyb_port
       .i_wr_alloc_part   (wr_line.part),
       .i_data_done_valid (data_done_valid),
       .i_data_done_handle(data_done_handle),
+      .i_rd_open         (rd_split_open),
+      .i_rd_accept       (rd_accept),
       .o_req_valid       (o_req_valid),
       .o_req_bank        (o_req_bank),
       .o_req             (o_req),

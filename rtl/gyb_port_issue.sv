@@ -21,6 +21,8 @@ module gyb_port_issue
     input part_t                      i_wr_alloc_part,
     input logic                       i_data_done_valid,
     input logic       [WR_LINE_W-1:0] i_data_done_handle,
+    input logic                       i_rd_open,           // read lines left after this cycle
+    input logic                       i_rd_accept,         // AR handshake
 
     // BANK REQUEST
     output logic                  o_req_valid,
@@ -64,6 +66,7 @@ module gyb_port_issue
   typedef enum logic [3:0] {
     ST_FREE,
     ST_WAIT_DATA,  // write line still collecting beats, not yet in the stream
+    ST_HELD,       // write data in, waits for the split of a read it may not pass
     ST_QUEUED,     // in the stream, never issued
     ST_OFFER,      // on the bank request channel
     ST_ISSUED,     // granted, result outstanding
@@ -99,12 +102,14 @@ module gyb_port_issue
   logic [NUM_ENTRIES-1:0] unresolved;
   logic [NUM_ENTRIES-1:0] live;
   logic [NUM_ENTRIES-1:0] offering;
+  logic [NUM_ENTRIES-1:0] held;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       live[e] = (st_r[e] != ST_FREE);
       offering[e] = (st_r[e] == ST_OFFER);
-      in_stream[e] = (st_r[e] != ST_FREE) && (st_r[e] != ST_WAIT_DATA);
+      held[e] = (st_r[e] == ST_HELD);
+      in_stream[e] = (st_r[e] != ST_FREE) && (st_r[e] != ST_WAIT_DATA) && (st_r[e] != ST_HELD);
       queued[e] = (st_r[e] == ST_QUEUED);
       reissue[e] = (st_r[e] == ST_REISSUE);
       unresolved[e] = (st_r[e] == ST_OFFER) || (st_r[e] == ST_ISSUED) ||
@@ -142,6 +147,8 @@ module gyb_port_issue
   logic [NUM_ENTRIES-1:0] alloc_rd;
   logic [NUM_ENTRIES-1:0] alloc_wr;
   logic [NUM_ENTRIES-1:0] data_done;
+  logic [NUM_ENTRIES-1:0] hold;
+  logic [NUM_ENTRIES-1:0] release_hot;
   logic any_queued;
   logic any_reissue;
   logic use_new;
@@ -168,6 +175,9 @@ module gyb_port_issue
     if (i_data_done_valid) begin
       data_done[WR_BASE+int'(i_data_done_handle)] = 1'b1;
     end
+    // A read accepted in this cycle or still being split goes ahead of a write completed now.
+    hold        = data_done & {NUM_ENTRIES{i_rd_open || i_rd_accept}};
+    release_hot = held & {NUM_ENTRIES{!i_rd_open}};
   end
 
   always_comb begin
@@ -353,8 +363,11 @@ module gyb_port_issue
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       retry_ready[e] = free_seen_r[e] || i_free_evt || wait_cnt_r[e][RETRY_CNT_W-1];
       st_nxt[e] = st_r[e];
-      if (alloc_rd[e] || data_done[e]) begin
+      if (alloc_rd[e] || data_done[e] || release_hot[e]) begin
         st_nxt[e] = ST_QUEUED;
+      end
+      if (hold[e]) begin
+        st_nxt[e] = ST_HELD;
       end
       if (alloc_wr[e]) begin
         st_nxt[e] = ST_WAIT_DATA;
@@ -423,18 +436,21 @@ module gyb_port_issue
 
   // STREAM ORDER
   // A read enters the stream when it is split, a write line when its last beat is in. A read
-  // entering with a write in the same cycle goes first. Rows are written whole on entry and read
-  // only through the entry states, so the matrix needs no reset.
+  // entering with a write in the same cycle goes first. A held write keeps only its order
+  // behind earlier held writes and joins behind the read's last line. Rows are written whole on
+  // entry and read only through the entry states, so the matrix needs no reset.
   logic [NUM_ENTRIES-1:0] entering;
 
-  assign entering = alloc_rd | data_done;
+  assign entering = alloc_rd | data_done | release_hot;
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (alloc_rd[e]) begin
         older_r[e] <= in_stream;
       end else if (data_done[e]) begin
-        older_r[e] <= in_stream | alloc_rd;
+        older_r[e] <= in_stream | alloc_rd | held;
+      end else if (release_hot[e]) begin
+        older_r[e] <= in_stream | alloc_rd | (older_r[e] & held);
       end else begin
         older_r[e] <= older_r[e] & ~entering;
       end
@@ -520,6 +536,28 @@ module gyb_port_issue
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rsp_valid |-> rsp_done || rsp_miss || rsp_park || rsp_retry);
+  // no two ordered entries each ahead of the other
+  logic age_cycle;
+
+  always_comb begin
+    age_cycle = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int f = 0; f < NUM_ENTRIES; f++) begin
+        if ((in_stream[e] || held[e]) && (in_stream[f] || held[f]) && older_r[e][f] &&
+            older_r[f][e]) begin
+          age_cycle = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_held_in_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held != '0 |-> $past(i_rd_open || i_rd_accept));
+  a_age_antisymmetric :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !age_cycle);
+  a_held_not_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cand_hot & held) == '0);
   a_reissue_line_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load && any_reissue |-> (line_match & unresolved & ~cand_hot) == '0);

@@ -569,16 +569,24 @@ module tb_port;
         fail($sformatf(
              "write line %h passed read line %h accepted before it", q.addr, rd_exp[0].line));
       if (s.t_data < 0) fail($sformatf("write line %h issued before its data", q.addr));
+      // nor one whose last beat came in or after the AR cycle of a later read line
+      if (rd_exp.size() > 0 && s.b.t_addr < rd_exp[0].b.t_addr && s.t_data >= rd_exp[0].b.t_addr)
+        fail($sformatf(
+             "write line %h, last beat in cycle %0d, went ahead of read line %h accepted in %0d",
+             q.addr,
+             s.t_data,
+             rd_exp[0].line,
+             rd_exp[0].b.t_addr
+             ));
     end else begin
       if (rd_exp.size() == 0) begin
         fail("unexpected read request");
         return;
       end
       s = rd_exp.pop_front();
-      // a read line, made after its AR handshake, passes only writes whose line data was
-      // still incomplete at the end of the handshake cycle
+      // a read passes only writes whose last beat had not come before its AR cycle
       if (wr_exp.size() > 0 && wr_exp[0].b.t_addr < s.b.t_addr) begin
-        if (wr_exp[0].t_data >= 0 && wr_exp[0].t_data <= s.b.t_addr)
+        if (wr_exp[0].t_data >= 0 && wr_exp[0].t_data < s.b.t_addr)
           fail($sformatf(
                "read line %h passed write line %h complete before its AR", q.addr, wr_exp[0].line));
         n_passed++;
