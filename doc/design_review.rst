@@ -265,11 +265,11 @@ plan and the specification worked cases through the departures.
        lines of a read accepted earlier and still queued, and that read returns the write's data.
        A write whose data was complete before a later read was accepted can still be passed by it.
      - high
-     - not reproduced: the splitter takes a new AR only when its current split ends, and a write
-       accepted during a split takes no W beat until it is released, so neither order can arise.
-       Still open: the writes a read line passes are fixed when that line is split, not when the
-       read is accepted (README, Known issues)
-     - port_seed1 to port_pool (both cases scripted), test_random_unordered_s1 to _s4 (known failures)
+     - fixed: the first case cannot arise (the splitter takes a new AR only when its split ends,
+       and a write accepted during a split takes no W beat until released). For the second, the
+       writes a read passes are now fixed at its AR handshake: a write line completed after it
+       is held until the read's split ends and joins the stream behind the read's last line
+     - port_seed1 to port_pool (both cases scripted), test_random_unordered_s1 to _s4
    * - 2
      - Partition 2's read is retried while its holds use up its writeback entries. Its next
        request to the same set waits on the set rule, and the port's whole stream waits behind it,

@@ -21,7 +21,6 @@ rtl/gyb_err_lost.sv
 rtl/gyb_err_opq.sv
 rtl/gyb_err_regs.sv
 rtl/gyb_err_scrub.sv
-rtl/gyb_fifo.sv
 rtl/gyb_l2_top.sv
 rtl/gyb_maint.sv
 rtl/gyb_maint_plan.sv

@@ -76,75 +76,57 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 4 (about 600,000 words and 600 single-bit flips each) | `make test T=test_err_rate` |
 | scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
 
+## Synthesis by unit
+
+`make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
+the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
+estimate is the architecture's area row. The bank and port slice figures were taken before this
+release's bank and port changes, the writeback buffer figure after the write holds.
+
+| unit | cells | flops | macros | worst slack from ports | register to register | estimate |
+| --- | --- | --- | --- | --- | --- | --- |
+| gyb_bank | 100,605 | 13,523 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | -716 ps | +241 ps | 50,000 |
+| gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
+| gyb_wbuf (with gyb_axi_master) | 52,652 | | 8 fakeregfile_128x64 | -381 ps | +731 ps | 20,000 |
+| gyb_axi_master | 7,750 | 1,428 | | +492 ps | +2,166 ps | (in gyb_wbuf) |
+| gyb_err | 33,834 | 4,188 | | +99 ps | +906 ps | 60,000 with regs and maint |
+| gyb_maint | 30,792 | 3,032 | | +797 ps | +1,549 ps | (with err) |
+| gyb_regs | 19,481 | 2,584 | | -164 ps | +1,818 ps | (with err) |
+
+The port slice after its rework measured 41,200 cells, +999 ps register to register and +251 ps
+from its inputs. Where the units go over their estimates:
+
+- Bank: every op carried its 512-bit line and strobes through B1 to B4 (since cut to 5,520 stage
+  register bits from 8,379, not yet resynthesized), the PLRU state of 3,840 bits is kept in flops
+  with a 256-way read (about 27,800 cells), and two whole 16-way tag sets are forwarded.
+- Port slice: the 32-entry request table with its age matrix and per-bank picks, about 22,800
+  cells.
+- Writeback buffer: line strobes and addresses in flops, 144 address comparators, a two-line
+  buffer in the master and sixteen token buckets.
+- Maintenance: per-bank copies of the new placement computed in one cycle, and a 256-bit revisit
+  map per walker.
+
+## Layout of units
+
+`make pnr UNIT=<module>` runs the stock OpenROAD flow on ASAP7 from syn/config.mk and
+syn/constraint.sdc, with separate minimum and maximum delays on every port, and checks the
+routed result at WC and BC (syn/check_pnr.py). The full design is far above 40,000 cells, so it
+is laid out unit by unit.
+
+| unit | cells | area | utilization | nets routed | DRC | WC setup / hold | BC setup / hold | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gyb_axi_master | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
+| gyb_regs | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
+
+`make gate-reset UNIT=<module>` simulates a unit's synthesized netlist in Icarus from X and
+checks that every control output is known after reset. It passes for gyb_regs, gyb_err,
+gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
+
 ## Known issues
 
-- Miss bandwidth is 0.478 lines per cycle against one line per two cycles
-  (`make test T=test_miss_bandwidth`). An MSHR lives about 68 cycles with the 58-cycle DRAM
-  model (two cycles to AR, one for the second beat, one to offer the fill, four from fill grant
-  to free, and one before a freed MSHR is granted again), so 32 MSHRs keep about 30 reads in
-  flight, not 32. Two attempts were made (0.434, then 0.468 before the allocation path was
-  retimed).
-- Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
-  refused until each has been handled one per lookup; an unreadable tag found by an internal op
-  (scrub, maintenance, correction, recheck) or in a way outside the lookup's own domain is logged
-  with the bank bits only and partition 0, because the bank does not hold the partition table; a
-  tag single-bit error whose entry another op rewrites before the tag fix op runs is never
-  logged. The error unit's register read path to PRDATA and the bank logic have not been
-  synthesized or timed.
-- test_err_inject_regs checks that a TAG_UE or TAG_LOST log entry holds the full line address or
-  0. The specification now gives those entries the bank bits and the index bits under the
-  domain's mask (Errors, Where errors are found), so the test fails on its two address checks
-  until the testbench follows; its other checks pass.
-- The MSHR unit does not yet check the lost-line table when it issues a DRAM read. A miss whose
-  lookup comes one or two cycles before a released write hold's exact record is in force, and
-  whose forwarding query comes after the hold's entry has been freed, reads DRAM's older copy of
-  the line with OKAY. Found by reading; no test reaches it.
-- The reference model does not cover a read passing an incomplete write, because every test
-  that predicts writes keeps each port ordered.
-- Until the MSHR unit drives its own registered o_fill_ports and offers at most one fill per port
-  at a time, the top level decodes the fill ports from the fill offers and passes at most one
-  fill per primary port to the bank arbiters. That placeholder is a combinational path from the
-  fill offers into every arbiter.
-- Miss bandwidth variants miss one line per two cycles: 0.445 lines per cycle with the DRAM
-  model reordering and interleaving across IDs (`make test T=test_miss_bandwidth_reorder`), and
-  0.216 when every miss evicts a dirty line (`make test T=test_miss_bandwidth_dirty`); the
-  second is what the architecture's own budget gives (15 writeback entries at about 64 cycles,
-  about 0.23 writebacks per cycle).
-- The maintenance engine has one writeback in flight per bank.
-- The SymbiYosys proof that a sweep loses no dirty line (`make formal`, outside CI) is bounded:
-  a two-set walk to depth 24 with one watched (set, way), the other ways arbitrary and the bank
-  arbiter replaced by a free ready signal; k-induction of the full walk did not finish in five
-  minutes. MSHR line uniqueness and the one-internal-slot-in-two rule of the bank arbiter are
-  checked by assertions and unit tests in simulation only, not proven. The sweep run took 228 s
-  of its 300 s limit on a loaded machine. No coverage is collected.
-- Timing and area at 384 MHz on ASAP7 (`make synth UNIT=<module>`, slow corner, unit ports with 40%
-  input and output budgets): the full design did not finish synthesis within the machine's budget
-  (stopped after 40 minutes in gate mapping), so only unit figures exist, after two attempts. MSHR
-  unit: +234 ps register to register, -583 ps from its input ports (read beat ID into the entry
-  lookup, allocation request into the CAM and grant). Port slice: +593 ps register to register,
-  -264 ps from its result input. Bank: +9 ps and arbiter: -732 ps on port-to-port paths against
-  the unit budgets only, both measured before the maintenance ops were added to them. Writeback
-  buffer and master: 52,652 cells against a budget of about 20,000 (49,544 before the write holds;
-  the entry table alone is 33,135), +731 ps register to register, and -381 ps on the port-to-port
-  path from a partition's read request through the regulator to its ready (-283 ps on that output
-  before; the regulator did not change) and -180 ps from a forwarding query to its answer. Error
-  unit: 40,505 cells, +224 ps at its ports with the register answer now taken from flops, +946 ps
-  register to register. Unit cell counts add up to about 1.1 million cells, of which the result
-  crossbar is about 200,000 (35,000 flops for 16 queues of full lines).
-- The Murphi pipeline model's forwarding counterexample has a directed test
-  (test_cex_fwd_gap) that sweeps the second port's start over ten offsets; that one of them
-  lands the second lookup four cycles behind the first is inferred from the pipeline, as the
-  ports cannot show it.
-- The MSHR unit's top file, rtl/gyb_mshr.sv, is about 940 lines, past the 600-line split rule.
-- The Murphi models were written alongside the RTL, not before it. They check safety and
-  deadlock but not livelock.
-- CI takes far longer than its ten-minute aim. The last full `.ci/run` took 20 minutes on eight
-  cores and 77 CPU minutes, so two cores need about 40 minutes (not measured there); the
-  top-level bench's C++ build (about seven minutes on eight cores) and the rebuild of a unit
-  bench for each mutant row dominate. The bank and port unit benches compile without C++
-  optimization, as their tests run for seconds.
+KNOWN_ISSUES
 
-## Layout
+## Repository
 
 | folder | contents |
 | --- | --- |
@@ -152,17 +134,21 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | dv/ | unit testbenches (dv/unit, dv/bank, dv/mshr), the top-level testbench (dv/tb), the test list, the mutant table |
 | doc/ | specification (interface.rst with registers.rst), architecture, design review |
 | model/ | Murphi models of the miss protocol and the bank pipeline (`make model`) |
-| formal/ | SymbiYosys harnesses for the maintenance engine (`make formal`) |
-| syn/ | OpenROAD flow configuration and constraints for ASAP7 (`make synth`) |
+| formal/ | SymbiYosys harnesses for the maintenance engine and the MSHR unit (`make formal`) |
+| syn/ | OpenROAD flow configuration and constraints for ASAP7 (`make synth`, `make pnr`, `make gate-reset`) |
 | include/ | C register header |
 
 ## Running
 
-The test command is `.ci/run`. It installs what is missing and runs `make ci`, which runs lint
-(Verilator -Wall and slang), the unit and top-level tests, the Yosys elaboration check and the
-mutants, and ends with `N passed, M failed`. Targets can also be run alone: `make lint`,
-`make test [T=filter]`, `make elab`, `make mutants`, `make model`, `make formal` (SymbiYosys
-proofs of the maintenance sweep, outside CI), `make synth [UNIT=module]`.
+The test command is `.ci/run`. It installs what is missing and runs `make ci`: lint (Verilator
+-Wall and slang), the unit and top-level tests built with coverage, the coverage report
+(`make coverage`, 90% of lines and branches per RTL file), the Yosys elaboration check, the
+SymbiYosys proofs (`make formal`) and the mutants. It ends with `N passed, M failed`. Targets can
+also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make elab`,
+`make formal`, `make mutants`, `make model` (Murphi, outside CI), `make synth [UNIT=module]`,
+`make pnr UNIT=module` and `make gate-reset UNIT=module` (outside CI).
+
+CI_TIMES
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
