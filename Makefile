@@ -20,14 +20,15 @@ FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
 
 ci:
 	@mkdir -p $(BUILD)
-	@set -o pipefail; { $(MAKE) -s --no-print-directory lint; \
-	  $(MAKE) -s --no-print-directory formal JOBS=$(FORMAL_JOBS) >$(BUILD)/formal.out 2>&1 & \
+	@set -o pipefail; { phase() { local t=$$SECONDS; "$$@"; echo "  time: $$2 $$((SECONDS - t)) s"; }; \
+	  phase $(MAKE) lint -s --no-print-directory; \
+	  phase $(MAKE) formal -s --no-print-directory JOBS=$(FORMAL_JOBS) >$(BUILD)/formal.out 2>&1 & \
 	  formal_pid=$$!; \
-	  $(MAKE) -s --no-print-directory test COVERAGE=1 T=; \
-	  $(MAKE) -s --no-print-directory coverage-report; \
-	  $(MAKE) -s --no-print-directory elab; \
+	  phase $(MAKE) test -s --no-print-directory COVERAGE=1 T=; \
+	  phase $(MAKE) coverage-report -s --no-print-directory; \
+	  phase $(MAKE) elab -s --no-print-directory; \
 	  wait $$formal_pid; cat $(BUILD)/formal.out; \
-	  $(MAKE) -s --no-print-directory mutants COVERAGE=1; } 2>&1 | tee $(BUILD)/ci.log
+	  phase $(MAKE) mutants -s --no-print-directory COVERAGE=1; } 2>&1 | tee $(BUILD)/ci.log
 	@p=$$(grep -c '^PASS' $(BUILD)/ci.log); f=$$(grep -c '^FAIL' $(BUILD)/ci.log); \
 	  x=$$(grep -c '^XFAIL' $(BUILD)/ci.log); \
 	  echo "$$x known failures (README, Known issues)"; echo "$$p passed, $$f failed"; test $$f -eq 0

@@ -102,12 +102,14 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
   one per lookup. The error unit's register read path to PRDATA and the new bank logic have not
   been synthesized or timed.
 - The maintenance engine has one writeback in flight per bank.
-- The SymbiYosys proof that a sweep loses no dirty line (`make formal`, outside CI) is bounded:
+- The SymbiYosys proof that a sweep loses no dirty line (`make formal`, part of CI) is bounded:
   a two-set walk to depth 24 with one watched (set, way), the other ways arbitrary and the bank
   arbiter replaced by a free ready signal; k-induction of the full walk did not finish in five
   minutes. MSHR line uniqueness and the one-internal-slot-in-two rule of the bank arbiter are
-  checked by assertions and unit tests in simulation only, not proven. The sweep run took 228 s
-  of its 300 s limit on a loaded machine. No coverage is collected.
+  checked by assertions and unit tests in simulation only, not proven. Each SymbiYosys task may
+  use 600 s of CPU time (`FORMAL_CPU`); the limit counts CPU, not wall-clock time, because on a
+  loaded machine the bounded sweep run took 333 s of wall-clock time for 148 s of CPU. The
+  bounded run needs its induction lemmas: without them it had reached only depth 18 after 370 s.
 - Found by reading, not by a test: in the bank's maintenance writeback decision a claim by an
   older op on the same way is not checked, so a writeback could report both done and retry;
   tag forwarding should make this unreachable during a sweep, and the sweep proof's harness
@@ -143,20 +145,36 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | dv/ | unit testbenches (dv/unit, dv/bank, dv/mshr), the top-level testbench (dv/tb), the test list, the mutant table |
 | doc/ | specification (interface.rst with registers.rst), architecture, design review |
 | model/ | Murphi models of the miss protocol and the bank pipeline (`make model`) |
-| formal/ | SymbiYosys harnesses for the maintenance engine (`make formal`) |
+| formal/ | SymbiYosys harnesses for the maintenance engine and its runner (`make formal`) |
 | syn/ | OpenROAD flow configuration and constraints for ASAP7 (`make synth`) |
 | include/ | C register header |
 
 ## Running
 
-The test command is `.ci/run`. It installs what is missing and runs `make ci`, which runs lint
-(Verilator -Wall and slang), the unit and top-level tests, the Yosys elaboration check and the
-mutants, and ends with `N passed, M failed`. Targets can also be run alone: `make lint`,
-`make test [T=filter]`, `make elab`, `make mutants`, `make model`, `make formal` (SymbiYosys
-proofs of the maintenance sweep, outside CI), `make synth [UNIT=module]`.
+The test command is `.ci/run`. It installs what is missing, checks that every tool it calls is
+there, and runs `make ci`, which runs lint (Verilator -Wall and slang), the unit and top-level
+tests, the coverage report, the Yosys elaboration check, the SymbiYosys proofs and the mutants,
+and ends with `N passed, M failed`. Targets can also be run alone: `make lint`,
+`make test [T=filter]`, `make coverage`, `make elab`, `make formal`, `make mutants`,
+`make model`, `make synth [UNIT=module]`.
+
+The benches are built with line, branch and user coverage, so one build serves both the tests and
+`make coverage`; `COVERAGE=0` builds without it. The coverage report merges the data of every
+passing test and gives each file of rtl/gyb_l2.f its share of covered lines and branches as
+Verilator counts them (a line point is a block of statements), a point counting as covered when
+any instance of its module covered it. The goal is 90% of each per file. dv/coverage.vlt lists
+what is left out, with the reasons: the testbench, the macro simulation models and the
+simulator's own library. Annotated sources land in build/sim/annotated. The C++ optimization
+level of each bench is set in dv/benches.list; a generated file over 50,000 lines (the
+top-level test program, one coroutine) always compiles at -O0.
+
+`make formal` runs the tasks listed in `FORMAL_RUNS` of the Makefile and prints the depth of a
+bounded check or the kind of proof; an undecided proof or one past its CPU limit fails.
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
-tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
+tree and must make its unit's tests fail. The mutants of one unit share one copy and one build
+folder, which starts from the test run's bench, so each rebuilds only the generated files that
+its change touches. A row marked `#equivalent` with its reason was shown by
 reading to change no behaviour; if it survives it is reported as a known failure (today one row:
 the reset value of the bank's raw-write flag, which is read only together with a write enable
 that resets to 0).
