@@ -59,6 +59,25 @@ def verdict(ok, partial):
     return "  partial:" if partial else ("PASS" if ok else "FAIL")
 
 
+# Lines between `ifndef SYNTHESIS and its `endif hold checker code for the assertions, which is
+# not shipped; a branch there is taken only when an assertion would fail.
+def checker_lines(path):
+    lines = set()
+    depth = 0  # nesting inside a checker region, 0 outside
+    for num, text in enumerate(open(os.path.join(ROOT, path)), start=1):
+        word = text.strip().split()[:1]
+        if depth:
+            lines.add(num)
+            if word and word[0] in ("`ifdef", "`ifndef"):
+                depth += 1
+            elif word and word[0] == "`endif":
+                depth -= 1
+        elif text.strip().startswith("`ifndef SYNTHESIS"):
+            depth = 1
+            lines.add(num)
+    return lines
+
+
 def pct(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -113,8 +132,10 @@ def main():
     for path in shipped_files():
         unit = os.path.splitext(os.path.basename(path))[0]
         figures = {}
+        skip = checker_lines(path)
         for kind in ("line", "branch"):
-            counts = [v for k, v in points.items() if k[0] == kind and k[1] == path]
+            counts = [v for k, v in points.items()
+                      if k[0] == kind and k[1] == path and k[2] not in skip]
             figures[kind] = (sum(1 for v in counts if v > 0), len(counts))
             total[kind][0] += figures[kind][0]
             total[kind][1] += figures[kind][1]

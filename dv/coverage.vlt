@@ -6,3 +6,6 @@ coverage_off -file "*dv/*"
 coverage_off -file "*rtl/macros/*"
 // The simulator's own library, compiled in for classes and covergroups
 coverage_off -file "*verilated_std.sv"
+// Not listed here because it moves with the code: dv/coverage.py drops the points between
+// `ifndef SYNTHESIS and its `endif. That is checker code for the assertions, which synthesis
+// never sees, and its branches are taken only when an assertion fails.
