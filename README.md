@@ -131,11 +131,20 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 - The MSHR unit's top file, rtl/gyb_mshr.sv, is about 940 lines, past the 600-line split rule.
 - The Murphi models were written alongside the RTL, not before it. They check safety and
   deadlock but not livelock.
-- CI takes far longer than its ten-minute aim. The last full `.ci/run` took 20 minutes on eight
-  cores and 77 CPU minutes, so two cores need about 40 minutes (not measured there); the
-  top-level bench's C++ build (about seven minutes on eight cores) and the rebuild of a unit
-  bench for each mutant row dominate. The bank and port unit benches compile without C++
-  optimization, as their tests run for seconds.
+- CI misses its half-hour aim on two cores. The last full `.ci/run` ran with JOBS=2 on the
+  eight-core machine while other builds kept its load between 9 and 21: 53 minutes and 70 CPU
+  minutes, now including coverage and the proofs, so two free cores need about 40 minutes (not
+  measured there). The top-level bench's C++ build with coverage is the largest item (about 20
+  CPU minutes at -O1); coverage adds about 60% to that build and 25 to 35% to the top-level
+  test times, which is still far less than a second build and a second run of the tests. The
+  forty mutants took 12 minutes on two jobs, 15 minutes of it in C++ rebuilds of changed files.
+- Coverage below the 90% goal (`make coverage`, full run): gyb_bank_pkg lines 73.9% (the case
+  arms of err_rank and the function words_all, which nothing calls, show no hits; gyb_bank_event
+  does call err_rank, so how Verilator counts an inlined package function is not yet traced) and gyb_err_log branches 83.3%
+  (the saturation of the error counters is never reached). No bench defines cover points or
+  covergroups yet, so the cover-point check fails.
+- The coverage figures are Verilator's: a line point is a block of statements, so the line
+  figure is coarser than a count of source lines.
 
 ## Layout
 
