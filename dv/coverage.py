@@ -176,9 +176,9 @@ def main():
 
     user = {k: v for k, v in points.items() if k[0] in ("user", "covergroup")}
     if not user:
-        print(f"{verdict(False, partial)} coverage/cover-points "
+        print(f"{verdict(False, partial, 'cover-points' in known)} coverage/cover-points "
               "(the benches define no cover points or covergroups)")
-        failed += 1
+        failed += "cover-points" not in known
     else:
         missed = sorted(k for k, v in user.items() if v == 0)
         unlisted = [k for k in missed if "cover:" + k[4] not in known]
