@@ -1040,8 +1040,9 @@ Where errors meet requests
        only when the re-read finds no double-bit error, so it never changes data, whatever line
        the way holds by then.
    * - a lost-line record against misses already past their lookup
-     - They finish normally. Only lookups after the error are affected, as given under Lost
-       lines.
+     - A miss whose DRAM read has been issued finishes normally. A miss whose read is not yet
+       issued (waiting for the regulator or the writeback buffer) answers SLVERR once its line
+       matches a record, because the MSHR unit checks the table again before it issues the read.
    * - LOST_CLEAR against misses in flight
      - a miss looked up after the clear takes effect is served normally
    * - a release against a write of all 64 bytes of the same line
