@@ -251,20 +251,25 @@ module gyb_bank_lookup
   // DECISION
   tag_data_t chk;
   way_mask_t fix_left;
+  ctl_t      base_ctl;  // tag error fields only, shared by every outcome
 
   assign chk = view[i_op.way];
 
   always_comb begin
-    o_ctl           = '0;
-    o_ctl.act       = ACT_NONE;
-    o_ctl.kind      = ALLOC_MISS;
-    o_ctl.is_write  = is_write;
-    o_ctl.tag_retry = (|fix) || multi;
-    o_ctl.tag_kill  = tag_kill;
-    o_ctl.tag_err   = terr;
-    o_post          = view;
-    o_wmask         = rep_kill;
-    o_alloc_valid   = 1'b0;
+    base_ctl           = '0;
+    base_ctl.act       = ACT_NONE;
+    base_ctl.kind      = ALLOC_MISS;
+    base_ctl.is_write  = is_write;
+    base_ctl.tag_retry = (|fix) || multi;
+    base_ctl.tag_kill  = tag_kill;
+    base_ctl.tag_err   = terr;
+  end
+
+  always_comb begin
+    o_ctl         = base_ctl;
+    o_post        = view;
+    o_wmask       = rep_kill;
+    o_alloc_valid = 1'b0;
 
     if (is_fill) begin
       o_ctl.act      = ACT_FILL;
@@ -356,14 +361,9 @@ module gyb_bank_lookup
       // A lookup that writes an unreadable entry invalid reads no data in the same pass, so that
       // it reports one event.
       if (tag_kill && o_ctl.rd_b3) begin
-        o_ctl           = '0;
-        o_ctl.act       = ACT_RETRY;
-        o_ctl.kind      = ALLOC_MISS;
-        o_ctl.is_write  = is_write;
-        o_ctl.tag_retry = (|fix) || multi;
-        o_ctl.tag_kill  = tag_kill;
-        o_ctl.tag_err   = terr;
-        o_wmask         = rep_kill;
+        o_ctl     = base_ctl;
+        o_ctl.act = ACT_RETRY;
+        o_wmask   = rep_kill;
       end
       o_alloc_valid = (o_ctl.act == ACT_ALLOC);
     end else if (is_tagfix) begin
