@@ -70,6 +70,7 @@ module gyb_err_regs
 
   reg_addr_t                        word_addr;
   esel_e                            sel;
+  esel_e                            sel_r;
   logic                             write;
   reg_data_t                        byte_mask;
   reg_data_t                        rdata;
@@ -137,9 +138,15 @@ module gyb_err_regs
     slverr_nxt = i_ereg.write && (!writable || (sel == ESEL_INJ_CMD && start && inj_busy_r));
   end
 
+  // Writes and actions use the decode registered from the setup phase.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) slverr_r <= 1'b0;
-    else slverr_r <= slverr_nxt;
+    if (!i_rst_n) begin
+      slverr_r <= 1'b0;
+      sel_r    <= ESEL_NONE;
+    end else begin
+      slverr_r <= slverr_nxt;
+      sel_r    <= sel;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -235,21 +242,21 @@ module gyb_err_regs
       inj_flip_lo_r <= '0;
       inj_flip_hi_r <= '0;
     end else if (write) begin
-      if (sel == ESEL_SCRUB_INTERVAL) begin
+      if (sel_r == ESEL_SCRUB_INTERVAL) begin
         interval_r <= SCRUB_INTERVAL_W'((APB_DATA_W'(interval_r) & ~byte_mask) |
                                         (i_ereg.wdata & byte_mask));
       end
-      if (sel == ESEL_RETIRE_THRESH) begin
+      if (sel_r == ESEL_RETIRE_THRESH) begin
         thresh_r <= RETIRE_THRESH_W'((APB_DATA_W'(thresh_r) & ~byte_mask) |
                                      (i_ereg.wdata & byte_mask));
       end
-      if (sel == ESEL_INJ_LOC) begin
+      if (sel_r == ESEL_INJ_LOC) begin
         inj_loc_r <= ((inj_loc_r & ~byte_mask) | (i_ereg.wdata & byte_mask)) & INJ_LOC_MASK;
       end
-      if (sel == ESEL_INJ_FLIP_LO) begin
+      if (sel_r == ESEL_INJ_FLIP_LO) begin
         inj_flip_lo_r <= (inj_flip_lo_r & ~byte_mask) | (i_ereg.wdata & byte_mask);
       end
-      if (sel == ESEL_INJ_FLIP_HI) begin
+      if (sel_r == ESEL_INJ_FLIP_HI) begin
         inj_flip_hi_r <= INJ_FLIP_HI_W'((APB_DATA_W'(inj_flip_hi_r) & ~byte_mask) |
                                         (i_ereg.wdata & byte_mask));
       end
@@ -260,19 +267,19 @@ module gyb_err_regs
   assign o_retire_thresh = thresh_r;
 
   // ACTIONS
-  assign o_log_pop = write && sel == ESEL_LOG_POP;
+  assign o_log_pop = write && sel_r == ESEL_LOG_POP;
   assign o_log_clear_overflow = o_log_pop && i_ereg.wdata[LOG_POP_CLEAR_OVERFLOW] && i_ereg.strb[3];
-  assign o_clear_ce = write && sel == ESEL_CE_COUNT;
-  assign o_clear_ue = write && sel == ESEL_UE_COUNT;
-  assign o_lost_clear = (write && sel == ESEL_LOST_CLEAR && i_ereg.strb[0]) ?
+  assign o_clear_ce = write && sel_r == ESEL_CE_COUNT;
+  assign o_clear_ue = write && sel_r == ESEL_UE_COUNT;
+  assign o_lost_clear = (write && sel_r == ESEL_LOST_CLEAR && i_ereg.strb[0]) ?
       i_ereg.wdata[NUM_BANKS-1:0] : '0;
-  assign o_corr_clear = write && sel == ESEL_CORR_COUNT;
+  assign o_corr_clear = write && sel_r == ESEL_CORR_COUNT;
 
   // Exact records and the refusal flag clear by writing 1
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int r = 0; r < LOST_EXACT; r++) begin
-        o_exact_clear[b][r] = write && (sel == ESEL_LOST_EXACT_STATUS) &&
+        o_exact_clear[b][r] = write && (sel_r == ESEL_LOST_EXACT_STATUS) &&
             i_ereg.wdata[LOST_EXACT*b+r] && i_ereg.strb[(LOST_EXACT*b+r)/8];
       end
     end
@@ -282,7 +289,7 @@ module gyb_err_regs
     if (!i_rst_n) begin
       refused_r <= 1'b0;
     end else begin
-      if (write && (sel == ESEL_HOLD_STATUS) && i_ereg.wdata[HOLD_STATUS_REFUSED] &&
+      if (write && (sel_r == ESEL_HOLD_STATUS) && i_ereg.wdata[HOLD_STATUS_REFUSED] &&
           i_ereg.strb[HOLD_STATUS_REFUSED/8]) begin
         refused_r <= 1'b0;
       end
@@ -313,7 +320,7 @@ module gyb_err_regs
       inj_busy_r <= 1'b0;
       inj_pend_r <= 1'b0;
     end else begin
-      if (write && sel == ESEL_INJ_CMD && start) begin
+      if (write && sel_r == ESEL_INJ_CMD && start) begin
         inj_busy_r <= 1'b1;
         inj_pend_r <= 1'b1;
       end else begin
@@ -324,7 +331,7 @@ module gyb_err_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (write && sel == ESEL_INJ_CMD && start) begin
+    if (write && sel_r == ESEL_INJ_CMD && start) begin
       inj_r      <= inj_op;
       inj_bank_r <= inj_loc_r[INJ_LOC_BANK+:BANK_W];
     end

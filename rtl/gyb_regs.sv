@@ -154,8 +154,8 @@ module gyb_regs
   );
 
   // DECODE
-  // PADDR[1:0] is ignored. The address is stable from setup to access, so both phases
-  // decode it alike.
+  // PADDR[1:0] is ignored. The setup phase decodes the address for the read data and the
+  // response, and the access phase acts on the decode registered at the end of the setup phase.
   assign addr_part = addr[TABLE_ENTRY_LSB+:PART_W];
   assign addr_word = part_word_e'(addr[TABLE_WORD_LSB+:2]);
   assign addr_kind = (addr[COUNT_KIND_LSB+:2] == 2'd3) ? CNT_HIT :
@@ -220,34 +220,32 @@ module gyb_regs
   end
 
   // MAINTENANCE COMMAND DECODE
-  logic                       maint_cmd_ok;
-  maint_cmd_t                 maint_cmd;
-  line_addr_t                 maint_addr_r;
-  part_t                      maint_part_r;
-  way_t                       maint_way_r;
-  logic       [NUM_BANKS-1:0] maint_banks_r;
-  logic                       locked;
-  logic                       lock_r;
+  logic                        maint_cmd_ok;
+  maint_kind_e                 maint_kind;
+  cmo_e                        maint_cmo;
+  maint_kind_e                 maint_kind_r;
+  cmo_e                        maint_cmo_r;
+  line_addr_t                  maint_addr_r;
+  part_t                       maint_part_r;
+  way_t                        maint_way_r;
+  logic        [NUM_BANKS-1:0] maint_banks_r;
+  logic                        locked;
+  logic                        lock_r;
 
   always_comb begin
     logic [1:0] op;
     maint_scope_reg_e scope;
     op = wdata[MAINT_CMD_OP+:2];
     scope = maint_scope_reg_e'(wdata[MAINT_CMD_SCOPE+:2]);
-    maint_cmd = '0;
-    maint_cmd.cmo = cmo_e'(op);
-    maint_cmd.addr = maint_addr_r;
-    maint_cmd.part = maint_part_r;
-    maint_cmd.way = maint_way_r;
-    maint_cmd.banks = maint_banks_r;
+    maint_cmo = cmo_e'(op);
     maint_cmd_ok = (wdata[APB_DATA_W-1:MAINT_CMD_W] == '0);
     unique case (scope)
-      MSCOPE_REG_ADDR: maint_cmd.kind = MCMD_CMO_ADDR;
-      MSCOPE_REG_PART: maint_cmd.kind = MCMD_CMO_PART;
-      MSCOPE_REG_WAY:  maint_cmd.kind = MCMD_CMO_WAY;
+      MSCOPE_REG_ADDR: maint_kind = MCMD_CMO_ADDR;
+      MSCOPE_REG_PART: maint_kind = MCMD_CMO_PART;
+      MSCOPE_REG_WAY:  maint_kind = MCMD_CMO_WAY;
       default: begin
-        maint_cmd.kind = (op == MAINT_OP_RESTORE) ? MCMD_RESTORE : MCMD_RETIRE;
-        maint_cmd.cmo  = CMO_CLEANINV;
+        maint_kind = (op == MAINT_OP_RESTORE) ? MCMD_RESTORE : MCMD_RETIRE;
+        maint_cmo  = CMO_CLEANINV;
       end
     endcase
     if (scope == MSCOPE_REG_RETIRE) begin
@@ -281,10 +279,46 @@ module gyb_regs
         (i_pwrite & (sel == SEL_MAINT_CMD) & wstrb[0] & ~maint_cmd_ok);
   end
 
+  // SETUP PHASE DECODE
   // A transfer refused in its setup phase for the lock must not commit in its access phase.
+  // A write that will start the engine is known here, because a commit's checks and the
+  // command encoding are taken from the setup phase too.
+  reg_sel_e sel_r;
+  logic     commit_go_r;
+  logic     fw_start_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) lock_r <= 1'b0;
-    else lock_r <= setup & locked;
+    if (!i_rst_n) begin
+      sel_r        <= SEL_NONE;
+      lock_r       <= 1'b0;
+      commit_go_r  <= 1'b0;
+      fw_start_r   <= 1'b0;
+      maint_kind_r <= MCMD_CMO_ADDR;
+      maint_cmo_r  <= CMO_NONE;
+    end else if (setup) begin
+      sel_r <= sel;
+      lock_r <= locked;
+      commit_go_r <= commit_go;
+      fw_start_r   <= i_pwrite & ~err &
+          (((sel == SEL_COMMIT) & commit_go) | ((sel == SEL_MAINT_CMD) & wstrb[0]));
+      maint_kind_r <= maint_kind;
+      maint_cmo_r <= maint_cmo;
+    end else begin
+      fw_start_r <= 1'b0;
+    end
+  end
+
+  // Lock check of a setup phase for a retirement start, decoded straight from PADDR
+  logic setup_lockable;
+
+  always_comb begin
+    reg_addr_t word_addr;
+    page_t page;
+    word_addr = {addr[APB_ADDR_W-1:2], 2'b00};
+    page = addr[PAGE_LSB+:PAGE_W];
+    setup_lockable = setup & (((page == PAGE_TABLE) & ~addr[TABLE_ACTIVE_BIT]) |
+        (word_addr inside {REG_POOL_ID, REG_COMMIT, REG_MAINT_CMD, REG_MAINT_ADDR_LO,
+                           REG_MAINT_ADDR_HI, REG_MAINT_PART, REG_MAINT_WAY, REG_MAINT_BANKS}));
   end
 
   always_comb begin
@@ -339,17 +373,17 @@ module gyb_regs
       irq_enable_r <= '0;
     end else begin
       cmd_r <= '0;
-      if (write && sel == SEL_RD_TIMEOUT) begin
+      if (write && sel_r == SEL_RD_TIMEOUT) begin
         rd_timeout_r <= TIMEOUT_W'((APB_DATA_W'(rd_timeout_r) & ~byte_mask) | (wdata & byte_mask));
       end
-      if (write && sel == SEL_WR_TIMEOUT) begin
+      if (write && sel_r == SEL_WR_TIMEOUT) begin
         wr_timeout_r <= TIMEOUT_W'((APB_DATA_W'(wr_timeout_r) & ~byte_mask) | (wdata & byte_mask));
       end
-      if (write && sel == SEL_CMD && wstrb[0]) begin
+      if (write && sel_r == SEL_CMD && wstrb[0]) begin
         cmd_r.release_rd_orphans <= wdata[CMD_RELEASE_RD_ORPHANS];
         cmd_r.release_wr_holds   <= wdata[CMD_RELEASE_WR_HOLDS];
       end
-      if (write && sel == SEL_IRQ_ENABLE) begin
+      if (write && sel_r == SEL_IRQ_ENABLE) begin
         irq_enable_r <= ((irq_enable_r & ~byte_mask) | (wdata & byte_mask)) &
             (IRQ_CE_MASK | IRQ_UE_MASK);
       end
@@ -364,17 +398,17 @@ module gyb_regs
       maint_way_r   <= '0;
       maint_banks_r <= MAINT_BANKS_RESET;
     end else if (write) begin
-      if (sel == SEL_MAINT_ADDR_LO) begin
+      if (sel_r == SEL_MAINT_ADDR_LO) begin
         maint_addr_r[MAINT_ADDR_LO_W-1:0] <= MAINT_ADDR_LO_W'(
             (({maint_addr_r[MAINT_ADDR_LO_W-1:0], OFFSET_W'(0)} & ~byte_mask) | (wdata & byte_mask))
             >> MAINT_ADDR_LO_LSB);
       end
-      if (sel == SEL_MAINT_ADDR_HI && wstrb[0]) begin
+      if (sel_r == SEL_MAINT_ADDR_HI && wstrb[0]) begin
         maint_addr_r[LINE_ADDR_W-1:MAINT_ADDR_LO_W] <= wdata[MAINT_ADDR_HI_W-1:0];
       end
-      if (sel == SEL_MAINT_PART && wstrb[0]) maint_part_r <= wdata[PART_W-1:0];
-      if (sel == SEL_MAINT_WAY && wstrb[0]) maint_way_r <= wdata[WAY_W-1:0];
-      if (sel == SEL_MAINT_BANKS && wstrb[0]) maint_banks_r <= wdata[NUM_BANKS-1:0];
+      if (sel_r == SEL_MAINT_PART && wstrb[0]) maint_part_r <= wdata[PART_W-1:0];
+      if (sel_r == SEL_MAINT_WAY && wstrb[0]) maint_way_r <= wdata[WAY_W-1:0];
+      if (sel_r == SEL_MAINT_BANKS && wstrb[0]) maint_banks_r <= wdata[NUM_BANKS-1:0];
     end
   end
 
@@ -403,7 +437,7 @@ module gyb_regs
       irq_ce_r     <= 1'b0;
       irq_ue_r     <= 1'b0;
     end else begin
-      if (write && sel == SEL_IRQ_STATUS)
+      if (write && sel_r == SEL_IRQ_STATUS)
         irq_status_r <= (irq_status_r & ~(wdata & byte_mask)) | irq_set;
       else irq_status_r <= irq_status_r | irq_set;
       irq_ce_r <= |(irq_status_r & irq_enable_r & IRQ_CE_MASK);
@@ -415,7 +449,7 @@ module gyb_regs
   assign o_irq_ue = irq_ue_r;
 
   // ERROR UNIT ACCESS
-  assign ereg_access = i_psel && i_penable && (sel == SEL_EREG);
+  assign ereg_access = i_psel && i_penable && (sel_r == SEL_EREG);
   assign o_ereg.valid = ereg_access;
   assign o_ereg.write = i_pwrite;
   assign o_ereg.addr = addr;
@@ -426,14 +460,14 @@ module gyb_regs
   gyb_part_table u_table (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_shadow_we(write && sel == SEL_SHADOW),
+      .i_shadow_we(write && sel_r == SEL_SHADOW),
       .i_shadow_part(addr_part),
       .i_shadow_word(addr_word),
       .i_wdata(wdata),
       .i_wstrb(wstrb),
-      .i_pool_we(write && sel == SEL_POOL_ID && wstrb[0]),
+      .i_pool_we(write && sel_r == SEL_POOL_ID && wstrb[0]),
       .i_pool(wdata[PART_W-1:0]),
-      .i_commit(i_psel && i_penable && i_pwrite && sel == SEL_COMMIT && commit_go && !lock_r),
+      .i_commit(i_psel && i_penable && i_pwrite && sel_r == SEL_COMMIT && commit_go_r && !lock_r),
       .o_check_fail(check_fail),
       .o_commit_pass(commit_pass),
       .i_swap(i_maint_swap),
@@ -454,8 +488,8 @@ module gyb_regs
       .i_rst_n       (i_rst_n),
       .i_stat        (i_stat),
       .i_evt         ({i_wr_error_evt, i_wr_timeout_evt, i_rd_error_evt, i_rd_timeout_evt}),
-      .i_clear_stats (write && sel == SEL_CMD && wstrb[0] && wdata[CMD_CLEAR_STATS]),
-      .i_clear_events(write && sel == SEL_CMD && wstrb[0] && wdata[CMD_CLEAR_EVENTS]),
+      .i_clear_stats (write && sel_r == SEL_CMD && wstrb[0] && wdata[CMD_CLEAR_STATS]),
+      .i_clear_events(write && sel_r == SEL_CMD && wstrb[0] && wdata[CMD_CLEAR_EVENTS]),
       .i_rd_part     (addr[COUNT_PART_LSB+:PART_W]),
       .i_rd_kind     (addr_kind),
       .o_rd_value    (cnt_value),
@@ -482,20 +516,28 @@ module gyb_regs
   logic fw_start;
   logic retire_go;
 
-  assign fw_start = commit_pass || (write && sel == SEL_MAINT_CMD && wstrb[0]);
-  assign retire_go = i_retire_valid && !i_maint_status.busy && !fw_start && !(setup && lockable);
+  assign fw_start = fw_start_r && i_psel && i_penable;
+  assign retire_go = i_retire_valid && !i_maint_status.busy && !fw_start_r && !setup_lockable;
   assign o_maint_start = fw_start || retire_go;
   assign o_retire_ack = retire_go;
   assign o_shadow_pool = shadow_pool;
 
+  // The command is chosen from registers alone, so PADDR never reaches it.
   always_comb begin
-    o_maint_cmd = maint_cmd;
-    if (commit_pass) begin
-      o_maint_cmd       = '0;
+    o_maint_cmd = '0;
+    if (sel_r == SEL_COMMIT) begin
       o_maint_cmd.kind  = MCMD_COMMIT;
       o_maint_cmd.cmo   = CMO_CLEANINV;
       o_maint_cmd.banks = '1;
-    end else if (retire_go) begin
+    end else if (sel_r == SEL_MAINT_CMD) begin
+      o_maint_cmd.kind  = maint_kind_r;
+      o_maint_cmd.cmo   = maint_cmo_r;
+      o_maint_cmd.addr  = maint_addr_r;
+      o_maint_cmd.part  = maint_part_r;
+      o_maint_cmd.way   = maint_way_r;
+      o_maint_cmd.banks = maint_banks_r;
+    end
+    if (!fw_start_r) begin
       o_maint_cmd       = '0;
       o_maint_cmd.kind  = MCMD_RETIRE;
       o_maint_cmd.cmo   = CMO_CLEANINV;
@@ -515,6 +557,10 @@ module gyb_regs
 
   a_ereg_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ereg.valid |=> !o_ereg.valid);
+
+  a_fw_start_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fw_start == (commit_pass || (write && (sel_r == SEL_MAINT_CMD) && wstrb[0])));
 
   a_retire_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_ack |-> !fw_start);
