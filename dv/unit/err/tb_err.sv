@@ -1584,6 +1584,98 @@ module tb_err;
                      n_exact_dup));
   endtask
 
+  // SATURATING COUNTERS
+  // The lost-entry count of LOG_STATUS is filled by events alone. CE_COUNT and UE_COUNT are 32
+  // bits, too wide to fill here, so they are preset near the top through the hierarchy (the model
+  // takes the same values) and real events then carry them to the limit.
+  localparam logic [31:0] COUNT_MAX = 32'hFFFF_FFFF;  // registers manual: saturating, 32 bits
+  localparam logic [15:0] LOST_MAX = 16'hFFFF;  // LOG_STATUS[31:16], saturating
+  localparam int CE_HEADROOM = 4;
+  localparam int UE_HEADROOM = 9;
+
+  task automatic saturate_events(int n_ce, int n_ue);
+    // n_ce on banks 0 and 1, n_ue on banks 2 and 3 and the two DRAM sources
+    for (int b = 0; b < 2; b++) begin
+      if (b < n_ce) begin
+        bank_err[b] = make_evt(ERR_DATA_CE, $urandom(), $urandom(), $urandom());
+        bank_err[b].fix_req = 1'b0;
+      end else bank_err[b] = '0;
+    end
+    bank_err[2] = (n_ue > 0) ? make_evt(ERR_WB_POISON, $urandom(), $urandom(), 0) : '0;
+    bank_err[3] = (n_ue > 1) ? make_evt(ERR_WB_POISON, $urandom(), $urandom(), 0) : '0;
+    mshr_err = (n_ue > 2) ? make_dram(ERR_FILL_POISON) : '0;
+    wbuf_err = (n_ue > 3) ? make_dram(ERR_WR_RESP) : '0;
+    next_cycle();
+    bank_err = '0;
+    mshr_err = '0;
+    wbuf_err = '0;
+  endtask
+
+  task automatic test_saturate();
+    int n_cycles;
+    longint sent_ce;
+    longint sent_ue;
+    init_done = 1'b1;
+    reg_write(A_SCRUB_INTERVAL, 32'd0);
+
+    // Lost entries: six events a cycle into a full log
+    n_cycles = (int'(LOST_MAX) + LOG_DEPTH) / 6 + 8;
+    sent_ce  = 0;
+    sent_ue  = 0;
+    for (int i = 0; i < n_cycles; i++) begin
+      saturate_events(2, 4);
+      sent_ce += 2;
+      sent_ue += 4;
+      if (i == (int'(LOST_MAX) + LOG_DEPTH) / 6 - 8) begin
+        idle(2);
+        expect_read(A_LOG_STATUS, {16'(6 * (i + 1) - LOG_DEPTH), 12'h0, 4'(LOG_DEPTH)},
+                    "lost entries just below the limit");
+      end
+    end
+    if (sent_ce + sent_ue - LOG_DEPTH <= longint'(LOST_MAX)) fail("too few events to saturate");
+    idle(2);
+    expect_read(A_LOG_STATUS, {LOST_MAX, 12'h0, 4'(LOG_DEPTH)}, "lost entries saturated");
+    expect_read(A_CE_COUNT, 32'(sent_ce), "CE count of the fill");
+    expect_read(A_UE_COUNT, 32'(sent_ue), "UE count of the fill");
+    saturate_events(2, 4);
+    idle(2);
+    expect_read(A_LOG_STATUS, {LOST_MAX, 12'h0, 4'(LOG_DEPTH)}, "lost entries stay saturated");
+    reg_write(A_LOG_POP, 32'h8000_0000);
+    expect_read(A_LOG_STATUS, {16'h0, 12'h0, 4'(LOG_DEPTH - 1)}, "lost entries cleared");
+
+    // CE and UE: preset, reach the limit exactly, then go past it
+    idle(3);
+    force dut.u_log.ce_r = COUNT_MAX - 32'(CE_HEADROOM);
+    force dut.u_log.ue_r = COUNT_MAX - 32'(UE_HEADROOM);
+    ce_m = longint'(COUNT_MAX - 32'(CE_HEADROOM));
+    ue_m = longint'(COUNT_MAX - 32'(UE_HEADROOM));
+    next_cycle();
+    release dut.u_log.ce_r;
+    release dut.u_log.ue_r;
+    idle(2);
+    expect_read(A_CE_COUNT, COUNT_MAX - 32'(CE_HEADROOM), "CE preset");
+    expect_read(A_UE_COUNT, COUNT_MAX - 32'(UE_HEADROOM), "UE preset");
+    saturate_events(2, 4);
+    saturate_events(2, 4);
+    saturate_events(0, 1);
+    idle(2);
+    expect_read(A_CE_COUNT, COUNT_MAX, "CE reaches the limit");
+    expect_read(A_UE_COUNT, COUNT_MAX, "UE reaches the limit");
+    saturate_events(2, 4);
+    saturate_events(1, 3);
+    idle(2);
+    expect_read(A_CE_COUNT, COUNT_MAX, "CE stays at the limit");
+    expect_read(A_UE_COUNT, COUNT_MAX, "UE stays at the limit");
+
+    // Only a write leaves the limit
+    reg_write(A_CE_COUNT, 32'h0);
+    reg_write(A_UE_COUNT, 32'h0);
+    saturate_events(1, 2);
+    idle(2);
+    expect_read(A_CE_COUNT, 32'd1, "CE counts again after its clear");
+    expect_read(A_UE_COUNT, 32'd2, "UE counts again after its clear");
+  endtask
+
   // MAIN
   initial begin
     string test;
@@ -1619,6 +1711,7 @@ module tb_err;
       "err_retire": test_retire();
       "err_random": test_random();
       "err_hold_release": test_hold_release();
+      "err_saturate": test_saturate();
       default: fail({"unknown test ", test});
     endcase
     idle(5);

@@ -192,15 +192,18 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   unit), and the sum is far above the 400,000-cell budget.
 - Layout: the AXI master passes every criterion; the registers route cleanly but fail setup at
   WC (-105 ps). The bank, port slice, MSHR unit and writeback buffer have not been laid out.
-- Coverage misses the 90% goal in four files (`make coverage`): gyb_bank_pkg lines 73.1% (the
-  case arms of err_rank and the function words_all, which nothing calls, show no hits;
-  gyb_bank_event does call err_rank, so how Verilator counts an inlined package function is not
-  yet traced), gyb_bank_event lines 87.5% (no test makes a partial write hit meet a correctable
-  data error), gyb_bank_lost lines 88.9% (no test fills the bank's local lost-line places, so
-  their overflow never starts) and gyb_err_log branches 83.3% (no test saturates the error
-  counters). No bench defines the test plan's cover points or covergroups yet. These misses are
-  listed in dv/coverage_known.tsv and reported as known failures. The figures are Verilator's,
-  where a line point is a block of statements.
+- Coverage missed the 90% goal in four files in the last full run (`make coverage`): gyb_bank_pkg
+  lines 73.1% (the case arms of err_rank and the function words_all, which nothing calls, show no
+  hits; gyb_bank_event does call err_rank, so how Verilator counts an inlined package function is
+  not yet traced), gyb_bank_event lines 87.5% (no test makes a partial write hit meet a correctable
+  data error), gyb_bank_lost lines 88.9% (no test fills the bank's local lost-line places, so their
+  overflow never starts) and gyb_err_log branches 83.3% (no test saturated the error counters). The
+  error unit test err_saturate now saturates LOG_STATUS's lost-entry count with events and CE_COUNT
+  and UE_COUNT from a preset near the top, and the error unit bench alone covers 12 of 12 branches
+  of gyb_err_log (`make test T="err " COVERAGE=1`); a full coverage run has not been repeated since.
+  No bench defines the test plan's cover points or covergroups yet. The misses still open are listed
+  in dv/coverage_known.tsv and reported as known failures. The figures are Verilator's, where a line
+  point is a block of statements.
 - Checks found too weak by reading the testbench: test_random accepts SLVERR on a line for the
   rest of the run once the line has had one DRAM error; test_write_timeout_late_b never makes a
   read miss on a held line, so the SLVERR rule for such misses is exercised only by
