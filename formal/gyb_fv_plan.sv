@@ -40,6 +40,8 @@ module gyb_fv_plan
   logic      legal_ref;
   logic      legal_place;
   logic      legal_alloc;
+  logic      bypass_ok;
+  logic      ways_ok;
 
   always_comb begin
     maint_place_t    pl;
@@ -64,6 +66,13 @@ module gyb_fv_plan
     alloc_mask = i_cfg.table_active[dom_old].way_mask & ~i_cfg.retired[i_bank];
     alloc_mask = lim.bypass[i_part] ? '0 : (alloc_mask & lim.ways[i_part]);
     alloc_ok = alloc_mask[i_way];
+
+    // exact limits: bypass when the domain's region moves, else the new domain's unretired ways
+    bypass_ok = lim.bypass[i_part] == (
+        (region_mask(i_cfg.table_active[dom_old].size) != region_mask(i_table_new[dom_new].size)) ||
+            ((i_cfg.table_active[dom_old].base & ~region_mask(i_cfg.table_active[dom_old].size)) !=
+             (i_table_new[dom_new].base & ~region_mask(i_table_new[dom_new].size))));
+    ways_ok = lim.ways[i_part] == (i_table_new[dom_new].way_mask & ~i_retired_new[i_bank]);
     legal_alloc = (translate_set(i_index, i_table_new[dom_new].base, i_table_new[dom_new].size) ==
                    set_old) && i_table_new[dom_new].way_mask[i_way] &&
         !i_retired_new[i_bank][i_way];
@@ -74,6 +83,8 @@ module gyb_fv_plan
     p_place_reference : assert (legal_place == legal_ref);
     p_alloc_legal : assert (!alloc_ok || legal_alloc);
     p_retired_never_legal : assert (!(i_retired_new[i_bank][i_way] && legal_place));
+    p_bypass_reference : assert (bypass_ok);
+    p_ways_reference : assert (ways_ok);
   end
 
 endmodule
