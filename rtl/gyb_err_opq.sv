@@ -139,17 +139,23 @@ module gyb_err_opq
     scrub_op.way = i_scrub_way;
   end
 
-  assign load            = !valid_r || i_iop_ready;
-  assign o_inj_take      = load && i_inj_valid;
-  assign pop             = load && !i_inj_valid && (count_r != '0);
-  assign o_scrub_take    = load && !i_inj_valid && (count_r == '0) && i_scrub_due;
-  assign kept            = count_r - COUNT_W'(pop);
+  assign load         = !valid_r || i_iop_ready;
+  assign o_inj_take   = load && i_inj_valid;
+  assign pop          = load && !i_inj_valid && (count_r != '0);
+  assign o_scrub_take = load && !i_inj_valid && (count_r == '0) && i_scrub_due;
+  assign kept         = count_r - COUNT_W'(pop);
   // Requests that find the queue full are dropped
-  assign push_data       = data_valid && !data_dup && (count_r != COUNT_W'(DEPTH));
-  assign push_tag        = tag_valid && !tag_dup && ((32'(count_r) + 32'(push_data)) < DEPTH);
+  assign push_data    = data_valid && !data_dup && (count_r != COUNT_W'(DEPTH));
+  assign push_tag     = tag_valid && !tag_dup && ((32'(count_r) + 32'(push_data)) < DEPTH);
 
-  assign o_iop_valid     = valid_r;
-  assign o_iop           = iop_r;
+  assign o_iop_valid  = valid_r;
+
+  // The injection mask is not copied: the register unit holds it until the op is granted.
+  always_comb begin
+    o_iop            = iop_r;
+    o_iop.target_tag = (iop_r.op == OP_INJECT) && i_inj.target_tag;
+    o_iop.flip       = (iop_r.op == OP_INJECT) ? i_inj.flip : '0;
+  end
   assign o_inj_granted   = valid_r && i_iop_ready && (iop_r.op == OP_INJECT);
   assign o_scrub_granted = valid_r && i_iop_ready && (iop_r.op == OP_SCRUB);
 
@@ -164,8 +170,11 @@ module gyb_err_opq
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_inj_take) iop_r <= i_inj;
-    else if (pop) iop_r <= fix_iop(queue_r[0]);
+    if (o_inj_take) begin
+      iop_r            <= i_inj;
+      iop_r.target_tag <= 1'b0;
+      iop_r.flip       <= '0;
+    end else if (pop) iop_r <= fix_iop(queue_r[0]);
     else if (o_scrub_take) iop_r <= scrub_op;
   end
 
@@ -188,6 +197,14 @@ module gyb_err_opq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_iop_valid && !i_iop_ready |=> o_iop_valid && $stable(
       o_iop
+  ));
+
+  a_inj_mask_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_iop_valid && (iop_r.op == OP_INJECT) && !i_iop_ready |=> $stable(
+      i_inj.flip
+  ) && $stable(
+      i_inj.target_tag
   ));
 
   a_count_bound :
