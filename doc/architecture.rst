@@ -229,6 +229,11 @@ forwards APB accesses at 0x408 to 0x5FF to it. The unit works out the answer fro
 the setup phase and registers it, and the registers unit returns it in the access phase. It also sets IRQ_STATUS bits 0 and 1 from the unit's CE and UE pulses
 and starts the retirements the unit asks for.
 
+Both units decode PADDR in the setup phase, for the read data and the response, and register the
+decode. The access phase acts on the registered decode, so a write, a maintenance start and its
+command, and the error unit's strobes do not wait on the address decode. Only the check that
+keeps a retirement from starting in the setup phase of a locked register reads PADDR directly.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
