@@ -8,21 +8,24 @@ module gyb_axi_master
     // REQUESTS FROM THE REGULATOR
     input  logic     i_ar_push,
     input  dram_rd_t i_ar,
-    output logic     o_ar_room,
+    output logic     o_ar_room_nxt,
     input  logic     i_aw_push,
     input  dram_rd_t i_aw,
     input  wb_idx_t  i_aw_entry,
-    output logic     o_aw_room,
+    output logic     o_aw_room_nxt,
     output logic     o_aw_fire,
     output wb_idx_t  o_aw_fire_entry,
 
     // W LINE READ FROM THE DATA RAM
     output logic    o_ram_req,
+    output logic    o_ram_wait,
     output wb_idx_t o_ram_entry,
     input  logic    i_ram_gnt,
+    input  logic    i_ram_lost,
     input  line_t   i_ram_data,
     input  strb_t   i_ram_strb,
     input  logic    i_ram_poison,
+    output logic    o_w_taken,
 
     // RESPONSES
     output logic                     o_b_valid,
@@ -68,13 +71,11 @@ module gyb_axi_master
 );
 
   localparam int unsigned ADDR_Q_DEPTH = 2;
-  localparam int unsigned LINE_BUF_DEPTH = 2;
   localparam int unsigned BEATS_W = 1;
   localparam logic [7:0] AX_LEN = 8'd1;  // two beats
   localparam logic [2:0] AX_SIZE = 3'd5;  // 32 bytes
 
   typedef logic [$clog2(ADDR_Q_DEPTH+1)-1:0] addr_q_cnt_t;
-  typedef logic [$clog2(LINE_BUF_DEPTH+1)-1:0] line_cnt_t;
   typedef logic [WB_W:0] w_q_cnt_t;
 
   // No valid or ready is driven while the block is in reset
@@ -89,8 +90,11 @@ module gyb_axi_master
   addr_q_cnt_t                    ar_cnt_r;
   logic                           ar_fire;
 
-  assign ar_fire   = o_m_arvalid && i_m_arready;
-  assign o_ar_room = (ar_cnt_r != addr_q_cnt_t'(ADDR_Q_DEPTH));
+  addr_q_cnt_t                    ar_cnt_nxt;
+
+  assign ar_fire       = o_m_arvalid && i_m_arready;
+  assign ar_cnt_nxt    = ar_cnt_r + addr_q_cnt_t'(i_ar_push) - addr_q_cnt_t'(ar_fire);
+  assign o_ar_room_nxt = (ar_cnt_nxt != addr_q_cnt_t'(ADDR_Q_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,7 +104,7 @@ module gyb_axi_master
     end else begin
       if (i_ar_push) ar_tail_r <= !ar_tail_r;
       if (ar_fire) ar_head_r <= !ar_head_r;
-      ar_cnt_r <= ar_cnt_r + addr_q_cnt_t'(i_ar_push) - addr_q_cnt_t'(ar_fire);
+      ar_cnt_r <= ar_cnt_nxt;
     end
   end
 
@@ -123,8 +127,11 @@ module gyb_axi_master
   addr_q_cnt_t                    aw_cnt_r;
   logic                           aw_fire;
 
-  assign aw_fire   = o_m_awvalid && i_m_awready;
-  assign o_aw_room = (aw_cnt_r != addr_q_cnt_t'(ADDR_Q_DEPTH));
+  addr_q_cnt_t                    aw_cnt_nxt;
+
+  assign aw_fire       = o_m_awvalid && i_m_awready;
+  assign aw_cnt_nxt    = aw_cnt_r + addr_q_cnt_t'(i_aw_push) - addr_q_cnt_t'(aw_fire);
+  assign o_aw_room_nxt = (aw_cnt_nxt != addr_q_cnt_t'(ADDR_Q_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -134,7 +141,7 @@ module gyb_axi_master
     end else begin
       if (i_aw_push) aw_tail_r <= !aw_tail_r;
       if (aw_fire) aw_head_r <= !aw_head_r;
-      aw_cnt_r <= aw_cnt_r + addr_q_cnt_t'(i_aw_push) - addr_q_cnt_t'(aw_fire);
+      aw_cnt_r <= aw_cnt_nxt;
     end
   end
 
@@ -176,65 +183,64 @@ module gyb_axi_master
     if (i_aw_push) w_q_r[w_q_tail_r] <= i_aw_entry;
   end
 
-  // W LINE BUFFER
-  // A slot is claimed when its RAM read is granted and filled one cycle later.
-  line_t     [LINE_BUF_DEPTH-1:0] lb_data_r;
-  strb_t     [LINE_BUF_DEPTH-1:0] lb_strb_r;
-  logic      [LINE_BUF_DEPTH-1:0] lb_poison_r;
-  logic      [LINE_BUF_DEPTH-1:0] lb_full_r;
-  logic                           lb_head_r;
-  logic                           lb_tail_r;
-  line_cnt_t                      lb_cnt_r;
-  logic                           fill_r;
-  logic                           fill_slot_r;
-  logic      [       BEATS_W-1:0] beat_r;
-  logic                           w_fire;
-  logic                           line_done;
+  // W LINE REGISTER
+  // The next line is read from the data RAM while the last beat of the current one is out, and
+  // it waits on the RAM output until that beat leaves. A forward read granted meanwhile
+  // overwrites it, so the line is read again.
+  line_t               lb_data_r;
+  strb_t               lb_strb_r;
+  logic                lb_poison_r;
+  logic                lb_full_r;
+  logic  [BEATS_W-1:0] beat_r;
+  logic                ram_pend_r;
+  logic                w_fire;
+  logic                line_done;
+  logic                lb_free;
+  logic                take;
 
-  assign o_ram_req   = (w_q_cnt_r != '0) && (lb_cnt_r != line_cnt_t'(LINE_BUF_DEPTH));
-  assign o_ram_entry = w_q_r[w_q_head_r];
-  assign w_q_pop     = o_ram_req && i_ram_gnt;
   assign w_fire      = o_m_wvalid && i_m_wready;
   assign line_done   = w_fire && (beat_r == '1);
+  assign lb_free     = !lb_full_r || line_done;
+  assign take        = ram_pend_r && lb_free;
+  assign w_q_pop     = take;
+  assign o_ram_req   = (w_q_cnt_r != '0) && !ram_pend_r && (!lb_full_r || (beat_r == '1) || w_fire);
+  assign o_ram_wait  = ram_pend_r && !take;
+  assign o_ram_entry = w_q_r[w_q_head_r];
+  assign o_w_taken   = take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lb_full_r   <= '0;
-      lb_head_r   <= 1'b0;
-      lb_tail_r   <= 1'b0;
-      lb_cnt_r    <= '0;
-      fill_r      <= 1'b0;
-      fill_slot_r <= 1'b0;
-      beat_r      <= '0;
+      lb_full_r  <= 1'b0;
+      beat_r     <= '0;
+      ram_pend_r <= 1'b0;
     end else begin
-      fill_r <= w_q_pop;
-      if (w_q_pop) begin
-        fill_slot_r <= lb_tail_r;
-        lb_tail_r   <= !lb_tail_r;
+      if (o_ram_req && i_ram_gnt) begin
+        ram_pend_r <= 1'b1;
+      end else if (take || i_ram_lost) begin
+        ram_pend_r <= 1'b0;
       end
-      if (fill_r) lb_full_r[fill_slot_r] <= 1'b1;
       if (w_fire) beat_r <= beat_r + BEATS_W'(1);
-      if (line_done) begin
-        lb_full_r[lb_head_r] <= 1'b0;
-        lb_head_r            <= !lb_head_r;
+      if (take) begin
+        lb_full_r <= 1'b1;
+      end else if (line_done) begin
+        lb_full_r <= 1'b0;
       end
-      lb_cnt_r <= lb_cnt_r + line_cnt_t'(w_q_pop) - line_cnt_t'(line_done);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_q_pop) begin
-      lb_strb_r[lb_tail_r]   <= i_ram_strb;
-      lb_poison_r[lb_tail_r] <= i_ram_poison;
+    if (take) begin
+      lb_data_r   <= i_ram_data;
+      lb_strb_r   <= i_ram_strb;
+      lb_poison_r <= i_ram_poison;
     end
-    if (fill_r) lb_data_r[fill_slot_r] <= i_ram_data;
   end
 
-  assign o_m_wvalid     = run && lb_full_r[lb_head_r];
-  assign o_m_wdata      = lb_data_r[lb_head_r][beat_r*M_DATA_W+:M_DATA_W];
-  assign o_m_wstrb      = lb_strb_r[lb_head_r][beat_r*M_STRB_W+:M_STRB_W];
+  assign o_m_wvalid     = run && lb_full_r;
+  assign o_m_wdata      = lb_data_r[beat_r*M_DATA_W+:M_DATA_W];
+  assign o_m_wstrb      = lb_strb_r[beat_r*M_STRB_W+:M_STRB_W];
   assign o_m_wlast      = (beat_r == '1);
-  assign o_m_wuser      = lb_poison_r[lb_head_r];
+  assign o_m_wuser      = lb_poison_r;
 
   // B CHANNEL
   assign o_m_bready     = run;
@@ -295,17 +301,24 @@ module gyb_axi_master
   ));
 
   a_ar_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_push |-> o_ar_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ar_push |-> ar_cnt_r != addr_q_cnt_t'(ADDR_Q_DEPTH));
 
   a_aw_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_push |-> o_aw_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_aw_push |-> aw_cnt_r != addr_q_cnt_t'(ADDR_Q_DEPTH));
 
   a_w_q_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (w_q_cnt_r <= w_q_cnt_t'(NUM_WB)) && !(i_aw_push && (w_q_cnt_r == w_q_cnt_t'(NUM_WB))));
 
-  a_line_buf_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lb_cnt_r <= line_cnt_t'(LINE_BUF_DEPTH));
+  // A line waits on the RAM output only behind the last beat of the line register
+  a_ram_pend_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_pend_r |-> !lb_full_r || (beat_r == '1));
+
+  a_ram_gnt_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ram_gnt |-> o_ram_req);
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk)

@@ -426,6 +426,12 @@ package gyb_pkg;
     line_t data;
   } stage_line_t;
 
+  // Writeback data RAM row: the line and its byte strobes.
+  typedef struct packed {
+    strb_t strb;
+    line_t data;
+  } wb_ram_t;
+
   // FORWARDING QUERY (MSHR unit to writeback buffer)
   typedef enum logic [1:0] {
     FWD_NONE = 2'd0,  // read DRAM

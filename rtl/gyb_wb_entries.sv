@@ -27,7 +27,7 @@ module gyb_wb_entries
     input logic    i_stage_we,
     input wb_idx_t i_stage_idx,
     input logic    i_stage_poison,
-    input strb_t   i_stage_strb,
+    input logic    i_stage_full,
 
     // FORWARDING QUERIES
     input  logic       [WB_QUERY_PORTS-1:0] i_fwdq_valid,
@@ -38,9 +38,10 @@ module gyb_wb_entries
     input  logic       [        NUM_WB-1:0] i_fwd_busy,
     output logic       [        NUM_WB-1:0] o_data_valid,
     output logic       [        NUM_WB-1:0] o_poison,
+    output logic       [        NUM_WB-1:0] o_partial,
 
     // WRITE ISSUE
-    output logic     [NUM_PARTS-1:0] o_wr_req,
+    output logic     [NUM_PARTS-1:0] o_wr_req_nxt,
     input  logic                     i_wr_grant,
     input  part_t                    i_wr_part,
     output dram_rd_t                 o_aw,
@@ -51,7 +52,6 @@ module gyb_wb_entries
     input  wb_idx_t                i_aw_fire_entry,
     input  logic                   i_w_read,
     input  wb_idx_t                i_w_read_entry,
-    output strb_t                  o_w_strb,
     output logic                   o_w_poison,
     input  logic                   i_b_valid,
     input  logic      [M_ID_W-1:0] i_b_id,
@@ -75,45 +75,46 @@ module gyb_wb_entries
   typedef logic [WR_GEN_W-1:0] wr_gen_t;
 
   // ENTRY STATE
-  wb_state_e  [NUM_WB-1:0]                state_r;
-  wb_state_e  [NUM_WB-1:0]                state_nxt;
-  line_addr_t [NUM_WB-1:0]                addr_r;
-  part_t      [NUM_WB-1:0]                charge_r;
-  logic       [NUM_WB-1:0]                partial_r;
-  wr_gen_t    [NUM_WB-1:0]                gen_r;
-  logic       [NUM_WB-1:0]                data_valid_r;
-  strb_t      [NUM_WB-1:0]                strb_r;
-  logic       [NUM_WB-1:0]                poison_r;
-  logic       [NUM_WB-1:0]                dep_valid_r;
-  wb_idx_t    [NUM_WB-1:0]                dep_idx_r;
-  logic       [NUM_WB-1:0]                tail_r;  // youngest entry of its line
-  logic       [NUM_WB-1:0]                tail_nxt;
-  logic       [NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
-  logic       [NUM_WB-1:0]                timer_on_r;
-  logic       [NUM_WB-1:0]                hold_r;  // line held: misses answer an error
-  logic       [NUM_WB-1:0]                hold_nxt;
-  logic       [NUM_WB-1:0]                orphan_r;  // timed out, late B still due
-  logic       [NUM_WB-1:0]                orphan_nxt;
-  logic       [NUM_WB-1:0][   NUM_WB-1:0] older_r;  // entries of the line live at the open
-  logic       [NUM_WB-1:0][   NUM_WB-1:0] older_nxt;
-  logic       [NUM_WB-1:0]                covered_r;  // a younger write of all 64 bytes is in
-  logic                                   cover_r;  // line of all 64 bytes arrived
-  wb_idx_t                                cover_idx_r;
-  logic       [NUM_WB-1:0][TIMEOUT_W-1:0] timer_r;
-  wb_idx_t                                wr_ptr_r;
+  wb_state_e  [   NUM_WB-1:0]                state_r;
+  wb_state_e  [   NUM_WB-1:0]                state_nxt;
+  line_addr_t [   NUM_WB-1:0]                addr_r;
+  part_t      [   NUM_WB-1:0]                charge_r;
+  logic       [   NUM_WB-1:0]                partial_r;
+  wr_gen_t    [   NUM_WB-1:0]                gen_r;
+  logic       [   NUM_WB-1:0]                data_valid_r;
+  logic       [   NUM_WB-1:0]                poison_r;
+  logic       [   NUM_WB-1:0]                dep_valid_r;
+  wb_idx_t    [   NUM_WB-1:0]                dep_idx_r;
+  logic       [   NUM_WB-1:0]                tail_r;  // youngest entry of its line
+  logic       [   NUM_WB-1:0]                tail_nxt;
+  logic       [   NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
+  logic       [   NUM_WB-1:0]                timer_on_r;
+  logic       [   NUM_WB-1:0]                hold_r;  // line held: misses answer an error
+  logic       [   NUM_WB-1:0]                hold_nxt;
+  logic       [   NUM_WB-1:0]                orphan_r;  // timed out, late B still due
+  logic       [   NUM_WB-1:0]                orphan_nxt;
+  logic       [   NUM_WB-1:0][   NUM_WB-1:0] older_r;  // entries of the line live at the open
+  logic       [   NUM_WB-1:0][   NUM_WB-1:0] older_nxt;
+  logic       [   NUM_WB-1:0]                covered_r;  // a younger write of all 64 bytes is in
+  logic                                      cover_r;  // line of all 64 bytes arrived
+  wb_idx_t                                   cover_idx_r;
+  logic       [   NUM_WB-1:0]                expired_r;
+  logic       [   NUM_WB-1:0][TIMEOUT_W-1:0] due_r;  // cycle count at which the write expires
+  logic       [TIMEOUT_W-1:0]                now_r;
+  wb_idx_t                                   wr_ptr_r;
 
   // EVENT OUTPUTS
-  logic       [NUM_WB-1:0]                wb_free_r;
-  logic                                   wb_done_r;
-  logic                                   timeout_evt_r;
-  logic                                   error_evt_r;
+  logic       [   NUM_WB-1:0]                wb_free_r;
+  logic                                      wb_done_r;
+  logic                                      timeout_evt_r;
+  logic                                      error_evt_r;
 
   // ENTRY CONDITIONS
-  logic       [NUM_WB-1:0]                live;
-  logic       [NUM_WB-1:0]                wr_pending;
-  logic       [NUM_WB-1:0]                wr_ready;
-  logic       [NUM_WB-1:0]                held;
-  logic       [NUM_WB-1:0]                holding;
+  logic       [   NUM_WB-1:0]                live;
+  logic       [   NUM_WB-1:0]                wr_pending;
+  logic       [   NUM_WB-1:0]                wr_ready;
+  logic       [   NUM_WB-1:0]                held;
+  logic       [   NUM_WB-1:0]                holding;
 
   // A held entry keeps later writes of its line waiting until both its hold and its
   // orphaned ID have ended. A released entry still answers for its line until it is free.
@@ -146,64 +147,72 @@ module gyb_wb_entries
   logic    [      NUM_MSHR-1:0]             wait_fail_r;  // that write or an older one failed
   wb_idx_t [      NUM_MSHR-1:0]             wait_idx_r;
 
+  // Registered flags of each entry, so a query only compares addresses and ORs the hits.
+  // At most one live tail and one open exist per line, so no hit needs a priority.
+  logic    [        NUM_WB-1:0]             tail_live;
+  logic    [        NUM_WB-1:0]             tail_full;
+  logic    [        NUM_WB-1:0]             tail_pending;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WB; e++) begin
+      tail_live[e]    = live[e] && tail_r[e];
+      tail_full[e]    = tail_live[e] && !partial_r[e] && !held[e] && !hold_r[e];
+      tail_pending[e] = tail_live[e] && wr_pending[e];
+    end
+  end
+
   always_comb begin
     fwd_new_hit = '0;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      logic    [NUM_WB-1:0] match;
-      logic                 tail_any;
-      logic                 tail_full;
-      logic                 tail_pending;
-      wb_idx_t              tail_idx;
-      logic                 held_any;
-      logic                 open_any;
-      logic                 open_partial;
-      wb_idx_t              open_idx;
+      logic    [   NUM_WB-1:0] same;
+      logic    [   NUM_WB-1:0] match;
+      logic    [NUM_BANKS-1:0] open_hit;
+      logic                    tail_any;
+      logic                    full_hit;
+      logic                    pending_hit;
+      wb_idx_t                 tail_idx;
+      logic                    held_any;
+      logic                    open_any;
+      logic                    open_partial;
+      wb_idx_t                 open_idx;
 
-      tail_any     = 1'b0;
-      tail_full    = 1'b0;
-      tail_pending = 1'b0;
-      tail_idx     = '0;
+      tail_idx = '0;
       for (int e = 0; e < NUM_WB; e++) begin
-        match[e] = live[e] && (addr_r[e] == i_fwdq[q].addr);
-        if (match[e] && tail_r[e]) begin
-          tail_any     = 1'b1;
-          tail_full    = !partial_r[e] && !held[e] && !hold_r[e];
-          tail_pending = wr_pending[e];
-          tail_idx     = wb_idx_t'(e);
-        end
+        same[e]  = (addr_r[e] == i_fwdq[q].addr);
+        tail_idx = tail_idx | ((same[e] && tail_live[e]) ? wb_idx_t'(e) : '0);
       end
-      held_any     = |(match & holding);
+      match        = same & live;
+      tail_any     = |(same & tail_live);
+      full_hit     = |(same & tail_full);
+      pending_hit  = |(same & tail_pending);
+      held_any     = |(same & holding);
 
-      open_any     = 1'b0;
       open_partial = 1'b0;
       open_idx     = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (i_open_valid[b] && (i_open[b].addr == i_fwdq[q].addr)) begin
-          open_any     = 1'b1;
-          open_partial = i_open[b].partial;
-          open_idx     = i_open[b].idx;
-        end
+        open_hit[b]  = i_open_valid[b] && (i_open[b].addr == i_fwdq[q].addr);
+        open_partial = open_partial | (open_hit[b] && i_open[b].partial);
+        open_idx     = open_idx | (open_hit[b] ? i_open[b].idx : '0);
       end
+      open_any = |open_hit;
 
-      o_fwd_take[q]  = 1'b0;
-      o_fwd_entry[q] = '0;
+      o_fwd_take[q] = 1'b0;
+      o_fwd_entry[q] = open_any ? open_idx : tail_idx;
       if (open_any) begin
         if (!open_partial) begin
-          o_fwd_ans[q]   = FWD_DATA;
-          o_fwd_take[q]  = 1'b1;
-          o_fwd_entry[q] = open_idx;
+          o_fwd_ans[q]  = FWD_DATA;
+          o_fwd_take[q] = 1'b1;
         end else if (held_any) begin
           o_fwd_ans[q] = FWD_HELD;
         end else begin
           o_fwd_ans[q] = FWD_WAIT;
         end
-      end else if (tail_any && tail_full) begin
-        o_fwd_ans[q]   = FWD_DATA;
-        o_fwd_take[q]  = 1'b1;
-        o_fwd_entry[q] = tail_idx;
+      end else if (full_hit) begin
+        o_fwd_ans[q]  = FWD_DATA;
+        o_fwd_take[q] = 1'b1;
       end else if (held_any) begin
         o_fwd_ans[q] = FWD_HELD;
-      end else if (tail_any && tail_pending) begin
+      end else if (pending_hit) begin
         o_fwd_ans[q] = FWD_WAIT;
       end else begin
         o_fwd_ans[q] = FWD_NONE;
@@ -212,7 +221,7 @@ module gyb_wb_entries
       // An MSHR answered WAIT asks again for the same line. The write it waited for decides,
       // whatever younger line arrived since.
       q_wait_idx[q]  = open_any ? open_idx : tail_idx;
-      q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : fail_reach[tail_idx];
+      q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : (tail_any && fail_reach[tail_idx]);
       if (wait_fail_r[i_fwdq[q].idx]) begin
         o_fwd_ans[q]  = FWD_HELD;
         o_fwd_take[q] = 1'b0;
@@ -231,6 +240,7 @@ module gyb_wb_entries
 
   assign o_data_valid = data_valid_r;
   assign o_poison     = poison_r;
+  assign o_partial    = partial_r;
 
   // WRITE PICK WITHIN THE GRANTED PARTITION
   logic    [NUM_WB-1:0] wr_cand;
@@ -239,9 +249,7 @@ module gyb_wb_entries
   logic    [NUM_WB-1:0] wr_take;
 
   always_comb begin
-    o_wr_req = '0;
     for (int e = 0; e < NUM_WB; e++) begin
-      if (wr_ready[e]) o_wr_req[charge_r[e]] = 1'b1;
       wr_cand[e] = wr_ready[e] && (charge_r[e] == i_wr_part);
     end
   end
@@ -254,6 +262,14 @@ module gyb_wb_entries
       .o_any(wr_cand_any),
       .o_idx(wr_idx)
   );
+
+  // A write stays ready until taken, so the regulator may grant one cycle ahead
+  always_comb begin
+    o_wr_req_nxt = '0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (wr_ready[e] && !wr_take[e]) o_wr_req_nxt[charge_r[e]] = 1'b1;
+    end
+  end
 
   always_comb begin
     wr_take    = (i_wr_grant && wr_cand_any) ? (NUM_WB'(1) << wr_idx) : '0;
@@ -284,7 +300,6 @@ module gyb_wb_entries
       b_ontime[b_idx] = (state_r[b_idx] == ST_ISSUED);
       b_late[b_idx]   = held[b_idx] && orphan_r[b_idx];
     end
-    o_w_strb   = strb_r[i_w_read_entry];
     o_w_poison = poison_r[i_w_read_entry];
   end
 
@@ -299,7 +314,7 @@ module gyb_wb_entries
   always_comb begin
     for (int e = 0; e < NUM_WB; e++) begin
       timeout_cand[e] = (state_r[e] == ST_ISSUED) && timer_on_r[e] && !b_ontime[e] &&
-                        (i_cfg.wr_timeout != '0) && (timer_r[e] >= i_cfg.wr_timeout);
+                        (i_cfg.wr_timeout != '0) && (expired_r[e] || (now_r == due_r[e]));
     end
   end
 
@@ -463,7 +478,8 @@ module gyb_wb_entries
       tail_r        <= '0;
       w_pend_r      <= '0;
       timer_on_r    <= '0;
-      timer_r       <= '0;
+      expired_r     <= '0;
+      now_r         <= '0;
       hold_r        <= '0;
       orphan_r      <= '0;
       older_r       <= '0;
@@ -488,13 +504,14 @@ module gyb_wb_entries
       wait_r      <= wait_nxt;
       wait_fail_r <= wait_fail_nxt;
       wait_idx_r  <= wait_idx_nxt;
-      cover_r     <= i_stage_we && (!partial_r[i_stage_idx] || (i_stage_strb == '1));
+      cover_r     <= i_stage_we && (!partial_r[i_stage_idx] || i_stage_full);
       if (i_stage_we) cover_idx_r <= i_stage_idx;
       wb_free_r <= free_now;
       wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
       timeout_evt_r <= timeout_any;
       error_evt_r <= b_error;
       if (i_wr_grant && wr_cand_any) wr_ptr_r <= wr_idx + wb_idx_t'(1);
+      now_r <= now_r + TIMEOUT_W'(1);
 
       for (int e = 0; e < NUM_WB; e++) begin
         // Line data
@@ -520,14 +537,15 @@ module gyb_wb_entries
           w_pend_r[e] <= 1'b0;
         end
 
-        // Write timer from the AW handshake
+        // Write timer from the AW handshake. An expiry stays until the timeout is served.
         if (aw_fire_now[e]) begin
           timer_on_r[e] <= 1'b1;
-          timer_r[e]    <= '0;
+          expired_r[e]  <= 1'b0;
         end else if (state_nxt[e] != ST_ISSUED) begin
           timer_on_r[e] <= 1'b0;
-        end else if (timer_on_r[e] && (timer_r[e] != '1)) begin
-          timer_r[e] <= timer_r[e] + TIMEOUT_W'(1);
+          expired_r[e]  <= 1'b0;
+        end else if (timer_on_r[e] && (now_r == due_r[e])) begin
+          expired_r[e] <= 1'b1;
         end
       end
     end
@@ -542,10 +560,10 @@ module gyb_wb_entries
         partial_r[i_open[b].idx] <= i_open[b].partial;
       end
     end
-    if (i_stage_we) begin
-      strb_r[i_stage_idx]   <= partial_r[i_stage_idx] ? i_stage_strb : '1;
-      poison_r[i_stage_idx] <= i_stage_poison;
-    end
+    if (i_stage_we) poison_r[i_stage_idx] <= i_stage_poison;
+    // Expiry when a timer started after the AW handshake would reach wr_timeout. The count
+    // may wrap, as no timeout is longer than it.
+    if (i_aw_fire) due_r[aw_idx] <= now_r + i_cfg.wr_timeout + TIMEOUT_W'(1);
   end
 
   // ERROR RECORDS

@@ -118,19 +118,21 @@ module gyb_wbuf
   logic      [        NUM_WB-1:0] fwd_busy;
   logic      [        NUM_WB-1:0] data_valid;
   logic      [        NUM_WB-1:0] entry_poison;
-  logic      [     NUM_PARTS-1:0] wr_req;
+  logic      [     NUM_PARTS-1:0] wr_req_nxt;
   logic                           wr_grant;
-  logic                           rd_grant;
+  logic                           rd_fire;
   part_t                          grant_part;
   dram_rd_t                       aw_req;
   wb_idx_t                        aw_entry;
   logic                           aw_fire;
   wb_idx_t                        aw_fire_entry;
   logic                           w_ram_req;
+  logic                           w_ram_wait;
   wb_idx_t                        w_ram_entry;
   logic                           w_ram_gnt;
-  strb_t                          w_strb;
+  logic                           w_taken;
   logic                           w_poison;
+  logic      [        NUM_WB-1:0] entry_partial;
   logic                           b_valid;
   logic      [        M_ID_W-1:0] b_id;
   axi_resp_e                      b_resp;
@@ -146,7 +148,8 @@ module gyb_wbuf
       .i_stage_we      (stage_we),
       .i_stage_idx     (stage_line.idx),
       .i_stage_poison  (stage_line.poison),
-      .i_stage_strb    (stage_line.strb),
+      .i_stage_full    (stage_line.strb == '1),
+      .o_partial       (entry_partial),
       .i_fwdq_valid    (i_fwdq_valid),
       .i_fwdq          (i_fwdq),
       .o_fwd_ans       (o_fwd_ans),
@@ -155,16 +158,15 @@ module gyb_wbuf
       .i_fwd_busy      (fwd_busy),
       .o_data_valid    (data_valid),
       .o_poison        (entry_poison),
-      .o_wr_req        (wr_req),
+      .o_wr_req_nxt    (wr_req_nxt),
       .i_wr_grant      (wr_grant),
       .i_wr_part       (grant_part),
       .o_aw            (aw_req),
       .o_aw_entry      (aw_entry),
       .i_aw_fire       (aw_fire),
       .i_aw_fire_entry (aw_fire_entry),
-      .i_w_read        (w_ram_gnt),
+      .i_w_read        (w_taken),
       .i_w_read_entry  (w_ram_entry),
-      .o_w_strb        (w_strb),
       .o_w_poison      (w_poison),
       .i_b_valid       (b_valid),
       .i_b_id          (b_id),
@@ -181,39 +183,43 @@ module gyb_wbuf
   // REGULATOR
   // Each partition offers its own read, so a partition held by its limit never blocks another
   logic     [NUM_PARTS-1:0] rd_valid;
-  logic                     ar_room;
-  logic                     aw_room;
+  logic                     ar_room_nxt;
+  logic                     aw_room_nxt;
   dram_rd_t                 ar_req;
 
-  assign rd_valid   = run ? i_rd_valid : '0;
-  assign o_rd_ready = rd_grant ? (NUM_PARTS'(1) << grant_part) : '0;
-  assign ar_req     = i_rd[grant_part];
+  assign rd_valid = run ? i_rd_valid : '0;
+  assign ar_req   = i_rd[grant_part];
 
   gyb_wb_regulator u_regulator (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_cfg     (i_cfg),
-      .i_rd_valid(rd_valid),
-      .i_rd_room (ar_room),
-      .i_wr_req  (wr_req),
-      .i_wr_room (aw_room),
-      .o_rd_grant(rd_grant),
-      .o_wr_grant(wr_grant),
-      .o_part    (grant_part)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_rd_valid   (rd_valid),
+      .i_rd_room_nxt(ar_room_nxt),
+      .i_wr_req_nxt (wr_req_nxt),
+      .i_wr_room_nxt(aw_room_nxt),
+      .o_rd_ready   (o_rd_ready),
+      .o_rd_fire    (rd_fire),
+      .o_wr_grant   (wr_grant),
+      .o_part       (grant_part)
   );
 
   // DATA RAM READ PORT
-  // Forwards and W lines alternate when both want the read port.
+  // Forwards and W lines alternate when both want the read port. A W line waiting on the RAM
+  // output counts as wanting it, and a forward granted then makes the master read it again.
   logic    fwd_ram_req;
   wb_idx_t fwd_ram_entry;
   logic    fwd_ram_gnt;
   logic    fwd_first_r;
-  line_t   ram_rdata;
+  logic    w_ram_want;
+  wb_ram_t ram_wdata;
+  wb_ram_t ram_rdata;
   logic    ram_re;
   wb_idx_t ram_raddr;
 
   always_comb begin
-    fwd_ram_gnt = fwd_ram_req && (!w_ram_req || fwd_first_r);
+    w_ram_want  = w_ram_req || w_ram_wait;
+    fwd_ram_gnt = fwd_ram_req && (!w_ram_want || fwd_first_r);
     w_ram_gnt   = w_ram_req && !fwd_ram_gnt;
     ram_re      = fwd_ram_gnt || w_ram_gnt;
     ram_raddr   = fwd_ram_gnt ? fwd_ram_entry : w_ram_entry;
@@ -221,18 +227,24 @@ module gyb_wbuf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) fwd_first_r <= 1'b0;
-    else if (fwd_ram_req && w_ram_req) fwd_first_r <= !fwd_first_r;
+    else if (fwd_ram_req && w_ram_want) fwd_first_r <= !fwd_first_r;
+  end
+
+  // Strobes of a full line are all set, whatever the staging line carries
+  always_comb begin
+    ram_wdata.data = stage_line.data;
+    ram_wdata.strb = entry_partial[stage_line.idx] ? stage_line.strb : '1;
   end
 
   gyb_ram_1r1w #(
       .DEPTH(NUM_WB),
-      .WIDTH(LINE_W)
+      .WIDTH($bits(wb_ram_t))
   ) u_data_ram (
       .i_clk  (i_clk),
       .i_we   (stage_we),
       .i_waddr(stage_line.idx),
-      .i_wdata(stage_line.data),
-      .i_wmask({LINE_W{1'b1}}),
+      .i_wdata(ram_wdata),
+      .i_wmask({$bits(wb_ram_t){1'b1}}),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata)
@@ -251,7 +263,7 @@ module gyb_wbuf
       .o_rd_req    (fwd_ram_req),
       .o_rd_entry  (fwd_ram_entry),
       .i_rd_gnt    (fwd_ram_gnt),
-      .i_rd_data   (ram_rdata),
+      .i_rd_data   (ram_rdata.data),
       .o_fwd_valid (o_fwd_valid),
       .o_fwd       (o_fwd)
   );
@@ -260,21 +272,24 @@ module gyb_wbuf
   gyb_axi_master u_master (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_ar_push      (rd_grant),
+      .i_ar_push      (rd_fire),
       .i_ar           (ar_req),
-      .o_ar_room      (ar_room),
+      .o_ar_room_nxt  (ar_room_nxt),
       .i_aw_push      (wr_grant),
       .i_aw           (aw_req),
       .i_aw_entry     (aw_entry),
-      .o_aw_room      (aw_room),
+      .o_aw_room_nxt  (aw_room_nxt),
       .o_aw_fire      (aw_fire),
       .o_aw_fire_entry(aw_fire_entry),
       .o_ram_req      (w_ram_req),
+      .o_ram_wait     (w_ram_wait),
       .o_ram_entry    (w_ram_entry),
       .i_ram_gnt      (w_ram_gnt),
-      .i_ram_data     (ram_rdata),
-      .i_ram_strb     (w_strb),
+      .i_ram_lost     (fwd_ram_gnt),
+      .i_ram_data     (ram_rdata.data),
+      .i_ram_strb     (ram_rdata.strb),
       .i_ram_poison   (w_poison),
+      .o_w_taken      (w_taken),
       .o_b_valid      (b_valid),
       .o_b_id         (b_id),
       .o_b_resp       (b_resp),
@@ -324,9 +339,6 @@ module gyb_wbuf
 
   a_ram_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fwd_ram_gnt && w_ram_gnt));
-
-  a_rd_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
 
   a_rd_one_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));

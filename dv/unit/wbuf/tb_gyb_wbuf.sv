@@ -743,9 +743,9 @@ module tb_gyb_wbuf;
       if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT)) fwd_exp[m] = 0;
     end
 
-    // Read requests, at most one taken per cycle
-    if ((rd_ready & ~rd_valid) != '0) fail("read ready without valid");
-    if (!$onehot0(rd_ready)) fail("more than one read taken in a cycle");
+    // Read requests, at most one taken per cycle. The ready is chosen a cycle ahead, so it
+    // may come without a valid.
+    if (!$onehot0(rd_ready)) fail("more than one read ready in a cycle");
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (rd_valid[p] && rd_ready[p]) rd_expect_q.push_back(rd_cur[p]);
     end
@@ -1615,6 +1615,16 @@ module tb_gyb_wbuf;
     if (!ent[e].b_done) fail($sformatf("B of entry %0d never came", e));
   endtask
 
+  task automatic wait_until_aw(int e, int limit);
+    int n;
+    n = 0;
+    while (!ent[e].aw_done && n < limit) begin
+      step();
+      n++;
+    end
+    if (!ent[e].aw_done) fail($sformatf("write of entry %0d not issued", e));
+  endtask
+
   task automatic wait_until_timeout(int e, int limit);
     int n;
     n = 0;
@@ -1882,8 +1892,7 @@ module tb_gyb_wbuf;
       // Victims: the first one's B is lost, a second full victim arrives, then the timeout
       open_write(z, 0, 0, FATE_RELEASE);
       e1 = find_entry(z);
-      run(6);
-      if (!ent[e1].aw_done) fail("first victim of line z not issued");
+      wait_until_aw(e1, 50);
       open_write(z, 0, 0, FATE_OK);
       e2 = find_entry(z);
       wait_until_timeout(e1, 200);
