@@ -58,6 +58,7 @@ package gyb_pkg;
   localparam int unsigned MSHR_RSV_MAX = NUM_MSHR - 1;  // reservation sum limit
   localparam int unsigned WB_RSV_MAX = NUM_WB - 1;  // one entry kept for maintenance
   localparam int unsigned WB_QUERY_PORTS = NUM_BANKS;
+  localparam int unsigned WB_FWD_MAX = 4;  // forwards outstanding, the MSHR unit's line slots
 
   // PIPELINE AND TIMING
   localparam int unsigned RETRY_FALLBACK_CYCLES = 32;

@@ -26,30 +26,36 @@ module gyb_wb_fwd
     output fwd_line_t o_fwd
 );
 
-  // PENDING FORWARD PER MSHR
-  logic      [NUM_MSHR-1:0] pend_r;
-  wb_idx_t   [NUM_MSHR-1:0] pend_entry_r;
-  mshr_idx_t                ptr_r;
-  logic                     out_valid_r;
-  mshr_idx_t                out_idx_r;
-  logic                     out_poison_r;
+  localparam int unsigned REC_W = $clog2(WB_FWD_MAX);
 
-  logic      [NUM_MSHR-1:0] ready;
-  logic                     pick_any;
-  mshr_idx_t                pick_idx;
-  logic      [NUM_MSHR-1:0] pick_clear;
-  logic      [NUM_MSHR-1:0] take_set;
+  typedef logic [REC_W-1:0] rec_t;
+
+  // PENDING FORWARDS
+  // The MSHR unit asks only while it has a forwarded-line slot free, so WB_FWD_MAX records
+  // are enough.
+  logic      [WB_FWD_MAX-1:0] rec_valid_r;
+  mshr_idx_t [WB_FWD_MAX-1:0] rec_mshr_r;
+  wb_idx_t   [WB_FWD_MAX-1:0] rec_entry_r;
+  rec_t                       ptr_r;
+  logic                       out_valid_r;
+  mshr_idx_t                  out_idx_r;
+  logic                       out_poison_r;
+
+  logic      [WB_FWD_MAX-1:0] ready;
+  logic                       pick_any;
+  rec_t                       pick_idx;
+  logic                       pick_gnt;
 
   always_comb begin
     o_busy = '0;
-    for (int m = 0; m < NUM_MSHR; m++) begin
-      ready[m] = pend_r[m] && i_data_valid[pend_entry_r[m]];
-      if (pend_r[m]) o_busy[pend_entry_r[m]] = 1'b1;
+    for (int r = 0; r < WB_FWD_MAX; r++) begin
+      ready[r] = rec_valid_r[r] && i_data_valid[rec_entry_r[r]];
+      o_busy   = o_busy | (rec_valid_r[r] ? (NUM_WB'(1) << rec_entry_r[r]) : '0);
     end
   end
 
   gyb_wb_rr_pick #(
-      .N(NUM_MSHR)
+      .N(WB_FWD_MAX)
   ) u_pick (
       .i_req(ready),
       .i_ptr(ptr_r),
@@ -58,37 +64,62 @@ module gyb_wb_fwd
   );
 
   assign o_rd_req   = pick_any;
-  assign o_rd_entry = pend_entry_r[pick_idx];
+  assign o_rd_entry = rec_entry_r[pick_idx];
+  assign pick_gnt   = pick_any && i_rd_gnt;
+
+  // RECORD ALLOCATION
+  // Each new forward takes the lowest record still free.
+  logic [WB_FWD_MAX-1:0] alloc;
+  logic [WB_FWD_MAX-1:0] rec_free;
+  logic [WB_FWD_MAX-1:0] alloc_any;
+  rec_t [WB_FWD_MAX-1:0] alloc_take;
 
   always_comb begin
-    pick_clear = (pick_any && i_rd_gnt) ? (NUM_MSHR'(1) << pick_idx) : '0;
-    take_set   = '0;
+    logic [WB_FWD_MAX-1:0] avail;
+    avail      = ~rec_valid_r;
+    alloc      = '0;
+    alloc_any  = '0;
+    alloc_take = '0;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (i_take[q]) take_set[i_query[q].idx] = 1'b1;
+      logic found;
+      found = 1'b0;
+      for (int r = 0; r < WB_FWD_MAX; r++) begin
+        if (i_take[q] && avail[r] && !found) begin
+          found         = 1'b1;
+          avail[r]      = 1'b0;
+          alloc[r]      = 1'b1;
+          alloc_any[r]  = 1'b1;
+          alloc_take[r] = rec_t'(q);
+        end
+      end
     end
+    rec_free = pick_gnt ? (WB_FWD_MAX'(1) << pick_idx) : '0;
   end
 
   // CONTROL REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r      <= '0;
+      rec_valid_r <= '0;
       ptr_r       <= '0;
       out_valid_r <= 1'b0;
     end else begin
-      pend_r      <= (pend_r & ~pick_clear) | take_set;
-      out_valid_r <= pick_any && i_rd_gnt;
-      if (pick_any && i_rd_gnt) ptr_r <= pick_idx + mshr_idx_t'(1);
+      rec_valid_r <= (rec_valid_r & ~rec_free) | alloc;
+      out_valid_r <= pick_gnt;
+      if (pick_gnt) ptr_r <= pick_idx + rec_t'(1);
     end
   end
 
   // FORWARD RECORDS
   always_ff @(posedge i_clk) begin
-    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (i_take[q]) pend_entry_r[i_query[q].idx] <= i_entry[q];
+    for (int r = 0; r < WB_FWD_MAX; r++) begin
+      if (alloc_any[r]) begin
+        rec_mshr_r[r]  <= i_query[alloc_take[r]].idx;
+        rec_entry_r[r] <= i_entry[alloc_take[r]];
+      end
     end
-    if (pick_any && i_rd_gnt) begin
-      out_idx_r    <= pick_idx;
-      out_poison_r <= i_poison[pend_entry_r[pick_idx]];
+    if (pick_gnt) begin
+      out_idx_r    <= rec_mshr_r[pick_idx];
+      out_poison_r <= i_poison[rec_entry_r[pick_idx]];
     end
   end
 
@@ -99,13 +130,18 @@ module gyb_wb_fwd
 
 `ifndef SYNTHESIS
   logic take_twice;
+  int   take_count;
 
   always_comb begin
     take_twice = 1'b0;
+    take_count = 0;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (i_take[q] && pend_r[i_query[q].idx] && !pick_clear[i_query[q].idx]) take_twice = 1'b1;
-      for (int r = q + 1; r < WB_QUERY_PORTS; r++) begin
-        if (i_take[q] && i_take[r] && (i_query[q].idx == i_query[r].idx)) take_twice = 1'b1;
+      if (i_take[q]) take_count++;
+      for (int r = 0; r < WB_FWD_MAX; r++) begin
+        if (i_take[q] && rec_valid_r[r] && (rec_mshr_r[r] == i_query[q].idx)) take_twice = 1'b1;
+      end
+      for (int s = q + 1; s < WB_QUERY_PORTS; s++) begin
+        if (i_take[q] && i_take[s] && (i_query[q].idx == i_query[s].idx)) take_twice = 1'b1;
       end
     end
   end
@@ -114,12 +150,11 @@ module gyb_wb_fwd
   a_one_forward_per_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_twice);
 
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_count <= $countones(~rec_valid_r));
+
   a_read_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req |-> i_data_valid[o_rd_entry]);
-
-  a_forward_read_granted_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rd_req && i_rd_gnt) |=> !pend_r[out_idx_r]);
 `endif
 
 endmodule

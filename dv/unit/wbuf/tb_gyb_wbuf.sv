@@ -884,9 +884,17 @@ module tb_gyb_wbuf;
 
   endtask
 
+  function automatic int fwd_outstanding();
+    int n;
+    n = 0;
+    for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) n++;
+    return n;
+  endfunction
+
   // STIMULUS FOR THE NEXT CYCLE
 
   task automatic drive();
+    int                        slots_free;
     bit         [  NUM_WB-1:0] used;
     line_addr_t                used_line [NUM_BANKS];
     bit         [NUM_MSHR-1:0] mshr_used;
@@ -986,15 +994,18 @@ module tb_gyb_wbuf;
       end
     end
 
-    // Forwarding queries from idle MSHRs
+    // Forwarding queries from idle MSHRs. As in the MSHR unit, a query needs a free slot for
+    // the line it may get.
     fwdq_valid <= '0;
     mshr_used = '0;
+    slots_free = WB_FWD_MAX - fwd_outstanding();
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (queries_on && chance(p_query)) begin
+      if (queries_on && chance(p_query) && slots_free > 0) begin
         int m;
         fwd_query_t x;
         m = rnd() % NUM_MSHR;
         if (!fwd_exp[m] && !mshr_used[m]) begin
+          slots_free--;
           mshr_used[m] = 1;
           x.idx = mshr_idx_t'(m);
           if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
@@ -1255,6 +1266,7 @@ module tb_gyb_wbuf;
 
   task automatic query_from(int m, line_addr_t a, output fwd_ans_e ans);
     fwd_query_t x;
+    while (fwd_outstanding() + $countones(fwdq_valid[WB_QUERY_PORTS-2:0]) >= WB_FWD_MAX) step();
     x.idx = mshr_idx_t'(m);
     x.addr = a;
     fwdq_valid[3] = 1'b1;
