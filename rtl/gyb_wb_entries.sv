@@ -164,39 +164,34 @@ module gyb_wb_entries
   always_comb begin
     fwd_new_hit = '0;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      logic    [   NUM_WB-1:0] same;
-      logic    [   NUM_WB-1:0] match;
-      logic    [NUM_BANKS-1:0] open_hit;
-      logic                    tail_any;
-      logic                    full_hit;
-      logic                    pending_hit;
-      wb_idx_t                 tail_idx;
-      logic                    held_any;
-      logic                    open_any;
-      logic                    open_partial;
-      wb_idx_t                 open_idx;
+      logic    [NUM_WB-1:0] same;
+      logic    [NUM_WB-1:0] match;
+      logic                 tail_any;
+      logic                 full_hit;
+      logic                 pending_hit;
+      wb_idx_t              tail_idx;
+      logic                 held_any;
+      logic                 open_any;
+      logic                 open_partial;
+      wb_idx_t              open_idx;
 
       tail_idx = '0;
       for (int e = 0; e < NUM_WB; e++) begin
         same[e]  = (addr_r[e] == i_fwdq[q].addr);
         tail_idx = tail_idx | ((same[e] && tail_live[e]) ? wb_idx_t'(e) : '0);
       end
-      match        = same & live;
-      tail_any     = |(same & tail_live);
-      full_hit     = |(same & tail_full);
-      pending_hit  = |(same & tail_pending);
-      held_any     = |(same & holding);
+      match          = same & live;
+      tail_any       = |(same & tail_live);
+      full_hit       = |(same & tail_full);
+      pending_hit    = |(same & tail_pending);
+      held_any       = |(same & holding);
 
-      open_partial = 1'b0;
-      open_idx     = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        open_hit[b]  = i_open_valid[b] && (i_open[b].addr == i_fwdq[q].addr);
-        open_partial = open_partial | (open_hit[b] && i_open[b].partial);
-        open_idx     = open_idx | (open_hit[b] ? i_open[b].idx : '0);
-      end
-      open_any = |open_hit;
+      // Query port q asks for lines of bank q, which only the open of bank q can hold
+      open_any       = i_open_valid[q] && (i_open[q].addr == i_fwdq[q].addr);
+      open_partial   = i_open[q].partial;
+      open_idx       = i_open[q].idx;
 
-      o_fwd_take[q] = 1'b0;
+      o_fwd_take[q]  = 1'b0;
       o_fwd_entry[q] = open_any ? open_idx : tail_idx;
       if (open_any) begin
         if (!open_partial) begin
@@ -416,37 +411,60 @@ module gyb_wb_entries
     end
   end
 
+  // OPENS
+  // An open from bank b can only meet lines of bank b, so each entry compares its line with the
+  // open of its own bank alone.
+  logic    [   NUM_WB-1:0][NUM_BANKS-1:0] open_sel;  // open b takes entry x
+  logic    [   NUM_WB-1:0]                open_now;
+  logic    [   NUM_WB-1:0]                open_same;
+  logic    [NUM_BANKS-1:0][   NUM_WB-1:0] open_older;  // live entries of open b's line
+  logic    [NUM_BANKS-1:0]                open_dep_any;
+  wb_idx_t [NUM_BANKS-1:0]                open_dep_idx;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WB; e++) begin
+      bank_t bank;
+      bank = line_bank(addr_r[e]);
+      open_same[e] = live[e] && i_open_valid[bank] &&
+                     (addr_r[e][LINE_ADDR_W-1:BANK_W] == i_open[bank].addr[LINE_ADDR_W-1:BANK_W]);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open_older[b][e] = open_same[e] && (bank == bank_t'(b));
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      open_dep_any[b] = 1'b0;
+      open_dep_idx[b] = '0;
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (open_older[b][e] && tail_r[e] && wr_pending[e]) begin
+          open_dep_any[b] = 1'b1;
+          open_dep_idx[b] = open_dep_idx[b] | wb_idx_t'(e);
+        end
+      end
+    end
+    for (int x = 0; x < NUM_WB; x++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open_sel[x][b] = i_open_valid[b] && (i_open[b].idx == wb_idx_t'(x));
+      end
+      open_now[x] = |open_sel[x];
+    end
+  end
+
   // NEXT STATE
-  logic [NUM_WB-1:0] open_now;
-  logic [NUM_WB-1:0] dep_set;
+  logic    [NUM_WB-1:0] dep_set;
   wb_idx_t [NUM_WB-1:0] dep_set_idx;
 
   always_comb begin
-    open_now    = '0;
-    dep_set     = '0;
-    dep_set_idx = '0;
-    tail_nxt    = tail_r & ~free_now;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        open_now[i_open[b].idx] = 1'b1;
-        tail_nxt[i_open[b].idx] = 1'b1;
-      end
-    end
-    for (int x = 0; x < NUM_WB; x++) older_nxt[x] = older_r[x] & ~open_now;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        older_nxt[i_open[b].idx] = '0;
-        for (int e = 0; e < NUM_WB; e++) begin
-          if (live[e] && (addr_r[e] == i_open[b].addr)) begin
-            older_nxt[i_open[b].idx][e] = 1'b1;
-            if (tail_r[e]) begin
-              tail_nxt[e] = 1'b0;
-              if (wr_pending[e]) begin
-                dep_set[i_open[b].idx]     = 1'b1;
-                dep_set_idx[i_open[b].idx] = wb_idx_t'(e);
-              end
-            end
-          end
+    tail_nxt = ((tail_r & ~(open_same & tail_r)) & ~free_now) | open_now;
+    for (int x = 0; x < NUM_WB; x++) begin
+      older_nxt[x]   = older_r[x] & ~open_now;
+      dep_set[x]     = 1'b0;
+      dep_set_idx[x] = '0;
+      if (open_now[x]) older_nxt[x] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (open_sel[x][b]) begin
+          older_nxt[x]   = older_nxt[x] | open_older[b];
+          dep_set[x]     = dep_set[x] | open_dep_any[b];
+          dep_set_idx[x] = dep_set_idx[x] | open_dep_idx[b];
         end
       end
     end
@@ -553,11 +571,24 @@ module gyb_wb_entries
 
   // ENTRY FIELDS
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        addr_r[i_open[b].idx]    <= i_open[b].addr;
-        charge_r[i_open[b].idx]  <= i_open[b].charge;
-        partial_r[i_open[b].idx] <= i_open[b].partial;
+    for (int x = 0; x < NUM_WB; x++) begin
+      if (open_now[x]) begin
+        line_addr_t addr;
+        part_t      charge;
+        logic       partial;
+        addr    = '0;
+        charge  = '0;
+        partial = 1'b0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (open_sel[x][b]) begin
+            addr    = addr | i_open[b].addr;
+            charge  = charge | i_open[b].charge;
+            partial = partial | i_open[b].partial;
+          end
+        end
+        addr_r[x]    <= addr;
+        charge_r[x]  <= charge;
+        partial_r[x] <= partial;
       end
     end
     if (i_stage_we) poison_r[i_stage_idx] <= i_stage_poison;

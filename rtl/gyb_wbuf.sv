@@ -354,6 +354,19 @@ module gyb_wbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid[p] |-> i_rd[p].part == part_t'(p));
   end
 
+  // Opens and queries of port b carry lines of bank b, which the entry table relies on
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_assert
+    a_open_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_open_valid[b] |-> line_bank(
+        i_wb_open[b].addr
+    ) == bank_t'(b));
+
+    a_query_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwdq_valid[b] |-> line_bank(
+        i_fwdq[b].addr
+    ) == bank_t'(b));
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stage_assert
     a_stage_request_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

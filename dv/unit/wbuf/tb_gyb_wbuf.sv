@@ -884,6 +884,18 @@ module tb_gyb_wbuf;
 
   endtask
 
+  // Line of a random entry of the bank, or a footprint line when no entry has held one
+  function automatic line_addr_t bank_entry_line(int bank);
+    int k;
+    k = rnd() % NUM_WB;
+    for (int j = 0; j < NUM_WB; j++) begin
+      int c;
+      c = (k + j) % NUM_WB;
+      if (ent[c].addr[1:0] == 2'(bank)) return ent[c].addr;
+    end
+    return footprint_line(bank);
+  endfunction
+
   function automatic int fwd_outstanding();
     int n;
     n = 0;
@@ -1004,13 +1016,14 @@ module tb_gyb_wbuf;
         int m;
         fwd_query_t x;
         m = rnd() % NUM_MSHR;
-        if (!fwd_exp[m] && !mshr_used[m]) begin
+        // Query port q carries lines of bank q only, as in the MSHR unit
+        if (!fwd_exp[m] && !mshr_used[m] && !(wrec_any(m) && wrec_addr[m][1:0] != 2'(q))) begin
           slots_free--;
           mshr_used[m] = 1;
           x.idx = mshr_idx_t'(m);
           if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
-          else if (chance(50)) x.addr = ent[rnd()%NUM_WB].addr;
-          else x.addr = footprint_line(rnd() % NUM_BANKS);
+          else if (chance(50)) x.addr = bank_entry_line(q);
+          else x.addr = footprint_line(q);
           if (wrec_any(m)) x.addr = wrec_addr[m];
           fwdq_valid[q] <= 1'b1;
           fwdq[q]       <= x;
@@ -1264,15 +1277,18 @@ module tb_gyb_wbuf;
     query_from(m, a, ans);
   endtask
 
+  // The query goes out on the port of the line's bank, in place of a random one there
   task automatic query_from(int m, line_addr_t a, output fwd_ans_e ans);
     fwd_query_t x;
-    while (fwd_outstanding() + $countones(fwdq_valid[WB_QUERY_PORTS-2:0]) >= WB_FWD_MAX) step();
+    int         q;
+    q = int'(a[1:0]);
+    while (fwd_outstanding() + $countones(fwdq_valid) - int'(fwdq_valid[q]) >= WB_FWD_MAX) step();
     x.idx = mshr_idx_t'(m);
     x.addr = a;
-    fwdq_valid[3] = 1'b1;
-    fwdq[3] = x;
+    fwdq_valid[q] = 1'b1;
+    fwdq[q] = x;
     step();
-    ans = last_ans[3];
+    ans = last_ans[q];
   endtask
 
   // WRITE TIMEOUT WITH A LATE B (design review row 10) AND HOLD RELEASE
