@@ -210,14 +210,36 @@ wake's, which matters only when its other seven generations are orphaned.
    * - G
      - grant in the MSHR unit (the bank's B3)
    * - G + 1
-     - forwarding answer, read offered to the regulator and taken; the master's AR register
-       puts ARVALID out at G + 2
+     - forwarding answer, read offered to the regulator and taken when the regulator's ready,
+       chosen one cycle ahead, is on the read's partition; the master's AR register puts
+       ARVALID out at G + 2
    * - G + 60, G + 61
      - first and last R beat at the MSHR unit (G + 59 and G + 60 with AR on the bus at G + 1)
    * - G + 62
      - fill offered and granted by the bank arbiter
    * - G + 65
      - release in the fill's B2, and a grant of the entry in the same cycle
+
+Writeback buffer and master
+===========================
+
+The 16 entries keep their line address, charged partition and state in flops. Line data and
+strobes sit in a 1R1W register-file RAM, written from victim staging one line per cycle. Open b
+and query port b carry lines of bank b only, so each entry compares its line with the open of its
+own bank, and a query meets only the open of its own port. A query is answered in its own cycle
+from the address matches and registered flags of the entries.
+
+The regulator chooses the grant of the next cycle from registered state: the buckets after this
+cycle's charge, the reads offered now and the writes that stay ready. The read ready is a
+register held by at most one partition. With no request known, the partition of the last read
+keeps the ready, so its next fresh read is taken in the cycle it is offered. A fresh read of
+another partition waits one cycle in its MSHR slot.
+
+The master holds one line for W. The next line is read from the RAM while the last beat of the
+current one is on the bus, and it stays on the RAM output until that beat is accepted. A forward
+read granted in between overwrites it, and the line is read again. Forwards and W lines alternate
+on the read port. At most four forwards wait at once, one per forwarded-line slot of the MSHR
+unit (WB_FWD_MAX).
 
 Error unit
 ==========
@@ -376,8 +398,8 @@ RAMs and macros
      - register-file macros
    * - writeback data
      - writeback buffer
-     - 16 lines with strobes and poison, 1R1W
-     - register-file macros
+     - 16 lines x (512 data + 64 strobes), 1R1W; the poison bits stay in flops
+     - fakeregfile_128x64, 9
    * - read reorder buffer
      - port
      - 16 lines x 512 bits, 1R1W, written a line at a time, read a beat at a time

@@ -602,19 +602,15 @@ module gyb_wb_entries
   dram_err_evt_t err_evt_r;
   dram_err_evt_t err_evt_nxt;
 
+  wb_idx_t err_idx;
+
   always_comb begin
-    err_evt_nxt = '0;
-    if (b_error) begin
-      err_evt_nxt.valid = 1'b1;
-      err_evt_nxt.kind  = ERR_WR_RESP;
-      err_evt_nxt.addr  = addr_r[b_idx];
-      err_evt_nxt.part  = charge_r[b_idx];
-    end else if (timeout_any) begin
-      err_evt_nxt.valid = 1'b1;
-      err_evt_nxt.kind  = ERR_WR_TIMEOUT;
-      err_evt_nxt.addr  = addr_r[timeout_idx];
-      err_evt_nxt.part  = charge_r[timeout_idx];
-    end
+    err_idx           = b_error ? b_idx : timeout_idx;
+    err_evt_nxt       = '0;
+    err_evt_nxt.valid = b_error || timeout_any;
+    err_evt_nxt.kind  = b_error ? ERR_WR_RESP : ERR_WR_TIMEOUT;
+    err_evt_nxt.addr  = addr_r[err_idx];
+    err_evt_nxt.part  = charge_r[err_idx];
   end
 
   always_ff @(posedge i_clk) begin
