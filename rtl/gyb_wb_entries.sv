@@ -161,9 +161,12 @@ module gyb_wb_entries
     end
   end
 
+  logic [WB_QUERY_PORTS-1:0] q_wait;  // answered WAIT
+
   always_comb begin
     fwd_new_hit = '0;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
+      logic    [NUM_WB-1:0] in_bank;
       logic    [NUM_WB-1:0] same;
       logic    [NUM_WB-1:0] match;
       logic                 tail_any;
@@ -174,60 +177,62 @@ module gyb_wb_entries
       logic                 open_any;
       logic                 open_partial;
       wb_idx_t              open_idx;
+      logic                 rec_fail;
+      logic                 rec_wait;
+      logic                 base_bit0;
+      logic                 base_bit1;
+      logic                 base_data;
+      logic                 base_held;
+      logic                 ans_held;
+      logic                 ans_data;
 
+      // Query port q asks for lines of bank q, so the bank bits are compared from registers
       tail_idx = '0;
       for (int e = 0; e < NUM_WB; e++) begin
-        same[e]  = (addr_r[e] == i_fwdq[q].addr);
+        in_bank[e] = (line_bank(addr_r[e]) == bank_t'(q));
+        same[e]    = in_bank[e] &&
+                     (addr_r[e][LINE_ADDR_W-1:BANK_W] == i_fwdq[q].addr[LINE_ADDR_W-1:BANK_W]);
         tail_idx = tail_idx | ((same[e] && tail_live[e]) ? wb_idx_t'(e) : '0);
       end
-      match          = same & live;
-      tail_any       = |(same & tail_live);
-      full_hit       = |(same & tail_full);
-      pending_hit    = |(same & tail_pending);
-      held_any       = |(same & holding);
+      match = same & live;
+      tail_any = |(same & tail_live);
+      full_hit = |(same & tail_full);
+      pending_hit = |(same & tail_pending);
+      held_any = |(same & holding);
 
-      // Query port q asks for lines of bank q, which only the open of bank q can hold
-      open_any       = i_open_valid[q] && (i_open[q].addr == i_fwdq[q].addr);
-      open_partial   = i_open[q].partial;
-      open_idx       = i_open[q].idx;
+      // Only the open of bank q can hold the line
+      open_any = i_open_valid[q] && (i_open[q].addr == i_fwdq[q].addr);
+      open_partial = i_open[q].partial;
+      open_idx = i_open[q].idx;
 
-      o_fwd_take[q]  = 1'b0;
-      o_fwd_entry[q] = open_any ? open_idx : tail_idx;
-      if (open_any) begin
-        if (!open_partial) begin
-          o_fwd_ans[q]  = FWD_DATA;
-          o_fwd_take[q] = 1'b1;
-        end else if (held_any) begin
-          o_fwd_ans[q] = FWD_HELD;
-        end else begin
-          o_fwd_ans[q] = FWD_WAIT;
-        end
-      end else if (full_hit) begin
-        o_fwd_ans[q]  = FWD_DATA;
-        o_fwd_take[q] = 1'b1;
-      end else if (held_any) begin
-        o_fwd_ans[q] = FWD_HELD;
-      end else if (pending_hit) begin
-        o_fwd_ans[q] = FWD_WAIT;
-      end else begin
-        o_fwd_ans[q] = FWD_NONE;
-      end
+      // The youngest write decides: an open of this cycle, then the tail entry. The answer
+      // bits are built straight from the hits (FWD_DATA 01, FWD_WAIT 10, FWD_HELD 11) to keep
+      // the path from the query short.
+      base_bit0 = open_any ? (!open_partial || held_any) : (full_hit || held_any);
+      base_bit1 = open_any ? open_partial : (!full_hit && (held_any || pending_hit));
+      base_data = base_bit0 && !base_bit1;
+      base_held = base_bit0 && base_bit1;
 
       // An MSHR answered WAIT asks again for the same line. The write it waited for decides,
       // whatever younger line arrived since.
-      q_wait_idx[q]  = open_any ? open_idx : tail_idx;
+      rec_fail = wait_fail_r[i_fwdq[q].idx];
+      rec_wait = wait_r[i_fwdq[q].idx];
+      ans_held = rec_fail || base_held;
+      ans_data = !rec_fail && !rec_wait && base_data;
+      q_wait[q] = !ans_held && (rec_wait || base_bit1);
+      o_fwd_ans[q] = fwd_ans_e'({
+        rec_fail || rec_wait || base_bit1, rec_fail || (base_bit0 && (base_bit1 || !rec_wait))
+      });
+
+      q_wait_idx[q] = open_any ? open_idx : tail_idx;
       q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : (tail_any && fail_reach[tail_idx]);
-      if (wait_fail_r[i_fwdq[q].idx]) begin
-        o_fwd_ans[q]  = FWD_HELD;
-        o_fwd_take[q] = 1'b0;
-      end else if (wait_r[i_fwdq[q].idx] && (o_fwd_ans[q] != FWD_HELD)) begin
-        o_fwd_ans[q]   = FWD_WAIT;
-        o_fwd_take[q]  = 1'b0;
+      if (rec_wait && !ans_held) begin
         q_wait_idx[q]  = wait_idx_r[i_fwdq[q].idx];
         q_wait_fail[q] = fail_reach[wait_idx_r[i_fwdq[q].idx]];
       end
 
-      if (!i_fwdq_valid[q]) o_fwd_take[q] = 1'b0;
+      o_fwd_take[q] = i_fwdq_valid[q] && ans_data;
+      o_fwd_entry[q] = open_any ? open_idx : tail_idx;
       fwd_hit_mask[q] = o_fwd_take[q] ? (NUM_WB'(1) << o_fwd_entry[q]) : '0;
       fwd_new_hit = fwd_new_hit | fwd_hit_mask[q];
     end
@@ -402,7 +407,7 @@ module gyb_wb_entries
       if (i_fwdq_valid[q]) begin
         wait_nxt[i_fwdq[q].idx]      = 1'b0;
         wait_fail_nxt[i_fwdq[q].idx] = 1'b0;
-        if (o_fwd_ans[q] == FWD_WAIT) begin
+        if (q_wait[q]) begin
           wait_idx_nxt[i_fwdq[q].idx]  = q_wait_idx[q];
           wait_fail_nxt[i_fwdq[q].idx] = q_wait_fail[q];
           wait_nxt[i_fwdq[q].idx]      = !q_wait_fail[q] && !b_ok[q_wait_idx[q]];
