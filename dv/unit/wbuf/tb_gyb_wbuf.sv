@@ -349,6 +349,10 @@ module tb_gyb_wbuf;
   int w_beat;
   b_pending_t b_q[$];
   bit b_cur_valid;
+  bit b_stray;  // the B on the channel repeats the ID of a finished write
+  bit stray_req;
+  int stray_entry;
+  int n_stray_b = 0;
   int b_cur_entry;
   bit exp_done_pulse;
   bit exp_err_pulse;
@@ -449,6 +453,8 @@ module tb_gyb_wbuf;
     w_beat = 0;
     b_q.delete();
     b_cur_valid = 0;
+    b_stray = 0;
+    stray_req = 0;
     exp_done_pulse = 0;
     exp_err_pulse = 0;
     cover_q.delete();
@@ -853,8 +859,12 @@ module tb_gyb_wbuf;
       end
     end
 
-    // B
-    if (m_bvalid && m_bready) begin
+    // B; a stray B for an ID that is no longer in flight must change nothing
+    if (m_bvalid && m_bready && b_stray) begin
+      b_stray     = 0;
+      b_cur_valid = 0;
+      n_stray_b++;
+    end else if (m_bvalid && m_bready) begin
       int e;
       e = b_cur_entry;
       if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
@@ -1084,6 +1094,14 @@ module tb_gyb_wbuf;
     if (!(m_bvalid && !m_bready && rst_n)) begin
       m_bvalid <= 1'b0;
       b_cur_valid = 0;
+      if (stray_req) begin
+        stray_req   = 0;
+        b_stray     = 1;
+        b_cur_valid = 1;
+        m_bvalid <= 1'b1;
+        m_bid    <= {ent[stray_entry].gen, 4'(stray_entry)};
+        m_bresp  <= 2'b00;
+      end
       for (int i = 0; i < b_q.size(); i++) begin
         if (!b_cur_valid && !b_q[i].withheld && b_q[i].ready_cycle <= cycle) begin
           int e;
@@ -1731,6 +1749,15 @@ module tb_gyb_wbuf;
     run(200);
     if (!ent[ex].busy) fail("held entry freed without a full write or a release");
     expect_answer(x, FWD_HELD, "200 cycles later");
+
+    // A repeated B for the held write's ID is dropped: no done event, the hold stays
+    r0 = n_stray_b;
+    stray_entry = ex;
+    stray_req = 1;
+    run(4);
+    if (n_stray_b != r0 + 1) fail("stray B not sent");
+    if (!hold_status.held[ex]) fail("hold ended by a stray B");
+    expect_answer(x, FWD_HELD, "after a stray B");
 
     // Dropped B on a strobed bypass write
     open_write(y, 1, 0, FATE_RELEASE);
