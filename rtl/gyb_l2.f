@@ -49,6 +49,7 @@ rtl/gyb_secded_dec.sv
 rtl/gyb_secded_enc.sv
 rtl/gyb_stat_counters.sv
 rtl/gyb_wb_entries.sv
+rtl/gyb_wb_fwd_ans.sv
 rtl/gyb_wb_fwd.sv
 rtl/gyb_wb_hold.sv
 rtl/gyb_wb_regulator.sv

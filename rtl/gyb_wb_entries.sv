@@ -161,7 +161,18 @@ module gyb_wb_entries
     end
   end
 
-  logic [WB_QUERY_PORTS-1:0] q_wait;  // answered WAIT
+  typedef struct packed {
+    logic open_any;
+    logic open_partial;
+    logic full_hit;
+    logic held_any;
+    logic pending_hit;
+    logic rec_fail;
+    logic rec_wait;
+  } q_hits_t;
+
+  logic    [WB_QUERY_PORTS-1:0] q_wait;  // answered WAIT
+  q_hits_t [WB_QUERY_PORTS-1:0] q_hits;
 
   always_comb begin
     fwd_new_hit = '0;
@@ -205,9 +216,7 @@ module gyb_wb_entries
       open_partial = i_open[q].partial;
       open_idx = i_open[q].idx;
 
-      // The youngest write decides: an open of this cycle, then the tail entry. The answer
-      // bits are built straight from the hits (FWD_DATA 01, FWD_WAIT 10, FWD_HELD 11) to keep
-      // the path from the query short.
+      // The youngest write decides: an open of this cycle, then the tail entry
       base_bit0 = open_any ? (!open_partial || held_any) : (full_hit || held_any);
       base_bit1 = open_any ? open_partial : (!full_hit && (held_any || pending_hit));
       base_data = base_bit0 && !base_bit1;
@@ -220,9 +229,7 @@ module gyb_wb_entries
       ans_held = rec_fail || base_held;
       ans_data = !rec_fail && !rec_wait && base_data;
       q_wait[q] = !ans_held && (rec_wait || base_bit1);
-      o_fwd_ans[q] = fwd_ans_e'({
-        rec_fail || rec_wait || base_bit1, rec_fail || (base_bit0 && (base_bit1 || !rec_wait))
-      });
+      q_hits[q] = '{open_any, open_partial, full_hit, held_any, pending_hit, rec_fail, rec_wait};
 
       q_wait_idx[q] = open_any ? open_idx : tail_idx;
       q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : (tail_any && fail_reach[tail_idx]);
@@ -236,6 +243,21 @@ module gyb_wb_entries
       fwd_hit_mask[q] = o_fwd_take[q] ? (NUM_WB'(1) << o_fwd_entry[q]) : '0;
       fwd_new_hit = fwd_new_hit | fwd_hit_mask[q];
     end
+  end
+
+  // The output answer is built in its own module from the same hits, so that the loads of the
+  // internal uses above stay off the path from the query to the answer
+  for (genvar q = 0; q < WB_QUERY_PORTS; q++) begin : g_ans
+    gyb_wb_fwd_ans u_ans (
+        .i_open_any    (q_hits[q].open_any),
+        .i_open_partial(q_hits[q].open_partial),
+        .i_full_hit    (q_hits[q].full_hit),
+        .i_held_any    (q_hits[q].held_any),
+        .i_pending_hit (q_hits[q].pending_hit),
+        .i_rec_fail    (q_hits[q].rec_fail),
+        .i_rec_wait    (q_hits[q].rec_wait),
+        .o_ans         (o_fwd_ans[q])
+    );
   end
 
   assign o_data_valid = data_valid_r;
