@@ -58,6 +58,7 @@ package gyb_pkg;
   localparam int unsigned MSHR_RSV_MAX = NUM_MSHR - 1;  // reservation sum limit
   localparam int unsigned WB_RSV_MAX = NUM_WB - 1;  // one entry kept for maintenance
   localparam int unsigned WB_QUERY_PORTS = NUM_BANKS;
+  localparam int unsigned WB_FWD_MAX = 4;  // forwards outstanding, the MSHR unit's line slots
 
   // PIPELINE AND TIMING
   localparam int unsigned RETRY_FALLBACK_CYCLES = 32;
@@ -425,6 +426,12 @@ package gyb_pkg;
     strb_t strb;
     line_t data;
   } stage_line_t;
+
+  // Writeback data RAM row: the line and its byte strobes.
+  typedef struct packed {
+    strb_t strb;
+    line_t data;
+  } wb_ram_t;
 
   // FORWARDING QUERY (MSHR unit to writeback buffer)
   typedef enum logic [1:0] {

@@ -27,7 +27,7 @@ module gyb_wb_entries
     input logic    i_stage_we,
     input wb_idx_t i_stage_idx,
     input logic    i_stage_poison,
-    input strb_t   i_stage_strb,
+    input logic    i_stage_full,
 
     // FORWARDING QUERIES
     input  logic       [WB_QUERY_PORTS-1:0] i_fwdq_valid,
@@ -38,9 +38,10 @@ module gyb_wb_entries
     input  logic       [        NUM_WB-1:0] i_fwd_busy,
     output logic       [        NUM_WB-1:0] o_data_valid,
     output logic       [        NUM_WB-1:0] o_poison,
+    output logic       [        NUM_WB-1:0] o_partial,
 
     // WRITE ISSUE
-    output logic     [NUM_PARTS-1:0] o_wr_req,
+    output logic     [NUM_PARTS-1:0] o_wr_req_nxt,
     input  logic                     i_wr_grant,
     input  part_t                    i_wr_part,
     output dram_rd_t                 o_aw,
@@ -51,7 +52,6 @@ module gyb_wb_entries
     input  wb_idx_t                i_aw_fire_entry,
     input  logic                   i_w_read,
     input  wb_idx_t                i_w_read_entry,
-    output strb_t                  o_w_strb,
     output logic                   o_w_poison,
     input  logic                   i_b_valid,
     input  logic      [M_ID_W-1:0] i_b_id,
@@ -75,45 +75,46 @@ module gyb_wb_entries
   typedef logic [WR_GEN_W-1:0] wr_gen_t;
 
   // ENTRY STATE
-  wb_state_e  [NUM_WB-1:0]                state_r;
-  wb_state_e  [NUM_WB-1:0]                state_nxt;
-  line_addr_t [NUM_WB-1:0]                addr_r;
-  part_t      [NUM_WB-1:0]                charge_r;
-  logic       [NUM_WB-1:0]                partial_r;
-  wr_gen_t    [NUM_WB-1:0]                gen_r;
-  logic       [NUM_WB-1:0]                data_valid_r;
-  strb_t      [NUM_WB-1:0]                strb_r;
-  logic       [NUM_WB-1:0]                poison_r;
-  logic       [NUM_WB-1:0]                dep_valid_r;
-  wb_idx_t    [NUM_WB-1:0]                dep_idx_r;
-  logic       [NUM_WB-1:0]                tail_r;  // youngest entry of its line
-  logic       [NUM_WB-1:0]                tail_nxt;
-  logic       [NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
-  logic       [NUM_WB-1:0]                timer_on_r;
-  logic       [NUM_WB-1:0]                hold_r;  // line held: misses answer an error
-  logic       [NUM_WB-1:0]                hold_nxt;
-  logic       [NUM_WB-1:0]                orphan_r;  // timed out, late B still due
-  logic       [NUM_WB-1:0]                orphan_nxt;
-  logic       [NUM_WB-1:0][   NUM_WB-1:0] older_r;  // entries of the line live at the open
-  logic       [NUM_WB-1:0][   NUM_WB-1:0] older_nxt;
-  logic       [NUM_WB-1:0]                covered_r;  // a younger write of all 64 bytes is in
-  logic                                   cover_r;  // line of all 64 bytes arrived
-  wb_idx_t                                cover_idx_r;
-  logic       [NUM_WB-1:0][TIMEOUT_W-1:0] timer_r;
-  wb_idx_t                                wr_ptr_r;
+  wb_state_e  [   NUM_WB-1:0]                state_r;
+  wb_state_e  [   NUM_WB-1:0]                state_nxt;
+  line_addr_t [   NUM_WB-1:0]                addr_r;
+  part_t      [   NUM_WB-1:0]                charge_r;
+  logic       [   NUM_WB-1:0]                partial_r;
+  wr_gen_t    [   NUM_WB-1:0]                gen_r;
+  logic       [   NUM_WB-1:0]                data_valid_r;
+  logic       [   NUM_WB-1:0]                poison_r;
+  logic       [   NUM_WB-1:0]                dep_valid_r;
+  wb_idx_t    [   NUM_WB-1:0]                dep_idx_r;
+  logic       [   NUM_WB-1:0]                tail_r;  // youngest entry of its line
+  logic       [   NUM_WB-1:0]                tail_nxt;
+  logic       [   NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
+  logic       [   NUM_WB-1:0]                timer_on_r;
+  logic       [   NUM_WB-1:0]                hold_r;  // line held: misses answer an error
+  logic       [   NUM_WB-1:0]                hold_nxt;
+  logic       [   NUM_WB-1:0]                orphan_r;  // timed out, late B still due
+  logic       [   NUM_WB-1:0]                orphan_nxt;
+  logic       [   NUM_WB-1:0][   NUM_WB-1:0] older_r;  // entries of the line live at the open
+  logic       [   NUM_WB-1:0][   NUM_WB-1:0] older_nxt;
+  logic       [   NUM_WB-1:0]                covered_r;  // a younger write of all 64 bytes is in
+  logic                                      cover_r;  // line of all 64 bytes arrived
+  wb_idx_t                                   cover_idx_r;
+  logic       [   NUM_WB-1:0]                expired_r;
+  logic       [   NUM_WB-1:0][TIMEOUT_W-1:0] due_r;  // cycle count at which the write expires
+  logic       [TIMEOUT_W-1:0]                now_r;
+  wb_idx_t                                   wr_ptr_r;
 
   // EVENT OUTPUTS
-  logic       [NUM_WB-1:0]                wb_free_r;
-  logic                                   wb_done_r;
-  logic                                   timeout_evt_r;
-  logic                                   error_evt_r;
+  logic       [   NUM_WB-1:0]                wb_free_r;
+  logic                                      wb_done_r;
+  logic                                      timeout_evt_r;
+  logic                                      error_evt_r;
 
   // ENTRY CONDITIONS
-  logic       [NUM_WB-1:0]                live;
-  logic       [NUM_WB-1:0]                wr_pending;
-  logic       [NUM_WB-1:0]                wr_ready;
-  logic       [NUM_WB-1:0]                held;
-  logic       [NUM_WB-1:0]                holding;
+  logic       [   NUM_WB-1:0]                live;
+  logic       [   NUM_WB-1:0]                wr_pending;
+  logic       [   NUM_WB-1:0]                wr_ready;
+  logic       [   NUM_WB-1:0]                held;
+  logic       [   NUM_WB-1:0]                holding;
 
   // A held entry keeps later writes of its line waiting until both its hold and its
   // orphaned ID have ended. A released entry still answers for its line until it is free.
@@ -146,91 +147,122 @@ module gyb_wb_entries
   logic    [      NUM_MSHR-1:0]             wait_fail_r;  // that write or an older one failed
   wb_idx_t [      NUM_MSHR-1:0]             wait_idx_r;
 
+  // Registered flags of each entry, so a query only compares addresses and ORs the hits.
+  // At most one live tail and one open exist per line, so no hit needs a priority.
+  logic    [        NUM_WB-1:0]             tail_live;
+  logic    [        NUM_WB-1:0]             tail_full;
+  logic    [        NUM_WB-1:0]             tail_pending;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WB; e++) begin
+      tail_live[e]    = live[e] && tail_r[e];
+      tail_full[e]    = tail_live[e] && !partial_r[e] && !held[e] && !hold_r[e];
+      tail_pending[e] = tail_live[e] && wr_pending[e];
+    end
+  end
+
+  typedef struct packed {
+    logic open_any;
+    logic open_partial;
+    logic full_hit;
+    logic held_any;
+    logic pending_hit;
+    logic rec_fail;
+    logic rec_wait;
+  } q_hits_t;
+
+  logic    [WB_QUERY_PORTS-1:0] q_wait;  // answered WAIT
+  q_hits_t [WB_QUERY_PORTS-1:0] q_hits;
+
   always_comb begin
     fwd_new_hit = '0;
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
+      logic    [NUM_WB-1:0] in_bank;
+      logic    [NUM_WB-1:0] same;
       logic    [NUM_WB-1:0] match;
       logic                 tail_any;
-      logic                 tail_full;
-      logic                 tail_pending;
+      logic                 full_hit;
+      logic                 pending_hit;
       wb_idx_t              tail_idx;
       logic                 held_any;
       logic                 open_any;
       logic                 open_partial;
       wb_idx_t              open_idx;
+      logic                 rec_fail;
+      logic                 rec_wait;
+      logic                 base_bit0;
+      logic                 base_bit1;
+      logic                 base_data;
+      logic                 base_held;
+      logic                 ans_held;
+      logic                 ans_data;
 
-      tail_any     = 1'b0;
-      tail_full    = 1'b0;
-      tail_pending = 1'b0;
-      tail_idx     = '0;
+      // Query port q asks for lines of bank q, so the bank bits are compared from registers
+      tail_idx = '0;
       for (int e = 0; e < NUM_WB; e++) begin
-        match[e] = live[e] && (addr_r[e] == i_fwdq[q].addr);
-        if (match[e] && tail_r[e]) begin
-          tail_any     = 1'b1;
-          tail_full    = !partial_r[e] && !held[e] && !hold_r[e];
-          tail_pending = wr_pending[e];
-          tail_idx     = wb_idx_t'(e);
-        end
+        in_bank[e] = (line_bank(addr_r[e]) == bank_t'(q));
+        same[e]    = in_bank[e] &&
+                     (addr_r[e][LINE_ADDR_W-1:BANK_W] == i_fwdq[q].addr[LINE_ADDR_W-1:BANK_W]);
+        tail_idx = tail_idx | ((same[e] && tail_live[e]) ? wb_idx_t'(e) : '0);
       end
-      held_any     = |(match & holding);
+      match = same & live;
+      tail_any = |(same & tail_live);
+      full_hit = |(same & tail_full);
+      pending_hit = |(same & tail_pending);
+      held_any = |(same & holding);
 
-      open_any     = 1'b0;
-      open_partial = 1'b0;
-      open_idx     = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (i_open_valid[b] && (i_open[b].addr == i_fwdq[q].addr)) begin
-          open_any     = 1'b1;
-          open_partial = i_open[b].partial;
-          open_idx     = i_open[b].idx;
-        end
-      end
+      // Only the open of bank q can hold the line
+      open_any = i_open_valid[q] && (i_open[q].addr == i_fwdq[q].addr);
+      open_partial = i_open[q].partial;
+      open_idx = i_open[q].idx;
 
-      o_fwd_take[q]  = 1'b0;
-      o_fwd_entry[q] = '0;
-      if (open_any) begin
-        if (!open_partial) begin
-          o_fwd_ans[q]   = FWD_DATA;
-          o_fwd_take[q]  = 1'b1;
-          o_fwd_entry[q] = open_idx;
-        end else if (held_any) begin
-          o_fwd_ans[q] = FWD_HELD;
-        end else begin
-          o_fwd_ans[q] = FWD_WAIT;
-        end
-      end else if (tail_any && tail_full) begin
-        o_fwd_ans[q]   = FWD_DATA;
-        o_fwd_take[q]  = 1'b1;
-        o_fwd_entry[q] = tail_idx;
-      end else if (held_any) begin
-        o_fwd_ans[q] = FWD_HELD;
-      end else if (tail_any && tail_pending) begin
-        o_fwd_ans[q] = FWD_WAIT;
-      end else begin
-        o_fwd_ans[q] = FWD_NONE;
-      end
+      // The youngest write decides: an open of this cycle, then the tail entry
+      base_bit0 = open_any ? (!open_partial || held_any) : (full_hit || held_any);
+      base_bit1 = open_any ? open_partial : (!full_hit && (held_any || pending_hit));
+      base_data = base_bit0 && !base_bit1;
+      base_held = base_bit0 && base_bit1;
 
       // An MSHR answered WAIT asks again for the same line. The write it waited for decides,
       // whatever younger line arrived since.
-      q_wait_idx[q]  = open_any ? open_idx : tail_idx;
-      q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : fail_reach[tail_idx];
-      if (wait_fail_r[i_fwdq[q].idx]) begin
-        o_fwd_ans[q]  = FWD_HELD;
-        o_fwd_take[q] = 1'b0;
-      end else if (wait_r[i_fwdq[q].idx] && (o_fwd_ans[q] != FWD_HELD)) begin
-        o_fwd_ans[q]   = FWD_WAIT;
-        o_fwd_take[q]  = 1'b0;
+      rec_fail = wait_fail_r[i_fwdq[q].idx];
+      rec_wait = wait_r[i_fwdq[q].idx];
+      ans_held = rec_fail || base_held;
+      ans_data = !rec_fail && !rec_wait && base_data;
+      q_wait[q] = !ans_held && (rec_wait || base_bit1);
+      q_hits[q] = '{open_any, open_partial, full_hit, held_any, pending_hit, rec_fail, rec_wait};
+
+      q_wait_idx[q] = open_any ? open_idx : tail_idx;
+      q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : (tail_any && fail_reach[tail_idx]);
+      if (rec_wait && !ans_held) begin
         q_wait_idx[q]  = wait_idx_r[i_fwdq[q].idx];
         q_wait_fail[q] = fail_reach[wait_idx_r[i_fwdq[q].idx]];
       end
 
-      if (!i_fwdq_valid[q]) o_fwd_take[q] = 1'b0;
+      o_fwd_take[q] = i_fwdq_valid[q] && ans_data;
+      o_fwd_entry[q] = open_any ? open_idx : tail_idx;
       fwd_hit_mask[q] = o_fwd_take[q] ? (NUM_WB'(1) << o_fwd_entry[q]) : '0;
       fwd_new_hit = fwd_new_hit | fwd_hit_mask[q];
     end
   end
 
+  // The output answer is built in its own module from the same hits, so that the loads of the
+  // internal uses above stay off the path from the query to the answer
+  for (genvar q = 0; q < WB_QUERY_PORTS; q++) begin : g_ans
+    gyb_wb_fwd_ans u_ans (
+        .i_open_any    (q_hits[q].open_any),
+        .i_open_partial(q_hits[q].open_partial),
+        .i_full_hit    (q_hits[q].full_hit),
+        .i_held_any    (q_hits[q].held_any),
+        .i_pending_hit (q_hits[q].pending_hit),
+        .i_rec_fail    (q_hits[q].rec_fail),
+        .i_rec_wait    (q_hits[q].rec_wait),
+        .o_ans         (o_fwd_ans[q])
+    );
+  end
+
   assign o_data_valid = data_valid_r;
   assign o_poison     = poison_r;
+  assign o_partial    = partial_r;
 
   // WRITE PICK WITHIN THE GRANTED PARTITION
   logic    [NUM_WB-1:0] wr_cand;
@@ -239,9 +271,7 @@ module gyb_wb_entries
   logic    [NUM_WB-1:0] wr_take;
 
   always_comb begin
-    o_wr_req = '0;
     for (int e = 0; e < NUM_WB; e++) begin
-      if (wr_ready[e]) o_wr_req[charge_r[e]] = 1'b1;
       wr_cand[e] = wr_ready[e] && (charge_r[e] == i_wr_part);
     end
   end
@@ -254,6 +284,14 @@ module gyb_wb_entries
       .o_any(wr_cand_any),
       .o_idx(wr_idx)
   );
+
+  // A write stays ready until taken, so the regulator may grant one cycle ahead
+  always_comb begin
+    o_wr_req_nxt = '0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (wr_ready[e] && !wr_take[e]) o_wr_req_nxt[charge_r[e]] = 1'b1;
+    end
+  end
 
   always_comb begin
     wr_take    = (i_wr_grant && wr_cand_any) ? (NUM_WB'(1) << wr_idx) : '0;
@@ -284,7 +322,6 @@ module gyb_wb_entries
       b_ontime[b_idx] = (state_r[b_idx] == ST_ISSUED);
       b_late[b_idx]   = held[b_idx] && orphan_r[b_idx];
     end
-    o_w_strb   = strb_r[i_w_read_entry];
     o_w_poison = poison_r[i_w_read_entry];
   end
 
@@ -299,7 +336,7 @@ module gyb_wb_entries
   always_comb begin
     for (int e = 0; e < NUM_WB; e++) begin
       timeout_cand[e] = (state_r[e] == ST_ISSUED) && timer_on_r[e] && !b_ontime[e] &&
-                        (i_cfg.wr_timeout != '0) && (timer_r[e] >= i_cfg.wr_timeout);
+                        (i_cfg.wr_timeout != '0) && (expired_r[e] || (now_r == due_r[e]));
     end
   end
 
@@ -392,7 +429,7 @@ module gyb_wb_entries
       if (i_fwdq_valid[q]) begin
         wait_nxt[i_fwdq[q].idx]      = 1'b0;
         wait_fail_nxt[i_fwdq[q].idx] = 1'b0;
-        if (o_fwd_ans[q] == FWD_WAIT) begin
+        if (q_wait[q]) begin
           wait_idx_nxt[i_fwdq[q].idx]  = q_wait_idx[q];
           wait_fail_nxt[i_fwdq[q].idx] = q_wait_fail[q];
           wait_nxt[i_fwdq[q].idx]      = !q_wait_fail[q] && !b_ok[q_wait_idx[q]];
@@ -401,37 +438,60 @@ module gyb_wb_entries
     end
   end
 
+  // OPENS
+  // An open from bank b can only meet lines of bank b, so each entry compares its line with the
+  // open of its own bank alone.
+  logic    [   NUM_WB-1:0][NUM_BANKS-1:0] open_sel;  // open b takes entry x
+  logic    [   NUM_WB-1:0]                open_now;
+  logic    [   NUM_WB-1:0]                open_same;
+  logic    [NUM_BANKS-1:0][   NUM_WB-1:0] open_older;  // live entries of open b's line
+  logic    [NUM_BANKS-1:0]                open_dep_any;
+  wb_idx_t [NUM_BANKS-1:0]                open_dep_idx;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WB; e++) begin
+      bank_t bank;
+      bank = line_bank(addr_r[e]);
+      open_same[e] = live[e] && i_open_valid[bank] &&
+                     (addr_r[e][LINE_ADDR_W-1:BANK_W] == i_open[bank].addr[LINE_ADDR_W-1:BANK_W]);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open_older[b][e] = open_same[e] && (bank == bank_t'(b));
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      open_dep_any[b] = 1'b0;
+      open_dep_idx[b] = '0;
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (open_older[b][e] && tail_r[e] && wr_pending[e]) begin
+          open_dep_any[b] = 1'b1;
+          open_dep_idx[b] = open_dep_idx[b] | wb_idx_t'(e);
+        end
+      end
+    end
+    for (int x = 0; x < NUM_WB; x++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open_sel[x][b] = i_open_valid[b] && (i_open[b].idx == wb_idx_t'(x));
+      end
+      open_now[x] = |open_sel[x];
+    end
+  end
+
   // NEXT STATE
-  logic [NUM_WB-1:0] open_now;
-  logic [NUM_WB-1:0] dep_set;
+  logic    [NUM_WB-1:0] dep_set;
   wb_idx_t [NUM_WB-1:0] dep_set_idx;
 
   always_comb begin
-    open_now    = '0;
-    dep_set     = '0;
-    dep_set_idx = '0;
-    tail_nxt    = tail_r & ~free_now;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        open_now[i_open[b].idx] = 1'b1;
-        tail_nxt[i_open[b].idx] = 1'b1;
-      end
-    end
-    for (int x = 0; x < NUM_WB; x++) older_nxt[x] = older_r[x] & ~open_now;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        older_nxt[i_open[b].idx] = '0;
-        for (int e = 0; e < NUM_WB; e++) begin
-          if (live[e] && (addr_r[e] == i_open[b].addr)) begin
-            older_nxt[i_open[b].idx][e] = 1'b1;
-            if (tail_r[e]) begin
-              tail_nxt[e] = 1'b0;
-              if (wr_pending[e]) begin
-                dep_set[i_open[b].idx]     = 1'b1;
-                dep_set_idx[i_open[b].idx] = wb_idx_t'(e);
-              end
-            end
-          end
+    tail_nxt = ((tail_r & ~(open_same & tail_r)) & ~free_now) | open_now;
+    for (int x = 0; x < NUM_WB; x++) begin
+      older_nxt[x]   = older_r[x] & ~open_now;
+      dep_set[x]     = 1'b0;
+      dep_set_idx[x] = '0;
+      if (open_now[x]) older_nxt[x] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (open_sel[x][b]) begin
+          older_nxt[x]   = older_nxt[x] | open_older[b];
+          dep_set[x]     = dep_set[x] | open_dep_any[b];
+          dep_set_idx[x] = dep_set_idx[x] | open_dep_idx[b];
         end
       end
     end
@@ -463,7 +523,8 @@ module gyb_wb_entries
       tail_r        <= '0;
       w_pend_r      <= '0;
       timer_on_r    <= '0;
-      timer_r       <= '0;
+      expired_r     <= '0;
+      now_r         <= '0;
       hold_r        <= '0;
       orphan_r      <= '0;
       older_r       <= '0;
@@ -488,13 +549,14 @@ module gyb_wb_entries
       wait_r      <= wait_nxt;
       wait_fail_r <= wait_fail_nxt;
       wait_idx_r  <= wait_idx_nxt;
-      cover_r     <= i_stage_we && (!partial_r[i_stage_idx] || (i_stage_strb == '1));
+      cover_r     <= i_stage_we && (!partial_r[i_stage_idx] || i_stage_full);
       if (i_stage_we) cover_idx_r <= i_stage_idx;
       wb_free_r <= free_now;
       wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
       timeout_evt_r <= timeout_any;
       error_evt_r <= b_error;
       if (i_wr_grant && wr_cand_any) wr_ptr_r <= wr_idx + wb_idx_t'(1);
+      now_r <= now_r + TIMEOUT_W'(1);
 
       for (int e = 0; e < NUM_WB; e++) begin
         // Line data
@@ -520,14 +582,15 @@ module gyb_wb_entries
           w_pend_r[e] <= 1'b0;
         end
 
-        // Write timer from the AW handshake
+        // Write timer from the AW handshake. An expiry stays until the timeout is served.
         if (aw_fire_now[e]) begin
           timer_on_r[e] <= 1'b1;
-          timer_r[e]    <= '0;
+          expired_r[e]  <= 1'b0;
         end else if (state_nxt[e] != ST_ISSUED) begin
           timer_on_r[e] <= 1'b0;
-        end else if (timer_on_r[e] && (timer_r[e] != '1)) begin
-          timer_r[e] <= timer_r[e] + TIMEOUT_W'(1);
+          expired_r[e]  <= 1'b0;
+        end else if (timer_on_r[e] && (now_r == due_r[e])) begin
+          expired_r[e] <= 1'b1;
         end
       end
     end
@@ -535,17 +598,30 @@ module gyb_wb_entries
 
   // ENTRY FIELDS
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_open_valid[b]) begin
-        addr_r[i_open[b].idx]    <= i_open[b].addr;
-        charge_r[i_open[b].idx]  <= i_open[b].charge;
-        partial_r[i_open[b].idx] <= i_open[b].partial;
+    for (int x = 0; x < NUM_WB; x++) begin
+      if (open_now[x]) begin
+        line_addr_t addr;
+        part_t      charge;
+        logic       partial;
+        addr    = '0;
+        charge  = '0;
+        partial = 1'b0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (open_sel[x][b]) begin
+            addr    = addr | i_open[b].addr;
+            charge  = charge | i_open[b].charge;
+            partial = partial | i_open[b].partial;
+          end
+        end
+        addr_r[x]    <= addr;
+        charge_r[x]  <= charge;
+        partial_r[x] <= partial;
       end
     end
-    if (i_stage_we) begin
-      strb_r[i_stage_idx]   <= partial_r[i_stage_idx] ? i_stage_strb : '1;
-      poison_r[i_stage_idx] <= i_stage_poison;
-    end
+    if (i_stage_we) poison_r[i_stage_idx] <= i_stage_poison;
+    // Expiry when a timer started after the AW handshake would reach wr_timeout. The count
+    // may wrap, as no timeout is longer than it.
+    if (i_aw_fire) due_r[aw_idx] <= now_r + i_cfg.wr_timeout + TIMEOUT_W'(1);
   end
 
   // ERROR RECORDS
@@ -553,19 +629,15 @@ module gyb_wb_entries
   dram_err_evt_t err_evt_r;
   dram_err_evt_t err_evt_nxt;
 
+  wb_idx_t err_idx;
+
   always_comb begin
-    err_evt_nxt = '0;
-    if (b_error) begin
-      err_evt_nxt.valid = 1'b1;
-      err_evt_nxt.kind  = ERR_WR_RESP;
-      err_evt_nxt.addr  = addr_r[b_idx];
-      err_evt_nxt.part  = charge_r[b_idx];
-    end else if (timeout_any) begin
-      err_evt_nxt.valid = 1'b1;
-      err_evt_nxt.kind  = ERR_WR_TIMEOUT;
-      err_evt_nxt.addr  = addr_r[timeout_idx];
-      err_evt_nxt.part  = charge_r[timeout_idx];
-    end
+    err_idx           = b_error ? b_idx : timeout_idx;
+    err_evt_nxt       = '0;
+    err_evt_nxt.valid = b_error || timeout_any;
+    err_evt_nxt.kind  = b_error ? ERR_WR_RESP : ERR_WR_TIMEOUT;
+    err_evt_nxt.addr  = addr_r[err_idx];
+    err_evt_nxt.part  = charge_r[err_idx];
   end
 
   always_ff @(posedge i_clk) begin

@@ -349,6 +349,10 @@ module tb_gyb_wbuf;
   int w_beat;
   b_pending_t b_q[$];
   bit b_cur_valid;
+  bit b_stray;  // the B on the channel repeats the ID of a finished write
+  bit stray_req;
+  int stray_entry;
+  int n_stray_b = 0;
   int b_cur_entry;
   bit exp_done_pulse;
   bit exp_err_pulse;
@@ -449,6 +453,8 @@ module tb_gyb_wbuf;
     w_beat = 0;
     b_q.delete();
     b_cur_valid = 0;
+    b_stray = 0;
+    stray_req = 0;
     exp_done_pulse = 0;
     exp_err_pulse = 0;
     cover_q.delete();
@@ -743,9 +749,9 @@ module tb_gyb_wbuf;
       if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT)) fwd_exp[m] = 0;
     end
 
-    // Read requests, at most one taken per cycle
-    if ((rd_ready & ~rd_valid) != '0) fail("read ready without valid");
-    if (!$onehot0(rd_ready)) fail("more than one read taken in a cycle");
+    // Read requests, at most one taken per cycle. The ready is chosen a cycle ahead, so it
+    // may come without a valid.
+    if (!$onehot0(rd_ready)) fail("more than one read ready in a cycle");
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (rd_valid[p] && rd_ready[p]) rd_expect_q.push_back(rd_cur[p]);
     end
@@ -853,8 +859,12 @@ module tb_gyb_wbuf;
       end
     end
 
-    // B
-    if (m_bvalid && m_bready) begin
+    // B; a stray B for an ID that is no longer in flight must change nothing
+    if (m_bvalid && m_bready && b_stray) begin
+      b_stray     = 0;
+      b_cur_valid = 0;
+      n_stray_b++;
+    end else if (m_bvalid && m_bready) begin
       int e;
       e = b_cur_entry;
       if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
@@ -884,9 +894,29 @@ module tb_gyb_wbuf;
 
   endtask
 
+  // Line of a random entry of the bank, or a footprint line when no entry has held one
+  function automatic line_addr_t bank_entry_line(int bank);
+    int k;
+    k = rnd() % NUM_WB;
+    for (int j = 0; j < NUM_WB; j++) begin
+      int c;
+      c = (k + j) % NUM_WB;
+      if (ent[c].addr[1:0] == 2'(bank)) return ent[c].addr;
+    end
+    return footprint_line(bank);
+  endfunction
+
+  function automatic int fwd_outstanding();
+    int n;
+    n = 0;
+    for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) n++;
+    return n;
+  endfunction
+
   // STIMULUS FOR THE NEXT CYCLE
 
   task automatic drive();
+    int                        slots_free;
     bit         [  NUM_WB-1:0] used;
     line_addr_t                used_line [NUM_BANKS];
     bit         [NUM_MSHR-1:0] mshr_used;
@@ -986,20 +1016,24 @@ module tb_gyb_wbuf;
       end
     end
 
-    // Forwarding queries from idle MSHRs
+    // Forwarding queries from idle MSHRs. As in the MSHR unit, a query needs a free slot for
+    // the line it may get.
     fwdq_valid <= '0;
     mshr_used = '0;
+    slots_free = WB_FWD_MAX - fwd_outstanding();
     for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (queries_on && chance(p_query)) begin
+      if (queries_on && chance(p_query) && slots_free > 0) begin
         int m;
         fwd_query_t x;
         m = rnd() % NUM_MSHR;
-        if (!fwd_exp[m] && !mshr_used[m]) begin
+        // Query port q carries lines of bank q only, as in the MSHR unit
+        if (!fwd_exp[m] && !mshr_used[m] && !(wrec_any(m) && wrec_addr[m][1:0] != 2'(q))) begin
+          slots_free--;
           mshr_used[m] = 1;
           x.idx = mshr_idx_t'(m);
           if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
-          else if (chance(50)) x.addr = ent[rnd()%NUM_WB].addr;
-          else x.addr = footprint_line(rnd() % NUM_BANKS);
+          else if (chance(50)) x.addr = bank_entry_line(q);
+          else x.addr = footprint_line(q);
           if (wrec_any(m)) x.addr = wrec_addr[m];
           fwdq_valid[q] <= 1'b1;
           fwdq[q]       <= x;
@@ -1060,6 +1094,14 @@ module tb_gyb_wbuf;
     if (!(m_bvalid && !m_bready && rst_n)) begin
       m_bvalid <= 1'b0;
       b_cur_valid = 0;
+      if (stray_req) begin
+        stray_req   = 0;
+        b_stray     = 1;
+        b_cur_valid = 1;
+        m_bvalid <= 1'b1;
+        m_bid    <= {ent[stray_entry].gen, 4'(stray_entry)};
+        m_bresp  <= 2'b00;
+      end
       for (int i = 0; i < b_q.size(); i++) begin
         if (!b_cur_valid && !b_q[i].withheld && b_q[i].ready_cycle <= cycle) begin
           int e;
@@ -1253,14 +1295,18 @@ module tb_gyb_wbuf;
     query_from(m, a, ans);
   endtask
 
+  // The query goes out on the port of the line's bank, in place of a random one there
   task automatic query_from(int m, line_addr_t a, output fwd_ans_e ans);
     fwd_query_t x;
+    int         q;
+    q = int'(a[1:0]);
+    while (fwd_outstanding() + $countones(fwdq_valid) - int'(fwdq_valid[q]) >= WB_FWD_MAX) step();
     x.idx = mshr_idx_t'(m);
     x.addr = a;
-    fwdq_valid[3] = 1'b1;
-    fwdq[3] = x;
+    fwdq_valid[q] = 1'b1;
+    fwdq[q] = x;
     step();
-    ans = last_ans[3];
+    ans = last_ans[q];
   endtask
 
   // WRITE TIMEOUT WITH A LATE B (design review row 10) AND HOLD RELEASE
@@ -1615,6 +1661,16 @@ module tb_gyb_wbuf;
     if (!ent[e].b_done) fail($sformatf("B of entry %0d never came", e));
   endtask
 
+  task automatic wait_until_aw(int e, int limit);
+    int n;
+    n = 0;
+    while (!ent[e].aw_done && n < limit) begin
+      step();
+      n++;
+    end
+    if (!ent[e].aw_done) fail($sformatf("write of entry %0d not issued", e));
+  endtask
+
   task automatic wait_until_timeout(int e, int limit);
     int n;
     n = 0;
@@ -1693,6 +1749,15 @@ module tb_gyb_wbuf;
     run(200);
     if (!ent[ex].busy) fail("held entry freed without a full write or a release");
     expect_answer(x, FWD_HELD, "200 cycles later");
+
+    // A repeated B for the held write's ID is dropped: no done event, the hold stays
+    r0 = n_stray_b;
+    stray_entry = ex;
+    stray_req = 1;
+    run(4);
+    if (n_stray_b != r0 + 1) fail("stray B not sent");
+    if (!hold_status.held[ex]) fail("hold ended by a stray B");
+    expect_answer(x, FWD_HELD, "after a stray B");
 
     // Dropped B on a strobed bypass write
     open_write(y, 1, 0, FATE_RELEASE);
@@ -1882,8 +1947,7 @@ module tb_gyb_wbuf;
       // Victims: the first one's B is lost, a second full victim arrives, then the timeout
       open_write(z, 0, 0, FATE_RELEASE);
       e1 = find_entry(z);
-      run(6);
-      if (!ent[e1].aw_done) fail("first victim of line z not issued");
+      wait_until_aw(e1, 50);
       open_write(z, 0, 0, FATE_OK);
       e2 = find_entry(z);
       wait_until_timeout(e1, 200);
