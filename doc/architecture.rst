@@ -141,14 +141,18 @@ offer names its bank and stays unchanged until its bank grants it.
   does not depend on grants.
 * A write burst accepted while an older read burst is still being split waits until that split
   ends, so no write line passes a read accepted before it.
-* New requests leave in stream order. Requests that parked or were turned back re-issue in stream
-  order ahead of new ones, a turned-back request on the first MSHR or writeback free event since
-  its grant or after 32 cycles.
-* A new request is held while an older request of the port to its line, or to its set under the
-  same partition, is unresolved (offered, issued, parked or waiting to re-issue). The stream stops
-  behind it.
-* A new read goes straight from the splitter to the offer register when the stream holds nothing
-  else to send and the offer register is free, so it is offered in the second cycle after the AR
+* A new request is held while a request of the port to its line, or to its set under the same
+  partition, is unresolved (offered, issued, parked or waiting to re-issue). It never passes an
+  older queued request to its line or of its own partition.
+* The port offers the oldest new request that is not held. A held request is skipped, with the
+  index of one request it waits on, and is looked at again once that request has been offered or
+  resolved. Requests of other partitions to other lines therefore go by, and a partition whose
+  requests keep being turned back holds up only its own later requests.
+* Requests that parked or were turned back re-issue in stream order, a turned-back request on the
+  first MSHR or writeback free event since its grant or after 32 cycles. While new requests also
+  wait, re-issues and new requests take turns.
+* A new read goes straight from the splitter to the offer register when the stream holds no
+  other request ready to send and the offer register is free, so it is offered in the second cycle after the AR
   handshake.
 
 Allocation and miss handling

@@ -275,8 +275,10 @@ plan and the specification worked cases through the departures.
        request to the same set waits on the set rule, and the port's whole stream waits behind it,
        so an isolated partition on the same port stops until firmware releases the holds.
      - high
-     - open: the set rule applies to the whole port stream (README, Known issues)
-     - none
+     - fixed: a held request is skipped and later requests of other partitions to other lines are
+       offered past it; each partition's requests and each line's requests still leave in stream
+       order, and re-issues take turns with new requests
+     - port_isolation (stalls under the earlier rule)
    * - 3
      - Fills on every other cycle and an internal source that always offers take turns, each
        after a fill, and a waiting port is granted only after 16 cycles or more.

@@ -397,6 +397,11 @@ A partition p is isolated when all of the following hold.
 * All of p's requests come from one slave port.
 * p's MSHR and writeback reservations cover its line requests in flight.
 
+Requests of other partitions on p's port never hold p's line requests back at the banks, even
+when they wait for their own lines or keep being turned back. They do share the port's AXI
+channels, its 16 reorder buffer slots and its 8 write data buffer slots, so a partition whose
+requests cannot finish can still stop p's port from accepting bursts.
+
 For an isolated partition, the hit or miss outcome of every line request is a function of the order
 in which p's line requests reach each bank. That order is the port's acceptance order, except that
 a read may pass a write whose data is not yet complete, as fixed under Ordering. Other traffic,

@@ -118,13 +118,18 @@ module gyb_port_issue
   end
 
   // STREAM HEADS
-  logic [NUM_ENTRIES-1:0] queued_first;
+  // A queued request found blocked is skipped until the request it waits on moves on, so the
+  // requests behind it are looked at in turn.
+  logic [NUM_ENTRIES-1:0] skip_r;
+  logic [NUM_ENTRIES-1:0] eligible;
+  logic [NUM_ENTRIES-1:0] eligible_first;
   logic [NUM_ENTRIES-1:0] reissue_first;
 
   always_comb begin
+    eligible = queued & ~skip_r;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      queued_first[e]  = queued[e] && !(|(queued & older_r[e]));
-      reissue_first[e] = reissue[e] && !(|(reissue & older_r[e]));
+      eligible_first[e] = eligible[e] && !(|(eligible & older_r[e]));
+      reissue_first[e]  = reissue[e] && !(|(reissue & older_r[e]));
     end
   end
 
@@ -142,19 +147,23 @@ module gyb_port_issue
   end
 
   // CANDIDATE
-  // Re-issues go first in age order. A new read may go straight to the offer when the stream
-  // holds nothing else to send.
+  // Re-issues and new requests take turns while both wait, so re-issues that keep being turned
+  // back cannot take every slot. A new read may go straight to the offer when no queued request
+  // is eligible.
   logic [NUM_ENTRIES-1:0] alloc_rd;
   logic [NUM_ENTRIES-1:0] alloc_wr;
   logic [NUM_ENTRIES-1:0] data_done;
   logic [NUM_ENTRIES-1:0] hold;
   logic [NUM_ENTRIES-1:0] release_hot;
-  logic any_queued;
+  logic reissue_turn_r;
+  logic any_eligible;
   logic any_reissue;
+  logic use_reissue;
   logic use_new;
   logic cand_valid;
   logic [NUM_ENTRIES-1:0] pick;
   logic [NUM_ENTRIES-1:0] cand_hot;
+  logic [NUM_ENTRIES-1:0] cand_older;
   logic [ENTRY_W-1:0] cand_idx;
   line_addr_t cand_addr;
   part_t cand_part;
@@ -181,69 +190,92 @@ module gyb_port_issue
   end
 
   always_comb begin
-    any_queued  = |queued;
-    any_reissue = |reissue;
-    pick        = any_reissue ? reissue_first : queued_first;
-    use_new     = !any_reissue && !any_queued && i_rd_alloc_valid;
-    cand_valid  = any_reissue || any_queued || i_rd_alloc_valid;
-    cand_hot    = use_new ? alloc_rd : pick;
+    any_eligible = |eligible;
+    any_reissue  = |reissue;
+    use_reissue  = any_reissue && (reissue_turn_r || !(any_eligible || i_rd_alloc_valid));
+    use_new      = !use_reissue && !any_eligible && i_rd_alloc_valid;
+    cand_valid   = use_reissue || any_eligible || i_rd_alloc_valid;
+    pick         = use_reissue ? reissue_first : eligible_first;
+    cand_hot     = use_new ? alloc_rd : pick;
 
-    cand_idx    = '0;
-    cand_addr   = '0;
-    cand_part   = '0;
-    cand_known  = 1'b0;
-    cand_slot   = '0;
+    cand_idx     = '0;
+    cand_addr    = '0;
+    cand_part    = '0;
+    cand_known   = 1'b0;
+    cand_slot    = '0;
+    cand_older   = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       cand_idx   = cand_idx | (ENTRY_W'(e) & {ENTRY_W{pick[e]}});
       cand_addr  = cand_addr | (addr_r[e] & {LINE_ADDR_W{pick[e]}});
       cand_part  = cand_part | (part_r[e] & {PART_W{pick[e]}});
       cand_known = cand_known | (known_r[e] && pick[e]);
+      cand_older = cand_older | (older_r[e] & {NUM_ENTRIES{pick[e]}});
     end
     for (int h = 0; h < WR_LINES; h++) begin
       cand_slot = cand_slot | (slot_r[h] & {WDB_W{pick[WR_BASE+h]}});
     end
     if (use_new) begin
-      cand_idx  = ENTRY_W'(i_rd_alloc_slot);
-      cand_addr = i_rd_alloc_addr;
-      cand_part = i_rd_alloc_part;
+      cand_idx   = ENTRY_W'(i_rd_alloc_slot);
+      cand_addr  = i_rd_alloc_addr;
+      cand_part  = i_rd_alloc_part;
+      cand_older = '1;
     end
     cand_mask = set_mask[line_bank(cand_addr)][cand_part];
   end
 
   // ORDERING CHECK
-  // No new request to a line, or to a set of its partition, with one of this port unresolved.
-  // A re-issue needs no check, since nothing younger to its line or set has been sent.
+  // A new request waits for an unresolved request of the port to its line, or to its set under
+  // the same partition, and never passes a queued older request to its line or of its partition.
+  // Requests of other partitions to other lines go by, so one partition that keeps being turned
+  // back holds up nobody else. A re-issue needs no check, since nothing younger to its line or set
+  // has been sent.
   logic [NUM_ENTRIES-1:0] line_match;
   logic [NUM_ENTRIES-1:0] set_match;
+  logic [NUM_ENTRIES-1:0] part_match;
+  logic [NUM_ENTRIES-1:0] blockers;
   logic cand_blocked;
+  logic [ENTRY_W-1:0] blocker_idx;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       line_match[e] = (addr_r[e] == cand_addr);
-      set_match[e] = (part_r[e] == cand_part) && (line_bank(addr_r[e]) == line_bank(cand_addr)) &&
+      part_match[e] = (part_r[e] == cand_part);
+      set_match[e] = part_match[e] && (line_bank(addr_r[e]) == line_bank(cand_addr)) &&
           (((line_index(addr_r[e]) ^ line_index(cand_addr)) & cand_mask) == '0);
     end
-    cand_blocked = |((line_match | set_match) & unresolved);
+    blockers = ((line_match | set_match) & unresolved) |
+        ((line_match | part_match) & queued & cand_older);
+    cand_blocked = |blockers;
+    blocker_idx = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (blockers[e]) begin
+        blocker_idx = ENTRY_W'(e);
+      end
+    end
   end
 
   // OFFER LOAD
   logic grant;
   logic load;
   logic cand_write;
+  logic skip_cand;
 
   assign grant      = offer_valid_r && i_req_grant;
   assign cand_write = cand_idx[ENTRY_W-1];
-  assign load       = (!offer_valid_r || grant) && cand_valid && (any_reissue || !cand_blocked);
+  assign load       = (!offer_valid_r || grant) && cand_valid && (use_reissue || !cand_blocked);
+  assign skip_cand  = !use_reissue && any_eligible && cand_blocked;
   assign o_wdb_re   = load && cand_write;
   assign o_wdb_slot = cand_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_valid_r <= 1'b0;
-      offer_idx_r   <= '0;
+      offer_valid_r  <= 1'b0;
+      offer_idx_r    <= '0;
+      reissue_turn_r <= 1'b1;
     end else if (load) begin
-      offer_valid_r <= 1'b1;
-      offer_idx_r   <= cand_idx;
+      offer_valid_r  <= 1'b1;
+      offer_idx_r    <= cand_idx;
+      reissue_turn_r <= !use_reissue;
     end else if (grant) begin
       offer_valid_r <= 1'b0;
     end
@@ -434,6 +466,50 @@ module gyb_port_issue
     end
   end
 
+  // SKIPPED REQUESTS
+  // A skipped request is looked at again once the request it waits on has left the queue or
+  // been resolved. Those events are taken a cycle late, after the state they change, so a
+  // request found blocked in the cycle its blocker moved on still sees the event. An error wake
+  // frees entries without a result and makes every skipped request look again.
+  logic [NUM_ENTRIES-1:0][ENTRY_W-1:0] blocker_r;
+  logic moved_valid_r;
+  logic [ENTRY_W-1:0] moved_idx_r;
+  logic resolved_valid_r;
+  logic [ENTRY_W-1:0] resolved_idx_r;
+  logic wake_free_r;
+  logic [NUM_ENTRIES-1:0] unskip;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      unskip[e] = wake_free_r || (moved_valid_r && (blocker_r[e] == moved_idx_r)) ||
+          (resolved_valid_r && (blocker_r[e] == resolved_idx_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_r           <= '0;
+      moved_valid_r    <= 1'b0;
+      resolved_valid_r <= 1'b0;
+      wake_free_r      <= 1'b0;
+    end else begin
+      skip_r           <= (skip_r & ~unskip) | (pick & {NUM_ENTRIES{skip_cand}});
+      moved_valid_r    <= load && !use_reissue && !use_new;
+      resolved_valid_r <= rsp_done || rsp_miss;
+      wake_free_r      <= |(woken & wake_err);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    moved_idx_r    <= cand_idx;
+    resolved_idx_r <= rsp_idx;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (skip_cand && pick[e]) begin
+        blocker_r[e] <= blocker_idx;
+      end
+    end
+  end
+
   // STREAM ORDER
   // A read enters the stream when it is split, a write line when its last beat is in. A read
   // entering with a write in the same cycle goes first. A held write keeps only its order
@@ -552,15 +628,38 @@ module gyb_port_issue
   end
 
   a_held_in_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held != '0 |-> $past(i_rd_open || i_rd_accept));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held != '0 |-> $past(
+      i_rd_open || i_rd_accept
+  ));
   a_age_antisymmetric :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !age_cycle);
   a_held_not_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cand_hot & held) == '0);
   a_reissue_line_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load && any_reissue |-> (line_match & unresolved & ~cand_hot) == '0);
+      load && use_reissue |-> (line_match & unresolved & ~cand_hot) == '0);
+  a_skip_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (skip_r & ~queued) == '0);
+  a_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && use_reissue && any_eligible |-> reissue_turn_r);
+  // a skipped request waits on an unresolved request or on an older queued one
+  logic [ENTRY_W-1:0] skip_any;
+  logic skip_blocker_gone;
+
+  always_comb begin
+    skip_blocker_gone = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      skip_any = blocker_r[e];
+      if (skip_r[e] && !unskip[e] && !unresolved[skip_any] &&
+          !(queued[skip_any] && older_r[e][skip_any])) begin
+        skip_blocker_gone = 1'b1;
+      end
+    end
+  end
+
+  a_skip_blocker_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_blocker_gone);
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ module tb_port;
   int p_fill_wait = 30;  // percent of fills kept waiting at their bank for a few cycles
   int reset_at = 0;  // completed bursts before a reset in mid-traffic, 0 for none
   int p_wrap = 20;
+  int stuck = 0;  // partition 1 turned back while partition 4 runs, after the order cases
   longint max_cycles = 2_000_000;
 
   // CLOCK AND RESET
@@ -407,6 +408,7 @@ module tb_port;
   endtask
 
   task automatic retire(Burst t);
+    iso_retired(t);
     foreach (inflight[i]) begin
       if (inflight[i] == t) begin
         inflight.delete(i);
@@ -503,7 +505,8 @@ module tb_port;
   bit mshr_busy[32];
   longint last_free = -1;
   int n_done = 0, n_miss = 0, n_park = 0, n_retry = 0, n_wake_err = 0, n_reissue = 0;
-  int n_withheld = 0, n_multi_wake = 0, n_passed = 0;
+  int n_withheld = 0, n_multi_wake = 0, n_passed = 0, n_overtake = 0;
+  bit last_grant_new = 0;
   longint lat_addr_req = 1000;  // fewest cycles from AR to its first line request offered
   longint lat_rsp_r = 1000;  // fewest cycles from a read result to its first R beat offered
   longint offer_start = 0;  // first cycle the current offer was seen
@@ -554,42 +557,77 @@ module tb_port;
     model_mem[md[r].line] = v;
   endtask
 
-  // First issue of a line request: stream order, the line and set rules, and its contents.
+  // First issue of a line request. Each partition's requests leave in stream order, and no
+  // request passes an older one of its line. Requests of other partitions to other lines may pass.
   task automatic first_issue(port_req_t q);
     Seg s;
     int r = int'(q.rtag);
+    int part = int'(q.part);
+    longint line = longint'(q.addr);
+    int k = -1;
     if (q.is_write) begin
-      if (wr_exp.size() == 0) begin
+      foreach (wr_exp[i]) begin
+        if (wr_exp[i].b.part == part) begin
+          k = i;
+          break;
+        end
+      end
+      if (k < 0) begin
         fail("unexpected write request");
         return;
       end
-      s = wr_exp.pop_front();
-      // no write line passes a read line accepted before it
-      if (rd_exp.size() > 0 && rd_exp[0].b.t_addr < s.b.t_addr)
-        fail($sformatf(
-             "write line %h passed read line %h accepted before it", q.addr, rd_exp[0].line));
+      s = wr_exp[k];
+      for (int i = 0; i < k; i++) begin
+        if (wr_exp[i].line == line)
+          fail($sformatf("write line %h passed an older write of it", line));
+      end
+      if (k > 0) n_overtake++;
+      wr_exp.delete(k);
       if (s.t_data < 0) fail($sformatf("write line %h issued before its data", q.addr));
-      // nor one whose last beat came in or after the AR cycle of a later read line
-      if (rd_exp.size() > 0 && s.b.t_addr < rd_exp[0].b.t_addr && s.t_data >= rd_exp[0].b.t_addr)
-        fail($sformatf(
-             "write line %h, last beat in cycle %0d, went ahead of read line %h accepted in %0d",
-             q.addr,
-             s.t_data,
-             rd_exp[0].line,
-             rd_exp[0].b.t_addr
-             ));
+      foreach (rd_exp[i]) begin
+        Seg o = rd_exp[i];
+        if (o.b.part != part && o.line != line) continue;
+        // no write line passes a read line accepted before it
+        if (o.b.t_addr < s.b.t_addr)
+          fail($sformatf("write line %h passed read line %h accepted before it", q.addr, o.line));
+        // nor one whose last beat came in or after the AR cycle of a later read line
+        if (s.b.t_addr < o.b.t_addr && s.t_data >= o.b.t_addr)
+          fail($sformatf(
+               "write line %h, last beat in cycle %0d, went ahead of read line %h accepted in %0d",
+               q.addr,
+               s.t_data,
+               o.line,
+               o.b.t_addr
+               ));
+      end
     end else begin
-      if (rd_exp.size() == 0) begin
+      foreach (rd_exp[i]) begin
+        if (rd_exp[i].b.part == part) begin
+          k = i;
+          break;
+        end
+      end
+      if (k < 0) begin
         fail("unexpected read request");
         return;
       end
-      s = rd_exp.pop_front();
+      s = rd_exp[k];
+      for (int i = 0; i < k; i++) begin
+        if (rd_exp[i].line == line)
+          fail($sformatf("read line %h passed an older read of it", line));
+      end
+      if (k > 0) n_overtake++;
+      rd_exp.delete(k);
       // a read passes only writes whose last beat had not come before its AR cycle
-      if (wr_exp.size() > 0 && wr_exp[0].b.t_addr < s.b.t_addr) begin
-        if (wr_exp[0].t_data >= 0 && wr_exp[0].t_data < s.b.t_addr)
-          fail($sformatf(
-               "read line %h passed write line %h complete before its AR", q.addr, wr_exp[0].line));
-        n_passed++;
+      foreach (wr_exp[i]) begin
+        Seg o = wr_exp[i];
+        if (o.b.part != part && o.line != line) continue;
+        if (o.b.t_addr < s.b.t_addr) begin
+          if (o.t_data >= 0 && o.t_data < s.b.t_addr)
+            fail($sformatf(
+                 "read line %h passed write line %h complete before its AR", q.addr, o.line));
+          n_passed++;
+        end
       end
     end
     if (q.addr != s.line[33:0])
@@ -645,18 +683,21 @@ module tb_port;
         fail($sformatf("re-issue replay %0d, expected %0d", q.replay, md[r].concluded));
       if (md[r].retried && !(last_free > md[r].t_issue) && (cycle - md[r].t_issue < 32))
         fail("RETRY re-issued before a free event or 32 cycles");
-      // woken requests re-issue in age order
+      // woken requests of a partition re-issue in age order
       for (int o = 0; o < 32; o++)
-      if (o != r && md[o].st == MD_WAIT && !md[o].retried && md[o].t_first < md[r].t_first &&
-            md[o].t_woken <= offer_start - 2)
+      if (o != r && md[o].st == MD_WAIT && !md[o].retried && md[o].part == md[r].part &&
+            md[o].t_first < md[r].t_first && md[o].t_woken <= offer_start - 2)
         fail($sformatf("re-issue of rtag %0d passed older woken rtag %0d", r, o));
       n_reissue++;
+      last_grant_new = 0;
     end else begin
       first_issue(q);
-      // a woken request goes ahead of new ones offered after it woke
+      // new requests and re-issues take turns: no second new request while a woken one waits
       for (int o = 0; o < 32; o++)
-      if (md[o].st == MD_WAIT && !md[o].retried && md[o].t_woken <= offer_start - 2)
-        fail($sformatf("new request passed woken rtag %0d", o));
+      if (last_grant_new && md[o].st == MD_WAIT && !md[o].retried &&
+            md[o].t_woken <= offer_start - 2)
+        fail($sformatf("two new requests in a row passed woken rtag %0d", o));
+      last_grant_new = 1;
     end
     md[r].st = MD_ISSUED;
     md[r].t_issue = cycle;
@@ -686,7 +727,10 @@ module tb_port;
     longint due = cycle - 1 + RSP_DELAY;
     int roll = rnd(0, 99);
     int pend = line_mshr(md[r].line);
-    if (pend >= 0) begin
+    if (iso_held(r)) begin
+      x.res = RES_RETRY;
+      n_iso_retry++;
+    end else if (pend >= 0) begin
       // pending hit on an outstanding miss: parked until its fill
       x.res   = RES_PARK;
       x.concl = 1'b1;
@@ -994,6 +1038,99 @@ module tb_port;
     end
   endtask
 
+  // PARTITION TURNED BACK
+  // Partition 1 sends a read and a write to one set and reads to six other sets. Every request of
+  // partition 1 is answered RETRY, with free events in most cycles so that its requests keep
+  // coming back, until partition 4 on the same port has finished ISO_BURSTS random bursts.
+  // Partition 4 shares no line with partition 1 and must not wait behind it.
+  localparam int ISO_A = 1;
+  localparam int ISO_B = 4;
+  localparam int ISO_BURSTS = 40;
+  localparam int ISO_LIMIT = 3000;
+  int iso_phase = 0;  // 0 before, 1 partition 1 turned back, 2 released, 3 done
+  longint iso_start = 0;
+  longint iso_release = 0;
+  int iso_b_created = 0;
+  int iso_b_done = 0;
+  int iso_a_done = 0;
+  int n_iso_retry = 0;
+  Burst iso_a[$];
+
+  function automatic bit iso_held(int r);
+    return stuck != 0 && iso_phase == 1 && md[r].part == ISO_A;
+  endfunction
+
+  function automatic Burst iso_burst(bit wr, longint addr, int id);
+    Burst t = new;
+    t.is_write = wr;
+    t.id = id;
+    t.part = ISO_A;
+    t.addr = addr;
+    t.kind = BURST_INCR;
+    t.size = 4;
+    t.len = 0;
+    build_burst(t);
+    return t;
+  endfunction
+
+  function automatic void iso_retired(Burst t);
+    if (stuck == 0 || iso_phase == 0 || iso_phase == 3) return;
+    if (t.part == ISO_A) begin
+      if (iso_phase == 1) fail("partition 1 burst finished while its requests were turned back");
+      iso_a_done++;
+    end else if (t.part == ISO_B && iso_phase == 1) begin
+      iso_b_done++;
+    end
+  endfunction
+
+  task automatic iso_script();
+    longint x = BASE + 64'h4_0000;
+    if (iso_phase == 0) begin
+      if (inflight.size() != 0) return;
+      iso_a.delete();
+      iso_a.push_back(iso_burst(0, x, 5));
+      iso_a.push_back(iso_burst(1, x + 64'h1_0000, 5));  // same bank and set
+      for (int k = 1; k <= 6; k++) iso_a.push_back(iso_burst(0, x + longint'(k) * 64'h140, 6));
+      foreach (iso_a[i]) enqueue_burst(iso_a[i]);
+      iso_phase = 1;
+      iso_start = cycle;
+    end else if (iso_phase == 1) begin
+      if (iso_b_created < ISO_BURSTS && inflight.size() < MAX_INFLIGHT && chance(40)) begin
+        Burst t;
+        for (int attempt = 0; attempt < 20; attempt++) begin
+          t = random_burst();
+          t.part = ISO_B;
+          if (!conflicts(t)) break;
+          t = null;
+        end
+        if (t != null) begin
+          enqueue_burst(t);
+          iso_b_created++;
+        end
+      end
+      if (iso_b_done == ISO_BURSTS || cycle - iso_start > ISO_LIMIT) begin
+        if (iso_b_done < ISO_BURSTS)
+          fail($sformatf(
+               "partition %0d held up behind partition %0d: %0d of %0d bursts done in %0d cycles",
+               ISO_B,
+               ISO_A,
+               iso_b_done,
+               ISO_BURSTS,
+               ISO_LIMIT
+               ));
+        $display(
+            "isolation case: %0d bursts of partition %0d in %0d cycles, partition %0d turned back %0d times",
+            iso_b_done, ISO_B, cycle - iso_start, ISO_A, n_iso_retry);
+        iso_phase   = 2;
+        iso_release = cycle;
+      end
+    end else if (iso_phase == 2 && iso_a_done == iso_a.size()) begin
+      $display("isolation case: partition %0d finished %0d cycles after its release", ISO_A,
+               cycle - iso_release);
+      iso_phase = 3;
+    end
+  endtask
+
   // ADDRESS DRIVERS
   task automatic drive_ar();
     Burst t = ar_q[0];
@@ -1172,6 +1309,7 @@ module tb_port;
 
     // model
     if (sc_case < 3) script();
+    else if (stuck != 0 && iso_phase < 3) iso_script();
     else if (created < num_bursts && inflight.size() < MAX_INFLIGHT && chance(40)) create_burst();
     run_fills(withhold);
     other_wakes();
@@ -1192,7 +1330,7 @@ module tb_port;
     rready <= (cycle >= rready_from) && chance(p_rready);
     bready <= chance(p_bready);
     req_grant <= !withhold && chance(p_grant);
-    free_evt <= chance(3);
+    free_evt <= chance((stuck != 0 && iso_phase == 1) ? 60 : 3);
     rsp_valid <= rsp_at[cycle%SCHED].valid;
     rsp <= rsp_at[cycle%SCHED].r;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1211,6 +1349,7 @@ module tb_port;
     void'($value$plusargs("p_rready=%d", p_rready));
     void'($value$plusargs("p_bready=%d", p_bready));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("stuck=%d", stuck));
     void'($urandom(seed));
     setup_cfg();
     for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
@@ -1253,6 +1392,7 @@ module tb_port;
              n_miss, n_park, n_retry, n_reissue, n_wake_err);
     $display("withheld cycles %0d, cycles with several wakes %0d, reads passing writes %0d",
              n_withheld, n_multi_wake, n_passed);
+    $display("first issues passing an older request of another partition %0d", n_overtake);
     if (n_resets > 0) $display("resets in mid-traffic %0d", n_resets);
     $display("MEASURE port_addr_to_req %0d", lat_addr_req);
     $display("MEASURE port_rsp_to_r %0d", lat_rsp_r);
@@ -1262,6 +1402,8 @@ module tb_port;
     if (n_miss == 0 || n_park == 0 || n_retry == 0 || n_reissue == 0 || n_withheld == 0 ||
         n_multi_wake == 0)
       fail("a result kind was never exercised");
+    if (stuck != 0 && (iso_phase != 3 || n_iso_retry < 50 || n_overtake == 0))
+      fail("the isolation case did not run as scripted");
     if (n_resets == 0 && (sc_case != 3 || !sc_wr_in_split[1] || !sc_wr_in_split[2]))
       fail("an order case did not run as scripted");
     if (errors == 0 && completed == num_bursts) $display("PASS tb_port seed %0d", seed);

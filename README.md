@@ -162,10 +162,12 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   unit bench measures a 64-cycle MSHR lifetime; the rest of the loss is not yet traced. The
   dirty-victim figure is what the architecture's own budget gives (15 writeback entries at about
   64 cycles, about 0.23 lines per cycle). Earlier attempts reached 0.434 and 0.468.
-- A port issues nothing to a set that an older unresolved request of the port uses, and its whole
-  request stream waits behind such a request. One partition whose misses keep being retried (for
-  example while its write holds use up its writeback entries) can therefore stop an isolated
-  partition on the same port until firmware releases the holds. Found by review, no test.
+- A partition whose requests cannot finish (for example misses retried while its write holds use
+  up its writeback entries) no longer holds up other partitions' requests at the banks, but it
+  still shares its port's AXI channels and buffers. Once its reads fill the port's 16 reorder
+  slots or its writes the 8 write data slots, or where it uses an AXI ID of the isolated
+  partition, an isolated partition on the same port waits until firmware releases the holds.
+  Found by reasoning, no test.
 - With the arbiter's bounded wait, a fill can wait up to three more cycles while ports are busy,
   which counts against the MSHR overhead budget. Not measured at the top level.
 - Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
