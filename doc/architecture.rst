@@ -149,8 +149,9 @@ offer names its bank and stays unchanged until its bank grants it.
   resolved. Requests of other partitions to other lines therefore go by, and a partition whose
   requests keep being turned back holds up only its own later requests.
 * Requests that parked or were turned back re-issue in stream order, a turned-back request on the
-  first MSHR or writeback free event since its grant or after 32 cycles. While new requests also
-  wait, re-issues and new requests take turns.
+  first MSHR or writeback free event since its grant, or else at the second tick of a shared
+  32-cycle timer (33 to 64 cycles after its grant). While new requests also wait, re-issues and
+  new requests take turns.
 * A new read goes straight from the splitter to the offer register when the stream holds no
   other request ready to send and the offer register is free, so it is offered in the second cycle after the AR
   handshake.

@@ -85,7 +85,7 @@ module gyb_port_issue
   logic [NUM_ENTRIES-1:0] hit_r;
   mshr_ref_t [NUM_ENTRIES-1:0] mref_r;
   logic [NUM_ENTRIES-1:0] free_seen_r;
-  logic [NUM_ENTRIES-1:0][RETRY_CNT_W-1:0] wait_cnt_r;
+  logic [NUM_ENTRIES-1:0][1:0] ticks_r;  // fallback timer ticks since the grant
   logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;  // row e: entries ahead of e in the stream
 
   // OFFER
@@ -130,19 +130,6 @@ module gyb_port_issue
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       eligible_first[e] = eligible[e] && !(|(eligible & older_r[e]));
       reissue_first[e]  = reissue[e] && !(|(reissue & older_r[e]));
-    end
-  end
-
-  // REGION MASKS
-  // Same-set ordering uses the index mask of the partition's domain in each bank.
-  set_t [NUM_BANKS-1:0][NUM_PARTS-1:0] set_mask;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        set_mask[b][p] =
-            region_mask(i_cfg.table_active[domain_of(i_cfg, part_t'(p), bank_t'(b))].size);
-      end
     end
   end
 
@@ -220,7 +207,9 @@ module gyb_port_issue
       cand_part  = i_rd_alloc_part;
       cand_older = '1;
     end
-    cand_mask = set_mask[line_bank(cand_addr)][cand_part];
+    // same-set order uses the index mask of the candidate's domain in its bank
+    cand_mask =
+        region_mask(i_cfg.table_active[domain_of(i_cfg, cand_part, line_bank(cand_addr))].size);
   end
 
   // ORDERING CHECK
@@ -393,7 +382,7 @@ module gyb_port_issue
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      retry_ready[e] = free_seen_r[e] || i_free_evt || wait_cnt_r[e][RETRY_CNT_W-1];
+      retry_ready[e] = free_seen_r[e] || i_free_evt || ticks_r[e][1];
       st_nxt[e] = st_r[e];
       if (alloc_rd[e] || data_done[e] || release_hot[e]) begin
         st_nxt[e] = ST_QUEUED;
@@ -433,6 +422,22 @@ module gyb_port_issue
     end
   end
 
+  // RETRY FALLBACK
+  // One timer ticks every RETRY_FALLBACK_CYCLES for all entries. A turned-back request that sees
+  // no free event re-issues at its second tick after the grant, 33 to 64 cycles later.
+  logic [RETRY_TIMER_W-1:0] retry_timer_r;
+  logic retry_tick;
+
+  assign retry_tick = &retry_timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_timer_r <= '0;
+    end else begin
+      retry_timer_r <= retry_timer_r + RETRY_TIMER_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -440,18 +445,18 @@ module gyb_port_issue
       end
       known_r     <= '0;
       free_seen_r <= '0;
-      wait_cnt_r  <= '0;
+      ticks_r     <= '0;
     end else begin
       st_r <= st_nxt;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         // retry timing
         if (granted[e]) begin
           free_seen_r[e] <= 1'b0;
-          wait_cnt_r[e]  <= '0;
+          ticks_r[e]     <= '0;
         end else if ((st_r[e] == ST_ISSUED) || (st_r[e] == ST_RETRY)) begin
           free_seen_r[e] <= free_seen_r[e] || i_free_evt;
-          if (!wait_cnt_r[e][RETRY_CNT_W-1]) begin
-            wait_cnt_r[e] <= wait_cnt_r[e] + RETRY_CNT_W'(1);
+          if (retry_tick && !ticks_r[e][1]) begin
+            ticks_r[e] <= ticks_r[e] + 2'd1;
           end
         end
 

@@ -17,7 +17,7 @@ package gyb_port_pkg;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS);
   localparam int unsigned LANE_W = $clog2(S_STRB_W);
   localparam int unsigned MAX_SIZE = LANE_W;  // widest beat is the bus width
-  localparam int unsigned RETRY_CNT_W = $clog2(RETRY_FALLBACK_CYCLES) + 1;
+  localparam int unsigned RETRY_TIMER_W = $clog2(RETRY_FALLBACK_CYCLES);
 
   // LINE SEGMENT
   // One line request of a burst, or the whole burst when it is answered SLVERR.
