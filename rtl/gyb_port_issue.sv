@@ -86,7 +86,7 @@ module gyb_port_issue
   mshr_ref_t [NUM_ENTRIES-1:0] mref_r;
   logic [NUM_ENTRIES-1:0] free_seen_r;
   logic [NUM_ENTRIES-1:0][1:0] ticks_r;  // fallback timer ticks since the grant
-  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;  // row e: entries ahead of e in the stream
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] ahead;  // row e: entries ahead of e in the stream
 
   // OFFER
   logic offer_valid_r;
@@ -128,8 +128,8 @@ module gyb_port_issue
   always_comb begin
     eligible = queued & ~skip_r;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      eligible_first[e] = eligible[e] && !(|(eligible & older_r[e]));
-      reissue_first[e]  = reissue[e] && !(|(reissue & older_r[e]));
+      eligible_first[e] = eligible[e] && !(|(eligible & ahead[e]));
+      reissue_first[e]  = reissue[e] && !(|(reissue & ahead[e]));
     end
   end
 
@@ -196,7 +196,7 @@ module gyb_port_issue
       cand_addr  = cand_addr | (addr_r[e] & {LINE_ADDR_W{pick[e]}});
       cand_part  = cand_part | (part_r[e] & {PART_W{pick[e]}});
       cand_known = cand_known | (known_r[e] && pick[e]);
-      cand_older = cand_older | (older_r[e] & {NUM_ENTRIES{pick[e]}});
+      cand_older = cand_older | (ahead[e] & {NUM_ENTRIES{pick[e]}});
     end
     for (int h = 0; h < WR_LINES; h++) begin
       cand_slot = cand_slot | (slot_r[h] & {WDB_W{pick[WR_BASE+h]}});
@@ -518,23 +518,42 @@ module gyb_port_issue
   // STREAM ORDER
   // A read enters the stream when it is split, a write line when its last beat is in. A read
   // entering with a write in the same cycle goes first. A held write keeps only its order
-  // behind earlier held writes and joins behind the read's last line. Rows are written whole on
-  // entry and read only through the entry states, so the matrix needs no reset.
+  // behind earlier held writes and joins behind the read's last line. One flop per pair e < f
+  // holds whether f is ahead of e, so e is ahead of f when it is clear. It is written when either
+  // entry enters, and both rows agree when both enter together. Bits of an entry outside the
+  // stream are rewritten when it enters, so the flops need no reset.
   logic [NUM_ENTRIES-1:0] entering;
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] row_new;
 
   assign entering = alloc_rd | data_done | release_hot;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (alloc_rd[e]) begin
-        older_r[e] <= in_stream;
+        row_new[e] = in_stream;
       end else if (data_done[e]) begin
-        older_r[e] <= in_stream | alloc_rd | held;
-      end else if (release_hot[e]) begin
-        older_r[e] <= in_stream | alloc_rd | (older_r[e] & held);
+        row_new[e] = in_stream | alloc_rd | held;
       end else begin
-        older_r[e] <= older_r[e] & ~entering;
+        row_new[e] = in_stream | alloc_rd | (ahead[e] & held);
       end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_age
+    assign ahead[e][e] = 1'b0;
+    for (genvar f = e + 1; f < NUM_ENTRIES; f++) begin : g_pair
+      logic ahead_r;
+
+      always_ff @(posedge i_clk) begin
+        if (entering[e]) begin
+          ahead_r <= row_new[e][f];
+        end else if (entering[f]) begin
+          ahead_r <= !row_new[f][e];
+        end
+      end
+
+      assign ahead[e][f] = ahead_r;
+      assign ahead[f][e] = !ahead_r;
     end
   end
 
@@ -617,16 +636,15 @@ module gyb_port_issue
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rsp_valid |-> rsp_done || rsp_miss || rsp_park || rsp_retry);
-  // no two ordered entries each ahead of the other
-  logic age_cycle;
+  // two entries entering together agree on their order
+  logic rows_disagree;
 
   always_comb begin
-    age_cycle = 1'b0;
+    rows_disagree = 1'b0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int f = 0; f < NUM_ENTRIES; f++) begin
-        if ((in_stream[e] || held[e]) && (in_stream[f] || held[f]) && older_r[e][f] &&
-            older_r[f][e]) begin
-          age_cycle = 1'b1;
+        if ((e != f) && entering[e] && entering[f] && (row_new[e][f] == row_new[f][e])) begin
+          rows_disagree = 1'b1;
         end
       end
     end
@@ -636,8 +654,8 @@ module gyb_port_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held != '0 |-> $past(
       i_rd_open || i_rd_accept
   ));
-  a_age_antisymmetric :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !age_cycle);
+  a_rows_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rows_disagree);
   a_held_not_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cand_hot & held) == '0);
   a_reissue_line_free :
@@ -657,7 +675,7 @@ module gyb_port_issue
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       skip_any = blocker_r[e];
       if (skip_r[e] && !unskip[e] && !unresolved[skip_any] &&
-          !(queued[skip_any] && older_r[e][skip_any])) begin
+          !(queued[skip_any] && ahead[e][skip_any])) begin
         skip_blocker_gone = 1'b1;
       end
     end
