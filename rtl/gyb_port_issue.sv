@@ -134,9 +134,10 @@ module gyb_port_issue
   end
 
   // CANDIDATE
-  // Re-issues and new requests take turns while both wait, so re-issues that keep being turned
+  // Re-issues and queued requests take turns while both wait, so re-issues that keep being turned
   // back cannot take every slot. A new read may go straight to the offer when no queued request
-  // is eligible.
+  // is eligible and no re-issue takes the slot. The turn ignores that new read, which would put
+  // the late split result in front of every pick.
   logic [NUM_ENTRIES-1:0] alloc_rd;
   logic [NUM_ENTRIES-1:0] alloc_wr;
   logic [NUM_ENTRIES-1:0] data_done;
@@ -179,7 +180,7 @@ module gyb_port_issue
   always_comb begin
     any_eligible = |eligible;
     any_reissue  = |reissue;
-    use_reissue  = any_reissue && (reissue_turn_r || !(any_eligible || i_rd_alloc_valid));
+    use_reissue  = any_reissue && (reissue_turn_r || !any_eligible);
     use_new      = !use_reissue && !any_eligible && i_rd_alloc_valid;
     cand_valid   = use_reissue || any_eligible || i_rd_alloc_valid;
     pick         = use_reissue ? reissue_first : eligible_first;
