@@ -109,28 +109,37 @@ the simulator's library and the assertions' checker code), each with its reason.
 
 `make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
 the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
-estimate is the architecture's area row. The bank and port slice figures were taken before this
-release's bank and port changes, the writeback buffer figure after the write holds (and before
-their review fixes). The MSHR unit has not been synthesized since its rework.
+estimate is the architecture's area row. The bank figure was taken before this release's bank
+changes, the writeback buffer figure after the write holds (and before their review fixes). The
+MSHR unit has not been synthesized since its rework.
 
 | unit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- |
 | gyb_bank | 100,605 | 13,523 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | -716 ps | +241 ps | 50,000 |
-| gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
+| gyb_port | 41,637 | 5,319 | 17 fakeregfile_128x64 | +385 ps | +639 ps | 20,000 |
 | gyb_wbuf (with gyb_axi_master) | 52,652 | 4,111 (before the write holds) | 8 fakeregfile_128x64 | -381 ps | +731 ps | 20,000 |
 | gyb_axi_master | 7,750 | 1,428 | | +492 ps | +2,166 ps | (in gyb_wbuf) |
 | gyb_err | 33,834 | 4,188 | | +99 ps | +906 ps | 60,000 with regs and maint |
 | gyb_maint | 30,792 | 3,032 | | +797 ps | +1,549 ps | (with err) |
 | gyb_regs | 19,481 | 2,584 | | -164 ps | +1,818 ps | (with err) |
 
-The port slice after its rework measured 41,200 cells, +999 ps register to register and +251 ps
-from its inputs. Where the units go over their estimates:
+The port slice measured 43,486 cells before the fix of its request stream and 45,977 with it
+(+177 ps from its inputs, +793 ps register to register). Deriving the index mask for the
+candidate alone instead of for all 32 pairs of bank and partition, one shared retry timer and one
+stream-order flop per pair of entries brought it to the figure above. Where the units go over
+their estimates:
 
 - Bank: every op carried its 512-bit line and strobes through B1 to B4 (since cut to 5,520 stage
   register bits from 8,379, not yet resynthesized), the PLRU state of 3,840 bits is kept in flops
   with a 256-way read (about 27,800 cells), and two whole 16-way tag sets are forwarded.
-- Port slice: the 32-entry request table with its age matrix and per-bank picks, about 22,800
-  cells.
+- Port slice: the request table of 32 line requests is 23,287 cells with 2,527 flops. Every
+  cycle its 32 line addresses (34 bits each) are compared with the candidate's, its MSHR
+  references with the wakes of four banks (128 comparisons of 8 bits), and the stream order of
+  the 32 entries (496 flops) picks both the oldest eligible new request and the oldest re-issue.
+  Skipping held requests adds the candidate's order row and a blocker index per entry, about
+  2,500 cells. The reorder buffer's slot state and two-beat R queue take 7,880 cells and the
+  write side (segment queue, burst tracking, the byte mask into its data RAM) 8,950. Both line
+  buffers are already RAM macros.
 - Writeback buffer: line strobes and addresses in flops, 144 address comparators, a two-line
   buffer in the master and sixteen token buckets.
 - Maintenance: per-bank copies of the new placement computed in one cycle, and a 256-bit revisit
