@@ -153,8 +153,8 @@ offer names its bank and stays unchanged until its bank grants it.
   32-cycle timer (33 to 64 cycles after its grant). While new requests also wait, re-issues and
   new requests take turns.
 * A new read goes straight from the splitter to the offer register when the stream holds no
-  other request ready to send and the offer register is free, so it is offered in the second cycle after the AR
-  handshake.
+  other request ready to send and the offer register is free, so it is offered in the second
+  cycle after the AR handshake.
 
 Allocation and miss handling
 ============================
