@@ -85,8 +85,8 @@ module gyb_port_issue
   logic [NUM_ENTRIES-1:0] hit_r;
   mshr_ref_t [NUM_ENTRIES-1:0] mref_r;
   logic [NUM_ENTRIES-1:0] free_seen_r;
-  logic [NUM_ENTRIES-1:0][RETRY_CNT_W-1:0] wait_cnt_r;
-  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_r;  // row e: entries ahead of e in the stream
+  logic [NUM_ENTRIES-1:0][1:0] ticks_r;  // fallback timer ticks since the grant
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] ahead;  // row e: entries ahead of e in the stream
 
   // OFFER
   logic offer_valid_r;
@@ -118,43 +118,40 @@ module gyb_port_issue
   end
 
   // STREAM HEADS
-  logic [NUM_ENTRIES-1:0] queued_first;
+  // A queued request found blocked is skipped until the request it waits on moves on, so the
+  // requests behind it are looked at in turn.
+  logic [NUM_ENTRIES-1:0] skip_r;
+  logic [NUM_ENTRIES-1:0] eligible;
+  logic [NUM_ENTRIES-1:0] eligible_first;
   logic [NUM_ENTRIES-1:0] reissue_first;
 
   always_comb begin
+    eligible = queued & ~skip_r;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      queued_first[e]  = queued[e] && !(|(queued & older_r[e]));
-      reissue_first[e] = reissue[e] && !(|(reissue & older_r[e]));
-    end
-  end
-
-  // REGION MASKS
-  // Same-set ordering uses the index mask of the partition's domain in each bank.
-  set_t [NUM_BANKS-1:0][NUM_PARTS-1:0] set_mask;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        set_mask[b][p] =
-            region_mask(i_cfg.table_active[domain_of(i_cfg, part_t'(p), bank_t'(b))].size);
-      end
+      eligible_first[e] = eligible[e] && !(|(eligible & ahead[e]));
+      reissue_first[e]  = reissue[e] && !(|(reissue & ahead[e]));
     end
   end
 
   // CANDIDATE
-  // Re-issues go first in age order. A new read may go straight to the offer when the stream
-  // holds nothing else to send.
+  // Re-issues and queued requests take turns while both wait, so re-issues that keep being turned
+  // back cannot take every slot. A new read may go straight to the offer when no queued request
+  // is eligible and no re-issue takes the slot. The turn ignores that new read, which would put
+  // the late split result in front of every pick.
   logic [NUM_ENTRIES-1:0] alloc_rd;
   logic [NUM_ENTRIES-1:0] alloc_wr;
   logic [NUM_ENTRIES-1:0] data_done;
   logic [NUM_ENTRIES-1:0] hold;
   logic [NUM_ENTRIES-1:0] release_hot;
-  logic any_queued;
+  logic reissue_turn_r;
+  logic any_eligible;
   logic any_reissue;
+  logic use_reissue;
   logic use_new;
   logic cand_valid;
   logic [NUM_ENTRIES-1:0] pick;
   logic [NUM_ENTRIES-1:0] cand_hot;
+  logic [NUM_ENTRIES-1:0] cand_older;
   logic [ENTRY_W-1:0] cand_idx;
   line_addr_t cand_addr;
   part_t cand_part;
@@ -181,69 +178,94 @@ module gyb_port_issue
   end
 
   always_comb begin
-    any_queued  = |queued;
-    any_reissue = |reissue;
-    pick        = any_reissue ? reissue_first : queued_first;
-    use_new     = !any_reissue && !any_queued && i_rd_alloc_valid;
-    cand_valid  = any_reissue || any_queued || i_rd_alloc_valid;
-    cand_hot    = use_new ? alloc_rd : pick;
+    any_eligible = |eligible;
+    any_reissue  = |reissue;
+    use_reissue  = any_reissue && (reissue_turn_r || !any_eligible);
+    use_new      = !use_reissue && !any_eligible && i_rd_alloc_valid;
+    cand_valid   = use_reissue || any_eligible || i_rd_alloc_valid;
+    pick         = use_reissue ? reissue_first : eligible_first;
+    cand_hot     = use_new ? alloc_rd : pick;
 
-    cand_idx    = '0;
-    cand_addr   = '0;
-    cand_part   = '0;
-    cand_known  = 1'b0;
-    cand_slot   = '0;
+    cand_idx     = '0;
+    cand_addr    = '0;
+    cand_part    = '0;
+    cand_known   = 1'b0;
+    cand_slot    = '0;
+    cand_older   = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       cand_idx   = cand_idx | (ENTRY_W'(e) & {ENTRY_W{pick[e]}});
       cand_addr  = cand_addr | (addr_r[e] & {LINE_ADDR_W{pick[e]}});
       cand_part  = cand_part | (part_r[e] & {PART_W{pick[e]}});
       cand_known = cand_known | (known_r[e] && pick[e]);
+      cand_older = cand_older | (ahead[e] & {NUM_ENTRIES{pick[e]}});
     end
     for (int h = 0; h < WR_LINES; h++) begin
       cand_slot = cand_slot | (slot_r[h] & {WDB_W{pick[WR_BASE+h]}});
     end
     if (use_new) begin
-      cand_idx  = ENTRY_W'(i_rd_alloc_slot);
-      cand_addr = i_rd_alloc_addr;
-      cand_part = i_rd_alloc_part;
+      cand_idx   = ENTRY_W'(i_rd_alloc_slot);
+      cand_addr  = i_rd_alloc_addr;
+      cand_part  = i_rd_alloc_part;
+      cand_older = '1;
     end
-    cand_mask = set_mask[line_bank(cand_addr)][cand_part];
+    // same-set order uses the index mask of the candidate's domain in its bank
+    cand_mask =
+        region_mask(i_cfg.table_active[domain_of(i_cfg, cand_part, line_bank(cand_addr))].size);
   end
 
   // ORDERING CHECK
-  // No new request to a line, or to a set of its partition, with one of this port unresolved.
-  // A re-issue needs no check, since nothing younger to its line or set has been sent.
+  // A new request waits for an unresolved request of the port to its line, or to its set under
+  // the same partition, and never passes a queued older request to its line or of its partition.
+  // Requests of other partitions to other lines go by, so one partition that keeps being turned
+  // back holds up nobody else. A re-issue needs no check, since nothing younger to its line or set
+  // has been sent.
   logic [NUM_ENTRIES-1:0] line_match;
   logic [NUM_ENTRIES-1:0] set_match;
+  logic [NUM_ENTRIES-1:0] part_match;
+  logic [NUM_ENTRIES-1:0] blockers;
   logic cand_blocked;
+  logic [ENTRY_W-1:0] blocker_idx;
 
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       line_match[e] = (addr_r[e] == cand_addr);
-      set_match[e] = (part_r[e] == cand_part) && (line_bank(addr_r[e]) == line_bank(cand_addr)) &&
+      part_match[e] = (part_r[e] == cand_part);
+      set_match[e] = part_match[e] && (line_bank(addr_r[e]) == line_bank(cand_addr)) &&
           (((line_index(addr_r[e]) ^ line_index(cand_addr)) & cand_mask) == '0);
     end
-    cand_blocked = |((line_match | set_match) & unresolved);
+    blockers = ((line_match | set_match) & unresolved) |
+        ((line_match | part_match) & queued & cand_older);
+    cand_blocked = |blockers;
+    blocker_idx = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (blockers[e]) begin
+        blocker_idx = ENTRY_W'(e);
+      end
+    end
   end
 
   // OFFER LOAD
   logic grant;
   logic load;
   logic cand_write;
+  logic skip_cand;
 
   assign grant      = offer_valid_r && i_req_grant;
   assign cand_write = cand_idx[ENTRY_W-1];
-  assign load       = (!offer_valid_r || grant) && cand_valid && (any_reissue || !cand_blocked);
+  assign load       = (!offer_valid_r || grant) && cand_valid && (use_reissue || !cand_blocked);
+  assign skip_cand  = !use_reissue && any_eligible && cand_blocked;
   assign o_wdb_re   = load && cand_write;
   assign o_wdb_slot = cand_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_valid_r <= 1'b0;
-      offer_idx_r   <= '0;
+      offer_valid_r  <= 1'b0;
+      offer_idx_r    <= '0;
+      reissue_turn_r <= 1'b1;
     end else if (load) begin
-      offer_valid_r <= 1'b1;
-      offer_idx_r   <= cand_idx;
+      offer_valid_r  <= 1'b1;
+      offer_idx_r    <= cand_idx;
+      reissue_turn_r <= !use_reissue;
     end else if (grant) begin
       offer_valid_r <= 1'b0;
     end
@@ -361,7 +383,7 @@ module gyb_port_issue
     end
 
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      retry_ready[e] = free_seen_r[e] || i_free_evt || wait_cnt_r[e][RETRY_CNT_W-1];
+      retry_ready[e] = free_seen_r[e] || i_free_evt || ticks_r[e][1];
       st_nxt[e] = st_r[e];
       if (alloc_rd[e] || data_done[e] || release_hot[e]) begin
         st_nxt[e] = ST_QUEUED;
@@ -401,6 +423,22 @@ module gyb_port_issue
     end
   end
 
+  // RETRY FALLBACK
+  // One timer ticks every RETRY_FALLBACK_CYCLES for all entries. A turned-back request that sees
+  // no free event re-issues at its second tick after the grant, 33 to 64 cycles later.
+  logic [RETRY_TIMER_W-1:0] retry_timer_r;
+  logic retry_tick;
+
+  assign retry_tick = &retry_timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_timer_r <= '0;
+    end else begin
+      retry_timer_r <= retry_timer_r + RETRY_TIMER_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
@@ -408,18 +446,18 @@ module gyb_port_issue
       end
       known_r     <= '0;
       free_seen_r <= '0;
-      wait_cnt_r  <= '0;
+      ticks_r     <= '0;
     end else begin
       st_r <= st_nxt;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         // retry timing
         if (granted[e]) begin
           free_seen_r[e] <= 1'b0;
-          wait_cnt_r[e]  <= '0;
+          ticks_r[e]     <= '0;
         end else if ((st_r[e] == ST_ISSUED) || (st_r[e] == ST_RETRY)) begin
           free_seen_r[e] <= free_seen_r[e] || i_free_evt;
-          if (!wait_cnt_r[e][RETRY_CNT_W-1]) begin
-            wait_cnt_r[e] <= wait_cnt_r[e] + RETRY_CNT_W'(1);
+          if (retry_tick && !ticks_r[e][1]) begin
+            ticks_r[e] <= ticks_r[e] + 2'd1;
           end
         end
 
@@ -434,26 +472,89 @@ module gyb_port_issue
     end
   end
 
+  // SKIPPED REQUESTS
+  // A skipped request is looked at again once the request it waits on has left the queue or
+  // been resolved. Those events are taken a cycle late, after the state they change, so a
+  // request found blocked in the cycle its blocker moved on still sees the event. An error wake
+  // frees entries without a result and makes every skipped request look again.
+  logic [NUM_ENTRIES-1:0][ENTRY_W-1:0] blocker_r;
+  logic moved_valid_r;
+  logic [ENTRY_W-1:0] moved_idx_r;
+  logic resolved_valid_r;
+  logic [ENTRY_W-1:0] resolved_idx_r;
+  logic wake_free_r;
+  logic [NUM_ENTRIES-1:0] unskip;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      unskip[e] = wake_free_r || (moved_valid_r && (blocker_r[e] == moved_idx_r)) ||
+          (resolved_valid_r && (blocker_r[e] == resolved_idx_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_r           <= '0;
+      moved_valid_r    <= 1'b0;
+      resolved_valid_r <= 1'b0;
+      wake_free_r      <= 1'b0;
+    end else begin
+      skip_r           <= (skip_r & ~unskip) | (pick & {NUM_ENTRIES{skip_cand}});
+      moved_valid_r    <= load && !use_reissue && !use_new;
+      resolved_valid_r <= rsp_done || rsp_miss;
+      wake_free_r      <= |(woken & wake_err);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    moved_idx_r    <= cand_idx;
+    resolved_idx_r <= rsp_idx;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (skip_cand && pick[e]) begin
+        blocker_r[e] <= blocker_idx;
+      end
+    end
+  end
+
   // STREAM ORDER
   // A read enters the stream when it is split, a write line when its last beat is in. A read
   // entering with a write in the same cycle goes first. A held write keeps only its order
-  // behind earlier held writes and joins behind the read's last line. Rows are written whole on
-  // entry and read only through the entry states, so the matrix needs no reset.
+  // behind earlier held writes and joins behind the read's last line. One flop per pair e < f
+  // holds whether f is ahead of e, so e is ahead of f when it is clear. It is written when either
+  // entry enters, and both rows agree when both enter together. Bits of an entry outside the
+  // stream are rewritten when it enters, so the flops need no reset.
   logic [NUM_ENTRIES-1:0] entering;
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] row_new;
 
   assign entering = alloc_rd | data_done | release_hot;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (alloc_rd[e]) begin
-        older_r[e] <= in_stream;
+        row_new[e] = in_stream;
       end else if (data_done[e]) begin
-        older_r[e] <= in_stream | alloc_rd | held;
-      end else if (release_hot[e]) begin
-        older_r[e] <= in_stream | alloc_rd | (older_r[e] & held);
+        row_new[e] = in_stream | alloc_rd | held;
       end else begin
-        older_r[e] <= older_r[e] & ~entering;
+        row_new[e] = in_stream | alloc_rd | (ahead[e] & held);
       end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_age
+    assign ahead[e][e] = 1'b0;
+    for (genvar f = e + 1; f < NUM_ENTRIES; f++) begin : g_pair
+      logic ahead_r;
+
+      always_ff @(posedge i_clk) begin
+        if (entering[e]) begin
+          ahead_r <= row_new[e][f];
+        end else if (entering[f]) begin
+          ahead_r <= !row_new[f][e];
+        end
+      end
+
+      assign ahead[e][f] = ahead_r;
+      assign ahead[f][e] = !ahead_r;
     end
   end
 
@@ -536,31 +637,53 @@ module gyb_port_issue
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rsp_valid |-> rsp_done || rsp_miss || rsp_park || rsp_retry);
-  // no two ordered entries each ahead of the other
-  logic age_cycle;
+  // two entries entering together agree on their order
+  logic rows_disagree;
 
   always_comb begin
-    age_cycle = 1'b0;
+    rows_disagree = 1'b0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int f = 0; f < NUM_ENTRIES; f++) begin
-        if ((in_stream[e] || held[e]) && (in_stream[f] || held[f]) && older_r[e][f] &&
-            older_r[f][e]) begin
-          age_cycle = 1'b1;
+        if ((e != f) && entering[e] && entering[f] && (row_new[e][f] == row_new[f][e])) begin
+          rows_disagree = 1'b1;
         end
       end
     end
   end
 
   a_held_in_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held != '0 |-> $past(i_rd_open || i_rd_accept));
-  a_age_antisymmetric :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !age_cycle);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held != '0 |-> $past(
+      i_rd_open || i_rd_accept
+  ));
+  a_rows_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rows_disagree);
   a_held_not_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cand_hot & held) == '0);
   a_reissue_line_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load && any_reissue |-> (line_match & unresolved & ~cand_hot) == '0);
+      load && use_reissue |-> (line_match & unresolved & ~cand_hot) == '0);
+  a_skip_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (skip_r & ~queued) == '0);
+  a_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && use_reissue && any_eligible |-> reissue_turn_r);
+  // a skipped request waits on an unresolved request or on an older queued one
+  logic [ENTRY_W-1:0] skip_any;
+  logic skip_blocker_gone;
+
+  always_comb begin
+    skip_blocker_gone = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      skip_any = blocker_r[e];
+      if (skip_r[e] && !unskip[e] && !unresolved[skip_any] &&
+          !(queued[skip_any] && ahead[e][skip_any])) begin
+        skip_blocker_gone = 1'b1;
+      end
+    end
+  end
+
+  a_skip_blocker_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_blocker_gone);
 `endif
 
 endmodule
