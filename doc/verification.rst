@@ -1,0 +1,302 @@
+=========================
+Gybe-L2 verification plan
+=========================
+
+We verify Gybe-L2 in Verilator with self-checking SystemVerilog testbenches. The top-level bench
+drives the whole block through its five AXI ports and its APB port, and a transaction-level
+reference model, written from the interface specification, predicts every read's data and, for
+partitions it isolates, every access's hit or miss. The hardest units also have benches of their
+own. Expected values come from the reference model or from a model inside the unit bench, never
+from the design.
+
+Benches
+-------
+
+Each bench is a line of dv/benches.list (name, file list, top module, C++ optimization) and is
+built once per run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - bench
+     - top
+     - what it checks against
+   * - top
+     - gyb_tb_top
+     - the whole block, against the reference model, the device models and the audits below
+   * - bank
+     - tb_bank
+     - one bank pipeline, against a behavioral model of its tags, PLRU and data
+   * - mshr
+     - tb_mshr
+     - the MSHR and fill unit, with models of the banks, the writeback buffer and DRAM
+   * - wbuf
+     - tb_gyb_wbuf
+     - the writeback buffer, the regulator and the AXI4 master
+   * - port
+     - tb_port
+     - one port slice, against a behavioral bank pipeline with the fixed result distance
+   * - maint
+     - tb_maint
+     - the maintenance engine, against four modelled banks with pending fills and refused
+       writebacks
+   * - err
+     - tb_err
+     - the error unit, against a cycle model of its registers
+   * - regs
+     - tb_gyb_regs
+     - the register and statistics unit
+   * - arb
+     - tb_arb
+     - the bank arbiter, against a checker of its grant rules
+   * - ram, secded
+     - tb_ram, tb_secded
+     - the RAM wrappers against associative arrays, SECDED against its parity equations
+
+The top-level bench contains these models:
+
+- Four core agents (one per slave port). Each replays its port's queue of bursts (random,
+  directed, or from a trace in dv/tests/cases), applies random backpressure on R and B, and checks
+  every response against the reference model.
+- The reference model. It keeps a shadow memory and the writes in flight per port, applies the
+  ordering rules of the specification, and for isolated partitions keeps the lines present and the
+  PLRU bits of each set, so that it predicts RUSER and BUSER.
+- The LPDDR5 controller model. It has its own memory, programmable latency, reordering across IDs,
+  interleaved read beats, SLVERR, DECERR and poison on chosen beats, and dropped or late responses.
+- The APB host, with a register layer and the reallocation policy (private partitions for the
+  critical tasks and a shared pool, moved by COMMIT from the hit counters).
+- A writeback audit (no line reaches DRAM more often than requesters wrote it), AXI handshake
+  checkers on every channel, and a cycle watchdog.
+
+Every RTL module carries its own concurrent assertions, and the benches run with them on.
+
+Tests
+-----
+
+dv/tests.list holds one test per line: the bench, the test's name and its plusargs (``+TEST``
+names the task, ``+SEED`` the random seed). A test that is known to fail stays in the list marked
+``#known`` and is listed in the README's known issues. ``make test T=<filter>`` runs the tests whose
+"bench name" contains the filter, for example ``T="top test_random"``.
+
+The top-level tests fall into these groups:
+
+- Directed cases from the design review and the protocol model's counterexamples (same line from
+  four ports, same-set races, park and wake races, victim refusal, pending ways).
+- Random traffic on eight fixed seeds, ordered and unordered, on a small address footprint so that
+  requests meet on lines and sets.
+- The measured targets: isolation on eight seeds, hit latency, hit and miss bandwidth, the error
+  rate and the scrub rate.
+- Errors: injection through the registers, poison, fill beat errors, read and write timeouts, write
+  holds, tag and data single-bit and double-bit errors, lost lines.
+- Maintenance: clean and invalidate by address, partition and way, repartition under traffic, way
+  retirement.
+- Reset in mid-traffic with an access in the first cycle after reset.
+
+Coverage
+--------
+
+``make coverage`` runs every test with line, branch and user coverage and merges the data of the
+passing tests (dv/coverage.py). Each file of rtl/gyb_l2.f must reach 90% of its lines and of its
+branches. dv/coverage.vlt lists what is left out (testbench, macro models, the simulator's
+library), and the checker code of the assertions is dropped by the script. A file or cover point
+below the goal is a failure unless dv/coverage_known.tsv lists it with its reason, and then it is a
+known issue in the README.
+
+Cover points are ``cover property`` statements of one clocked expression in bind modules
+(dv/tb/gyb_cover_*.sv). They are bound into unit modules and read unit ports, so that they depend
+on few internal names. Verilator does not check ``or``, ``within`` or ``[->N]`` in concurrent
+properties, so a point that needs history keeps it in registers of its bind module. A point counts
+as hit when any instance of its module hit it in any passing test. The script reports every point
+of the table below and fails on a point that the table lists but the data lacks, or the reverse.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - cover point
+     - meaning
+     - tests expected to hit it
+   * - ``part_0_used``
+     - an AR or AW is accepted with AxUSER partition 0
+     - test_random, test_isolation
+   * - ``part_1_used``
+     - the same for partition 1
+     - test_random, test_isolation
+   * - ``part_2_used``
+     - the same for partition 2
+     - test_random, test_isolation
+   * - ``part_3_used``
+     - the same for partition 3
+     - test_random, test_isolation
+   * - ``part_4_used``
+     - the same for partition 4
+     - test_random, test_isolation
+   * - ``part_5_used``
+     - the same for partition 5
+     - test_random, test_isolation
+   * - ``part_6_used``
+     - the same for partition 6
+     - test_random, test_isolation
+   * - ``part_7_used``
+     - the same for partition 7
+     - test_random, test_isolation
+   * - ``burst_wrap_read``
+     - a WRAP read burst is accepted
+     - test_random
+   * - ``burst_wrap_write``
+     - a WRAP write burst is accepted
+     - test_random
+   * - ``burst_wrap_256``
+     - a WRAP burst of 256 bytes (16 beats of 16 bytes) is accepted
+     - test_random
+   * - ``burst_incr_256``
+     - an INCR burst of 256 bytes is accepted
+     - test_random, test_hit_bandwidth
+   * - ``narrow_read``
+     - a read burst with AxSIZE below 16 bytes is accepted
+     - test_random
+   * - ``narrow_write``
+     - a write burst with AxSIZE below 16 bytes is accepted
+     - test_random
+   * - ``same_line_two_ports``
+     - two ports offer a request of one line to a bank arbiter in the same cycle
+     - test_same_line_4ports
+   * - ``same_line_read_write_ports``
+     - as above, one of them a read and the other a write
+     - test_read_write_same_line
+   * - ``alloc_secondary_miss``
+     - a lookup finds its line pending and parks on the line's MSHR (secondary miss)
+     - test_same_line_4ports, test_random
+   * - ``mshr_table_full``
+     - every MSHR is busy or orphaned
+     - test_miss_bandwidth, test_random
+   * - ``mshr_reservation_full``
+     - a partition that holds all its reserved MSHRs asks for another
+     - test_isolation_pending
+   * - ``wb_buffer_full``
+     - at most one writeback entry is free, which traffic may not take
+     - test_dirty_evict_4banks, test_maint_wb_reserve
+   * - ``fwd_from_writeback``
+     - a miss takes its line from the writeback buffer or victim staging
+     - test_cex_fwd_gap, test_random
+   * - ``fwd_held_line``
+     - a miss's forwarding query finds a write hold and completes with SLVERR
+     - test_wr_err_hold_bypass
+   * - ``fill_beat_slverr``
+     - a read beat arrives from DRAM with SLVERR
+     - test_fill_beat_errors
+   * - ``fill_beat_decerr``
+     - a read beat arrives from DRAM with DECERR
+     - test_fill_beat_errors
+   * - ``fill_error_second_beat_only``
+     - a line's second beat has SLVERR or DECERR after an OKAY first beat
+     - test_fill_beat_errors
+   * - ``read_timeout``
+     - a DRAM read times out
+     - test_read_timeout_reuse, test_orphan_ids
+   * - ``read_late_after_reuse``
+     - a timed-out read's response arrives after its MSHR has issued a newer read
+     - test_read_timeout_reuse
+   * - ``write_resp_slverr``
+     - a DRAM write is answered SLVERR
+     - test_wr_err_hold_bypass
+   * - ``write_resp_decerr``
+     - a DRAM write is answered DECERR
+     - test_wr_err_isolation
+   * - ``write_timeout``
+     - a DRAM write times out
+     - test_write_timeout_late_b
+   * - ``write_hold_start``
+     - a writeback entry starts holding its line after a failed or timed-out write
+     - test_wr_err_hold_bypass, test_write_timeout_late_b
+   * - ``write_hold_end_full_write``
+     - a hold ends with no release running, so a full-line write of the line ended it
+     - test_wr_err_hold_bypass
+   * - ``write_hold_release``
+     - a firmware release moves a held line into an exact lost-line record
+     - test_wr_err_hold_bypass
+   * - ``write_hold_release_refused``
+     - a release finds the bank's exact records full and is refused
+     - test_wr_err_hold_bypass
+   * - ``regulator_throttle``
+     - a partition's downstream request waits with room on the master, held by its token buckets
+     - test_cover_regulator
+   * - ``tag_single_bit``
+     - a tag single-bit error is reported (the lookup retries, the entry is rewritten)
+     - test_tag_ce_traffic, test_err_rate
+   * - ``tag_double_bit_clean``
+     - a tag double-bit error in a clean or pending way
+     - test_tag_dbe_pending, test_err_inject_regs
+   * - ``tag_double_bit_dirty``
+     - a tag double-bit error in a dirty way, which makes a lost-line record
+     - test_lost_dirty_retire, test_lost_line_domain
+   * - ``data_single_bit``
+     - a data single-bit error is corrected and its word queued for rewriting
+     - test_err_inject_regs, test_err_rate
+   * - ``data_double_bit_clean_line``
+     - the recheck of a data double-bit error invalidates a clean line
+     - test_dbe_clean_write_race, test_err_rate
+   * - ``data_double_bit_dirty_line``
+     - the recheck of a data double-bit error poisons a dirty line
+     - test_err_poison
+   * - ``data_single_bit_dirty_victim``
+     - a dirty victim with a data single-bit error is corrected on its way to the writeback buffer
+     - test_err_rate
+   * - ``data_poison_dirty_victim``
+     - a dirty victim with a data double-bit error is written back with WUSER poison
+     - test_dbe_dirty_victim
+   * - ``scrub_races_partial_write``
+     - a scrub op and a partial write of the same set are in the bank pipeline together
+     - test_scrub_partial_write
+   * - ``correct_races_partial_write``
+     - a data correction op and a partial write of the same set are in the bank pipeline
+       together
+     - test_scrub_partial_write
+   * - ``auto_retire_way``
+     - the error unit asks for a way's retirement after RETIRE_THRESH corrections, and the
+       register unit starts it
+     - test_cover_auto_retire
+   * - ``repartition_pending_way``
+     - a COMMIT sweep's probe finds an affected way still waiting for its fill
+     - test_repartition_inflight
+   * - ``retire_last_way_private``
+     - a RETIRE removes the last allocatable way of a partition's own entry in a bank
+     - test_retire_last_way
+   * - ``retire_last_way_pool``
+     - a RETIRE removes the pool's last allocatable way in a bank
+     - test_retire_last_way
+   * - ``apb_slverr``
+     - an APB transfer is answered with PSLVERR
+     - test_err_inject_regs, test_repartition_policy
+   * - ``irq_ce_raised``
+     - the corrected-error interrupt rises
+     - test_err_inject_regs, test_err_rate
+   * - ``irq_ue_raised``
+     - the uncorrectable-error interrupt rises
+     - test_err_inject_regs, test_err_rate
+   * - ``reset_under_traffic``
+     - reset is asserted while slave-port bursts are accepted and not yet answered
+     - test_reset_midtraffic
+   * - ``reset_apb_first_cycle``
+     - an APB transfer starts in the first cycle after reset
+     - test_reset_midtraffic
+   * - ``port_open_request_waiting``
+     - an AR or AW is already waiting when a port opens after reset and tag init
+     - test_reset_midtraffic
+
+Some points see less than their names suggest:
+
+- The block has one reset domain, so reset has one point. The slave ports stay closed during tag
+  init, so the first AXI access after reset is the one already waiting when a port opens.
+- A bank's error event does not say whether the line was dirty. ``data_single_bit`` counts a
+  corrected word of any line, and a dirty victim's error is recognized by matching the event's line
+  address with a victim that the bank sent to staging within eight cycles.
+- A read timeout event names the line, not the DRAM ID, so every open ID of that line counts as
+  timed out for ``read_late_after_reuse``.
+- ``write_hold_end_full_write`` is inferred: a held entry stops holding while no release runs.
+- Points that no passing test hits are listed in dv/coverage_known.tsv with their reasons and in
+  the README's known issues.
