@@ -8,18 +8,7 @@ top=${2:?usage: pnr.sh BUILD_DIR TOP}
 : "${FLOW_HOME:?FLOW_HOME must name the flow folder of OpenROAD-flow-scripts}"
 cores=${NUM_CORES:-3}
 
-# SOURCE SNAPSHOT
-# The layout reads a copy, so edits made during the run do not mix into it
-rm -rf "$build/src"
-mkdir -p "$build/src"
-cp -rp "$root/rtl" "$root/syn" "$build/src/"
-
-flow=(make --no-print-directory -C "$FLOW_HOME"
-  DESIGN_CONFIG="$build/src/syn/config.mk"
-  GYB_ROOT="$build/src"
-  WORK_HOME="$build/flow"
-  DESIGN_NAME="$top"
-  NUM_CORES="$cores")
+source "$root/syn/flow_setup.sh"
 
 # LAYOUT
 # A failed stage still gets its reports read, so the check names what is missing

@@ -8,18 +8,7 @@ build=$(cd "$1" && pwd)
 top=${2:-gyb_l2_top}
 cores=${NUM_CORES:-4}
 
-# SOURCE SNAPSHOT
-# Synthesis reads a copy, so edits made during the run do not mix into it
-rm -rf "$build/src"
-mkdir -p "$build/src"
-cp -rp "$root/rtl" "$root/syn" "$build/src/"
-
-flow=(make --no-print-directory -C "$FLOW_HOME"
-  DESIGN_CONFIG="$build/src/syn/config.mk"
-  GYB_ROOT="$build/src"
-  WORK_HOME="$build/flow"
-  DESIGN_NAME="$top"
-  NUM_CORES="$cores")
+source "$root/syn/flow_setup.sh"
 
 # SYNTHESIS
 "${flow[@]}" synth
