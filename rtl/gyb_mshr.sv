@@ -132,13 +132,18 @@ module gyb_mshr
     end
   end
 
+  // The release and the pending wake are decoded a cycle ahead into flops, so the free vector
+  // of the grant starts at registers.
+  logic [NUM_MSHR-1:0] freeing_nxt;
+  logic [NUM_MSHR-1:0] wake_pending_nxt;
+
   always_comb begin
-    freeing      = '0;
-    wake_pending = '0;
+    freeing_nxt      = '0;
+    wake_pending_nxt = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (fg_valid_r[b][STAGE_B2]) freeing[fg_idx_r[b][STAGE_B2]] = 1'b1;
-      for (int s = STAGE_B2; s <= STAGE_B4; s++) begin
-        if (fg_valid_r[b][s]) wake_pending[fg_idx_r[b][s]] = 1'b1;
+      if (fg_valid_r[b][STAGE_B2-1]) freeing_nxt[fg_idx_r[b][STAGE_B2-1]] = 1'b1;
+      for (int s = STAGE_B2 - 1; s < STAGE_B4; s++) begin
+        if (fg_valid_r[b][s]) wake_pending_nxt[fg_idx_r[b][s]] = 1'b1;
       end
       // The reservation count lets go a cycle ahead, so the entry counts as free at B2
       release_valid[b] = fg_valid_r[b][STAGE_B2-1];
@@ -147,14 +152,31 @@ module gyb_mshr
   end
 
   // Until the fill's wake has left B5, an entry is granted only under a generation other than
-  // the one the wake carries. The next generation equals the old one only when the other seven
-  // are orphaned.
+  // the one the wake carries. The next generation equals the old one exactly when the other
+  // seven are orphaned. That is registered too: while a wake is pending its entry's orphan bits
+  // can only clear, so the flop errs only towards waiting a cycle more.
+  logic [NUM_MSHR-1:0] one_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freeing      <= '0;
+      wake_pending <= '0;
+      one_gen_r    <= '0;
+    end else begin
+      freeing      <= freeing_nxt;
+      wake_pending <= wake_pending_nxt;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        one_gen_r[i] <= &(orphan[i] | (NUM_GENS'(1) << gen_r[i]));
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
       busy[i] = (i < ENTRIES) && state_r[i] != ST_IDLE;
       unusable[i] = (i >= ENTRIES) || &orphan[i];
       usable_free[i] = (!busy[i] || freeing[i]) && !unusable[i]
-                       && !(wake_pending[i] && next_gen[i] == gen_r[i]);
+                       && !(wake_pending[i] && one_gen_r[i]);
       entry_bank[i] = line_bank(addr_r[i]);
     end
     all_unusable = &unusable;
@@ -182,6 +204,9 @@ module gyb_mshr
   logic      [NUM_BANKS-1:0]             alloc_we;
   mshr_idx_t [NUM_BANKS-1:0]             grant_mshr;
   gen_t      [NUM_BANKS-1:0]             grant_gen;
+  mshr_idx_t [          3:0]             cand;
+  logic      [          3:0]             take;
+  bank_t     [          3:0]             take_bank;
   logic      [NUM_PARTS-1:0][MSHR_W-1:0] mshr_rsv;
   logic      [NUM_PARTS-1:0][  WB_W-1:0] wb_rsv;
 
@@ -216,25 +241,47 @@ module gyb_mshr
       .o_grant        (alloc_we),
       .o_grant_idx    (grant_mshr),
       .o_grant_gen    (grant_gen),
+      .o_cand         (cand),
+      .o_take         (take),
+      .o_take_bank    (take_bank),
       .o_ans_valid    (o_ans_valid),
       .o_ans          (o_ans),
       .o_wb_open_valid(o_wb_open_valid),
       .o_wb_open      (o_wb_open)
   );
 
+  // GRANTED ENTRIES
+  // Each entry compares itself with the four candidates ahead of the grant, so after the grant
+  // it only needs which candidates were taken and by which bank.
+  logic  [NUM_MSHR-1:0] granted;
+  bank_t [NUM_MSHR-1:0] granted_bank;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      granted[i]      = 1'b0;
+      granted_bank[i] = '0;
+      for (int j = 0; j < 4; j++) begin
+        if (cand[j] == mshr_idx_t'(i) && take[j]) begin
+          granted[i]      = 1'b1;
+          granted_bank[i] = granted_bank[i] | take_bank[j];
+        end
+      end
+    end
+  end
+
   // REQUEST FIELDS
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (alloc_we[b]) begin
-        addr_r[grant_mshr[b]]       <= i_alloc[b].addr;
-        set_r[grant_mshr[b]]        <= i_alloc[b].set;
-        way_r[grant_mshr[b]]        <= i_alloc[b].way;
-        part_r[grant_mshr[b]]       <= i_alloc[b].part;
-        install_r[grant_mshr[b]]    <= i_alloc[b].kind == ALLOC_MISS;
-        prim_write_r[grant_mshr[b]] <= i_alloc[b].is_write;
-        prim_port_r[grant_mshr[b]]  <= i_alloc[b].port;
-        prim_rtag_r[grant_mshr[b]]  <= i_alloc[b].rtag;
-        prim_strb_r[grant_mshr[b]]  <= i_alloc[b].is_write ? i_alloc[b].strb : '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (granted[i]) begin
+        addr_r[i]       <= i_alloc[granted_bank[i]].addr;
+        set_r[i]        <= i_alloc[granted_bank[i]].set;
+        way_r[i]        <= i_alloc[granted_bank[i]].way;
+        part_r[i]       <= i_alloc[granted_bank[i]].part;
+        install_r[i]    <= i_alloc[granted_bank[i]].kind == ALLOC_MISS;
+        prim_write_r[i] <= i_alloc[granted_bank[i]].is_write;
+        prim_port_r[i]  <= i_alloc[granted_bank[i]].port;
+        prim_rtag_r[i]  <= i_alloc[granted_bank[i]].rtag;
+        prim_strb_r[i]  <= i_alloc[granted_bank[i]].is_write ? i_alloc[granted_bank[i]].strb : '0;
       end
     end
   end
@@ -324,33 +371,39 @@ module gyb_mshr
   // A read is offered to the regulator in the cycle of its forwarding answer, unless its line
   // is lost. Each partition has its own slot, so a partition held by its limit never blocks
   // another's reads.
-  logic      [NUM_BANKS-1:0] rdq_push;
-  logic      [ NUM_MSHR-1:0] rd_wait;
-  dram_rd_t  [ NUM_MSHR-1:0] entry_rd;
-  logic                      rd_pop;
-  mshr_idx_t                 rdq_idx;
-  logic      [NUM_PARTS-1:0] rd_drop;
-  mshr_idx_t [NUM_PARTS-1:0] rd_drop_idx;
+  logic       [NUM_BANKS-1:0] rdq_ok;
+  gen_t       [NUM_BANKS-1:0] q_gen;
+  part_t      [NUM_BANKS-1:0] q_part;
+  line_addr_t [NUM_BANKS-1:0] fwdq_addr;
+  logic       [ NUM_MSHR-1:0] rd_wait;
+  logic                       rd_pop;
+  mshr_idx_t                  rdq_idx;
+  logic       [NUM_PARTS-1:0] rd_drop;
+  mshr_idx_t  [NUM_PARTS-1:0] rd_drop_idx;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rdq_push[b] = q_issued[b] && i_fwd_ans[b] == FWD_NONE && !q_lost[b];
+      rdq_ok[b] = i_fwd_ans[b] == FWD_NONE && !q_lost[b];
+      q_gen[b] = gen_r[q_idx[b]];
+      q_part[b] = part_r[q_idx[b]];
+      fwdq_addr[b] = o_fwdq[b].addr;
     end
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      rd_wait[i]       = state_r[i] == ST_AR_QUEUE;
-      entry_rd[i].id   = {gen_r[i], mshr_idx_t'(i)};
-      entry_rd[i].addr = addr_r[i];
-      entry_rd[i].part = part_r[i];
-    end
+    for (int i = 0; i < NUM_MSHR; i++) rd_wait[i] = state_r[i] == ST_AR_QUEUE;
   end
 
   gyb_mshr_rdq u_rdq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_fresh_valid(rdq_push),
+      .i_fresh_valid(q_issued),
+      .i_fresh_ok   (rdq_ok),
       .i_fresh_idx  (q_idx),
+      .i_fresh_gen  (q_gen),
+      .i_fresh_part (q_part),
+      .i_fresh_addr (fwdq_addr),
       .i_wait       (rd_wait),
-      .i_entry_rd   (entry_rd),
+      .i_gen        (gen_r),
+      .i_part       (part_r),
+      .i_addr       (addr_r),
       .o_rd_valid   (o_rd_valid),
       .o_rd         (o_rd),
       .i_rd_ready   (i_rd_ready),
@@ -493,18 +546,6 @@ module gyb_mshr
       if (freeing[i] && state_r[i] == ST_FILL) state_nxt[i] = ST_IDLE;
     end
 
-    // Grant, possibly of an entry released in this cycle
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (alloc_we[b]) begin
-        state_nxt[grant_mshr[b]]    = ST_QUERY;
-        gen_nxt[grant_mshr[b]]      = grant_gen[b];
-        err_nxt[grant_mshr[b]]      = 1'b0;
-        poison_nxt[grant_mshr[b]]   = 1'b0;
-        first_nxt[grant_mshr[b]]    = 1'b0;
-        from_fwd_nxt[grant_mshr[b]] = 1'b0;
-      end
-    end
-
     // Query answers
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (q_held[b]) state_nxt[q_idx[b]] = ST_QUERY_WAIT;
@@ -573,6 +614,19 @@ module gyb_mshr
 
     // Fill op picked from the buffer
     if (fill_pick_valid && state_r[fill_pick_idx] == ST_READY) state_nxt[fill_pick_idx] = ST_FILL;
+
+    // Grant, possibly of an entry released in this cycle. It comes last, as the latest signal,
+    // and no other event acts on an idle or released entry.
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (granted[i]) begin
+        state_nxt[i]    = ST_QUERY;
+        gen_nxt[i]      = next_gen[i];
+        err_nxt[i]      = 1'b0;
+        poison_nxt[i]   = 1'b0;
+        first_nxt[i]    = 1'b0;
+        from_fwd_nxt[i] = 1'b0;
+      end
+    end
 
     // Entries left out for a reduced proof stay idle
     for (int i = ENTRIES; i < NUM_MSHR; i++) state_nxt[i] = ST_IDLE;
@@ -643,6 +697,13 @@ module gyb_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) freeing[i] |-> state_r[i] == ST_FILL);
   end
 
+  a_granted_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      granted
+  ) == $countones(
+      alloc_we
+  ));
+
   // One-expression form, as the formal harness states it
   a_line_unique_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !line_dup);
@@ -671,6 +732,12 @@ module gyb_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mshr_free_valid[b] == fg_valid_r[b][STAGE_B3]
       && (!i_mshr_free_valid[b] || i_mshr_free_idx[b] == fg_idx_r[b][STAGE_B3]));
+
+    // The per-entry view of the grants agrees with the per-bank one
+    a_granted_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_we[b] |-> granted[grant_mshr[b]] && granted_bank[grant_mshr[b]] == bank_t'(b)
+                      && next_gen[grant_mshr[b]] == grant_gen[b]);
 
     // An entry reused before its fill's wake has left takes a generation its old use never had
     a_reuse_new_gen :

@@ -21,6 +21,8 @@ module gyb_mshr_alloc
     output mshr_idx_t [NUM_BANKS-1:0]             o_mshr_idx,
     output logic      [NUM_BANKS-1:0][       1:0] o_mshr_pick,
     output mshr_idx_t [          3:0]             o_mshr_cand,
+    output logic      [          3:0]             o_take,
+    output bank_t     [          3:0]             o_take_bank,
     output wb_idx_t   [NUM_BANKS-1:0]             o_wb_idx
 );
 
@@ -223,6 +225,36 @@ module gyb_mshr_alloc
     wb_slack = slack_t'(wb_free_count) - slack_t'(wb_sum);
   end
 
+  // THRESHOLDS
+  // Every comparison that a grant needs is made here from registers, ahead of the requests, for
+  // each count that up to three earlier positions can reach. The requests then only select.
+  localparam int unsigned LEVELS = NUM_BANKS;  // counts 0 to 3
+  localparam int unsigned WB_LEVELS = NUM_BANKS + 1;  // counts 0 to 4, the kept entry included
+
+  logic [NUM_PARTS-1:0][LEVELS-1:0] mshr_gt;
+  logic [NUM_PARTS-1:0][LEVELS-1:0] wb_gt;
+  logic [   LEVELS-1:0]             mshr_slack_gt;
+  logic [WB_LEVELS-1:0]             wb_slack_gt;
+  logic [   LEVELS-1:0]             mshr_room;
+  logic [   LEVELS-1:0][       1:0] wb_room;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int n = 0; n < int'(LEVELS); n++) begin
+        mshr_gt[p][n] = mshr_unused[p] > mcnt_t'(n);
+        wb_gt[p][n]   = wb_unused[p] > wcnt_t'(n);
+      end
+    end
+    for (int n = 0; n < int'(LEVELS); n++) begin
+      mshr_slack_gt[n] = mshr_slack > slack_t'(n);
+      mshr_room[n]     = mshr_cand_found[n] && (mshr_free_count > (MCNT_W + 1)'(n));
+      for (int keep = 0; keep < 2; keep++) begin
+        wb_room[n][keep] = wb_cand_found[n] && (wb_free_count > (MCNT_W + 1)'(n + keep));
+      end
+    end
+    for (int n = 0; n < int'(WB_LEVELS); n++) wb_slack_gt[n] = wb_slack > slack_t'(n);
+  end
+
   // POSITIONS
   // Banks are served in a rotating order, position k being bank start_r + k, and each grant is
   // charged before the next position is looked at, so four grants in one cycle obey the same
@@ -232,19 +264,19 @@ module gyb_mshr_alloc
   logic  [NUM_BANKS-1:0]                pos_need_mshr;
   logic  [NUM_BANKS-1:0]                pos_need_wb;
   logic  [NUM_BANKS-1:0]                pos_maint;
-  mcnt_t [NUM_BANKS-1:0]                pos_mshr_unused;
-  wcnt_t [NUM_BANKS-1:0]                pos_wb_unused;
+  logic  [NUM_BANKS-1:0][   LEVELS-1:0] pos_mshr_gt;
+  logic  [NUM_BANKS-1:0][   LEVELS-1:0] pos_wb_gt;
   logic  [NUM_BANKS-1:0][NUM_BANKS-1:0] pos_same;
 
   always_comb begin
     for (int k = 0; k < NUM_BANKS; k++) begin
-      pos_bank[k]        = start_r + bank_t'(k);
-      pos_want[k]        = i_req_valid[pos_bank[k]];
-      pos_need_mshr[k]   = i_need_mshr[pos_bank[k]];
-      pos_need_wb[k]     = i_need_wb[pos_bank[k]];
-      pos_maint[k]       = i_maint[pos_bank[k]];
-      pos_mshr_unused[k] = mshr_unused[i_part[pos_bank[k]]];
-      pos_wb_unused[k]   = wb_unused[i_part[pos_bank[k]]];
+      pos_bank[k]      = start_r + bank_t'(k);
+      pos_want[k]      = i_req_valid[pos_bank[k]];
+      pos_need_mshr[k] = i_need_mshr[pos_bank[k]];
+      pos_need_wb[k]   = i_need_wb[pos_bank[k]];
+      pos_maint[k]     = i_maint[pos_bank[k]];
+      pos_mshr_gt[k]   = mshr_gt[i_part[pos_bank[k]]];
+      pos_wb_gt[k]     = wb_gt[i_part[pos_bank[k]]];
     end
     for (int k = 0; k < NUM_BANKS; k++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
@@ -273,8 +305,6 @@ module gyb_mshr_alloc
         small_t wb_shared;
         small_t same_mshr;
         small_t same_wb;
-        logic   mshr_rsv_ok;
-        logic   wb_rsv_ok;
         logic   mshr_ok;
         logic   wb_ok;
         logic   wb_keep;
@@ -296,13 +326,11 @@ module gyb_mshr_alloc
             end
             if (pos_need_mshr[e]) begin
               mshr_taken = mshr_taken + small_t'(1);
-              if (!(pos_mshr_unused[e] > mcnt_t'(e_same_mshr))) begin
-                mshr_shared = mshr_shared + small_t'(1);
-              end
+              if (!pos_mshr_gt[e][e_same_mshr[1:0]]) mshr_shared = mshr_shared + small_t'(1);
             end
             if (pos_need_wb[e]) begin
               wb_taken = wb_taken + small_t'(1);
-              if (!(pos_wb_unused[e] > wcnt_t'(e_same_wb))) wb_shared = wb_shared + small_t'(1);
+              if (!pos_wb_gt[e][e_same_wb[1:0]]) wb_shared = wb_shared + small_t'(1);
             end
           end
         end
@@ -314,16 +342,13 @@ module gyb_mshr_alloc
             same_wb   = same_wb + small_t'(pos_need_wb[j]);
           end
         end
-        mshr_rsv_ok = pos_mshr_unused[k] > mcnt_t'(same_mshr);
-        wb_rsv_ok = pos_wb_unused[k] > wcnt_t'(same_wb);
-        mshr_ok = !pos_need_mshr[k] || ((mshr_rsv_ok || (mshr_slack > slack_t'(mshr_shared)))
-                                        && mshr_cand_found[mshr_taken[1:0]]
-                                        && (mshr_free_count > (MCNT_W + 1)'(mshr_taken)));
         wb_keep = !pos_maint[k];
+        mshr_ok = !pos_need_mshr[k]
+                  || ((pos_mshr_gt[k][same_mshr[1:0]] || mshr_slack_gt[mshr_shared[1:0]])
+                      && mshr_room[mshr_taken[1:0]]);
         wb_ok = !pos_need_wb[k]
-                || ((wb_rsv_ok || (wb_slack > slack_t'(wb_shared) + slack_t'(wb_keep)))
-                    && wb_cand_found[wb_taken[1:0]]
-                    && (wb_free_count > (MCNT_W + 1)'(wb_taken) + (MCNT_W + 1)'(wb_keep)));
+                || ((pos_wb_gt[k][same_wb[1:0]] || wb_slack_gt[wb_shared + small_t'(wb_keep)])
+                    && wb_room[wb_taken[1:0]][wb_keep]);
         sub_ok[k][s] = mshr_ok && wb_ok;
         sub_pick_mshr[k][s] = mshr_taken[1:0];
         sub_pick_wb[k][s] = wb_taken[1:0];
@@ -331,33 +356,58 @@ module gyb_mshr_alloc
     end
   end
 
-  // GRANT CHAIN
-  logic  [NUM_BANKS-1:0] pos_grant;
-  pick_t [NUM_BANKS-1:0] pos_pick_mshr;
-  pick_t [NUM_BANKS-1:0] pos_pick_wb;
+  // GRANT TABLE
+  // The grant chain is worked out for each of the sixteen sets of requesting banks while the
+  // line CAM compares. The requests, known only after the CAM, then pick one row, so no grant
+  // waits for the chain.
+  localparam int unsigned ROWS = 1 << NUM_BANKS;
+
+  logic      [     ROWS-1:0][NUM_BANKS-1:0] row_grant;
+  logic      [     ROWS-1:0][    PICKS-1:0] row_take;
+  bank_t     [     ROWS-1:0][    PICKS-1:0] row_take_bank;
+  pick_t     [     ROWS-1:0][NUM_BANKS-1:0] row_pick_mshr;
+  mshr_idx_t [     ROWS-1:0][NUM_BANKS-1:0] row_mshr_idx;
+  wb_idx_t   [     ROWS-1:0][NUM_BANKS-1:0] row_wb_idx;
+  logic      [NUM_BANKS-1:0]                pos_grant;
 
   always_comb begin
-    logic [NUM_BANKS-2:0] seen;
-    seen = '0;
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      pos_grant[k]     = pos_want[k] && sub_ok[k][seen];
-      pos_pick_mshr[k] = sub_pick_mshr[k][seen];
-      pos_pick_wb[k]   = sub_pick_wb[k][seen];
-      if (k < NUM_BANKS - 1) seen[k] = pos_grant[k];
+    for (int w = 0; w < int'(ROWS); w++) begin
+      logic [NUM_BANKS-1:0] want_set;
+      logic [NUM_BANKS-2:0] seen;
+      want_set         = NUM_BANKS'(w);
+      seen             = '0;
+      row_grant[w]     = '0;
+      row_pick_mshr[w] = '0;
+      row_mshr_idx[w]  = '0;
+      row_wb_idx[w]    = '0;
+      row_take[w]      = '0;
+      row_take_bank[w] = '0;
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        logic granted_k;
+        granted_k = want_set[pos_bank[k]] && sub_ok[k][seen];
+        row_grant[w][pos_bank[k]] = granted_k;
+        row_pick_mshr[w][pos_bank[k]] = sub_pick_mshr[k][seen];
+        row_mshr_idx[w][pos_bank[k]] = mshr_cand[sub_pick_mshr[k][seen]];
+        row_wb_idx[w][pos_bank[k]] = wb_cand[sub_pick_wb[k][seen]];
+        // Which bank took each MSHR candidate, so each entry sees its own grant directly
+        if (granted_k && pos_need_mshr[k]) begin
+          row_take[w][sub_pick_mshr[k][seen]]      = 1'b1;
+          row_take_bank[w][sub_pick_mshr[k][seen]] = pos_bank[k];
+        end
+        if (k < NUM_BANKS - 1) seen[k] = granted_k;
+      end
     end
   end
 
+  assign o_grant     = row_grant[i_req_valid];
+  assign o_mshr_pick = row_pick_mshr[i_req_valid];
+  assign o_take      = row_take[i_req_valid];
+  assign o_take_bank = row_take_bank[i_req_valid];
+  assign o_mshr_idx  = row_mshr_idx[i_req_valid];
+  assign o_wb_idx    = row_wb_idx[i_req_valid];
+
   always_comb begin
-    o_grant     = '0;
-    o_mshr_pick = '0;
-    o_mshr_idx  = '0;
-    o_wb_idx    = '0;
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      o_grant[pos_bank[k]]     = pos_grant[k];
-      o_mshr_pick[pos_bank[k]] = pos_pick_mshr[k];
-      o_mshr_idx[pos_bank[k]]  = mshr_cand[pos_pick_mshr[k]];
-      o_wb_idx[pos_bank[k]]    = wb_cand[pos_pick_wb[k]];
-    end
+    for (int k = 0; k < NUM_BANKS; k++) pos_grant[k] = o_grant[pos_bank[k]];
   end
 
   assign o_mshr_cand = mshr_cand;

@@ -25,6 +25,9 @@ module gyb_mshr_req
     output logic       [NUM_BANKS-1:0]             o_grant,
     output mshr_idx_t  [NUM_BANKS-1:0]             o_grant_idx,
     output gen_t       [NUM_BANKS-1:0]             o_grant_gen,
+    output mshr_idx_t  [          3:0]             o_cand,
+    output logic       [          3:0]             o_take,
+    output bank_t      [          3:0]             o_take_bank,
     output logic       [NUM_BANKS-1:0]             o_ans_valid,
     output alloc_ans_t [NUM_BANKS-1:0]             o_ans,
     output logic       [NUM_BANKS-1:0]             o_wb_open_valid,
@@ -161,6 +164,8 @@ module gyb_mshr_req
       .o_mshr_idx         (grant_mshr),
       .o_mshr_pick        (grant_pick),
       .o_mshr_cand        (mshr_cand),
+      .o_take             (o_take),
+      .o_take_bank        (o_take_bank),
       .o_wb_idx           (grant_wb)
   );
 
@@ -228,6 +233,7 @@ module gyb_mshr_req
   end
 
   assign o_grant_idx     = grant_mshr;
+  assign o_cand          = mshr_cand;
   assign o_ans_valid     = ans_valid_r;
   assign o_ans           = ans_r;
   assign o_wb_open_valid = wb_open_valid_r;
