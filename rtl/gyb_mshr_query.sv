@@ -45,8 +45,13 @@ module gyb_mshr_query
   // A fresh grant takes its bank's query register; otherwise the register carries a waiting
   // entry of that bank. A query is sent only while a forwarded-line slot is left for it.
   logic       [NUM_BANKS-1:0] query_valid_r;
-  mshr_idx_t  [NUM_BANKS-1:0] query_idx_r;
-  line_addr_t [NUM_BANKS-1:0] query_addr_r;
+  logic       [NUM_BANKS-1:0] from_grant_r;
+  mshr_idx_t  [NUM_BANKS-1:0] grant_idx_r;
+  line_addr_t [NUM_BANKS-1:0] grant_addr_r;
+  mshr_idx_t  [NUM_BANKS-1:0] requery_idx_r;
+  line_addr_t [NUM_BANKS-1:0] requery_addr_r;
+  mshr_idx_t  [NUM_BANKS-1:0] query_idx;
+  line_addr_t [NUM_BANKS-1:0] query_addr;
   logic       [NUM_BANKS-1:0] query_live;
   logic       [NUM_BANKS-1:0] requery_valid;
   mshr_idx_t  [NUM_BANKS-1:0] requery_idx;
@@ -79,7 +84,7 @@ module gyb_mshr_query
   // A register whose entry is not in its query state holds no query
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      query_live[b] = query_valid_r[b] && i_query[query_idx_r[b]];
+      query_live[b] = query_valid_r[b] && i_query[query_idx[b]];
     end
   end
 
@@ -109,27 +114,39 @@ module gyb_mshr_query
     end
   end
 
+  // Both candidates are registered and the grant only picks between them a cycle later, so
+  // the late grant steers no register input.
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      from_grant_r <= '0;
+    end else begin
+      from_grant_r <= i_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    grant_idx_r   <= i_grant_idx;
+    grant_addr_r  <= i_grant_addr;
+    requery_idx_r <= requery_idx;
+    for (int b = 0; b < NUM_BANKS; b++) requery_addr_r[b] <= i_addr[requery_idx[b]];
+  end
+
+  always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_grant[b]) begin
-        query_idx_r[b]  <= i_grant_idx[b];
-        query_addr_r[b] <= i_grant_addr[b];
-      end else begin
-        query_idx_r[b]  <= requery_idx[b];
-        query_addr_r[b] <= i_addr[requery_idx[b]];
-      end
+      query_idx[b]  = from_grant_r[b] ? grant_idx_r[b] : requery_idx_r[b];
+      query_addr[b] = from_grant_r[b] ? grant_addr_r[b] : requery_addr_r[b];
     end
   end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_fwdq_valid[b]    = query_issue[b];
-      o_fwdq[b].idx      = query_idx_r[b];
-      o_fwdq[b].addr     = query_addr_r[b];
+      o_fwdq[b].idx      = query_idx[b];
+      o_fwdq[b].addr     = query_addr[b];
       o_held[b]          = query_live[b] && !query_issue[b];
       o_issued[b]        = query_issue[b];
-      o_idx[b]           = query_idx_r[b];
-      o_lost[b]          = lost_match(i_lost[b], query_addr_r[b]);
+      o_idx[b]           = query_idx[b];
+      o_lost[b]          = lost_match(i_lost[b], query_addr[b]);
       o_slot[b]          = query_slot[b];
       // A grant to the bank keeps its query register, so a waiting entry waits a cycle more
       o_requery_valid[b] = requery_valid[b] && !i_grant[b];
@@ -148,7 +165,7 @@ module gyb_mshr_query
     fwd_same      = 1'b0;
     fwd_same_slot = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (query_issue[b] && i_fwd_ans[b] == FWD_DATA && query_idx_r[b] == i_fwd_idx) begin
+      if (query_issue[b] && i_fwd_ans[b] == FWD_DATA && query_idx[b] == i_fwd_idx) begin
         fwd_same      = 1'b1;
         fwd_same_slot = query_slot[b];
       end
@@ -189,7 +206,7 @@ module gyb_mshr_query
 
     a_query_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) query_valid_r[b] |-> line_bank(
-        query_addr_r[b]
+        query_addr[b]
     ) == bank_t'(b));
   end
 `endif
