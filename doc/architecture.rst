@@ -85,11 +85,11 @@ result leaves B5 at g + 6 and needs no reservation (see Results).
        most one slot in two while ports wait; set hold and second-slot checks; domain, translated
        set, index mask and allocation mask from the active table
    * - B0
-     - tag RAM read of the translated set
+     - tag and PLRU RAM read of the translated set
    * - B1
-     - SECDED syndromes of the 16 tag codewords, raw tag compare, PLRU read from flops
+     - SECDED syndromes of the 16 tag codewords
    * - B2
-     - tag error decision, tag forwarding from ops in B3 to B6 and PLRU forwarding from B3 to B5,
+     - tag error decision, tag and PLRU forwarding from ops in B3 to B6,
        hit / pending hit / miss, lost-line check, masked victim choice, allocation request
        (registered)
    * - B3
@@ -106,11 +106,16 @@ result leaves B5 at g + 6 and needs no reservation (see Results).
 The tag RAM returns old contents when it is read and written in the same cycle. An op's B0 read
 therefore misses the tag write of the op four places ahead, which is then in B4. By the time the
 reading op reaches B2 that op has left B5, so the bank keeps its tag update one more cycle (B6) and
-forwards it. The PLRU is read from flops in B1 and needs forwarding only from B3 to B5.
+forwards it. The PLRU bits of a set sit in spare columns of way 0's tag RAM, are read with the tags
+and forwarded in the same way. A touch writes only the four nodes on its way's path, through the
+macro's bit write mask.
 
 A miss in B3 has no answer yet. It is forwarded as if granted, so it claims its way, and a younger
-lookup of its line or of its victim's line is answered RETRY. A younger op in B2 sees the answer of
-ops in B4 and B5. Ops that use the data array twice (every write and the fill of a write primary)
+lookup of its line or of its victim's line is answered RETRY. The answer reaches B4 late in the
+cycle, so the op in B2 sees the op in B4 as if it got the answer it asked for (GRANT for a miss,
+PARK for a pending hit). When it did not, a port op in B2 of the same set is answered RETRY, and
+maintenance ops treat the way that op claimed as pending. The op in B2 sees the actual outcome of
+the op in B5 and older. Ops that use the data array twice (every write and the fill of a write primary)
 hold their set from the grant to B5, and a later op to a held set is not granted. Read hits never
 hold a set. An op granted with a second slot owns the array at g + 6, so nothing that uses the array
 at B3 is granted two cycles after it.
@@ -365,7 +370,7 @@ RAMs and macros
    * - PLRU
      - bank
      - 256 x 15 bits, bit writes
-     - flops
+     - spare columns of way 0's tag RAM
    * - victim staging
      - bank
      - 2 lines with poison and address

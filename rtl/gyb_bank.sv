@@ -34,36 +34,52 @@ module gyb_bank
   // B1 and B2 carry the whole op. From B3 on a stage keeps only what B3 and B4 read, and the
   // tag writes of an op travel as one entry and a mask of emptied ways.
   /* verilator lint_off UNUSEDSIGNAL */
-  op_late_t                       b4_op_r;
-  ctl_late_t                      b4_ctl_r;
+  op_late_t                            b4_op_r;
+  ctl_late_t                           b4_ctl_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           b1_valid_r;
-  logic                           b2_valid_r;
-  logic                           b3_valid_r;
-  logic                           b4_valid_r;
-  bank_op_t                       b1_op_r;
-  bank_op_t                       b2_op_r;
-  op_late_t                       b3_op_r;
-  ctl_late_t                      b3_ctl_r;
+  logic                                b1_valid_r;
+  logic                                b2_valid_r;
+  logic                                b3_valid_r;
+  logic                                b4_valid_r;
+  bank_op_t                            b1_op_r;
+  bank_op_t                            b2_op_r;
+  op_late_t                            b3_op_r;
+  ctl_late_t                           b3_ctl_r;
 
-  // B0 TAG READ
-  tag_set_t                       ram_entry;
-  way_mask_t                      ram_single;
-  way_mask_t                      ram_double;
-  way_mask_t                      ram_pending_shadow;
-  way_mask_t                      ram_dirty_shadow;
-  syndrome_set_t                  ram_syndrome;
-  tag_entry_t                     ram_raw;
-  tag_fwd_t      [FWD_STAGES-1:0] tag_fwd;
-  tag_fwd_t                       fwd3;
-  tag_fwd_t                       fwd4;
-  tag_fwd_t                       fwd5_r;
-  tag_fwd_t                       fwd6_r;
-  logic                           tag_we;
-  way_mask_t                      tag_wmask;
-  logic                           recheck_we4;
-  logic                           inj_tag_we4;
-  tag_entry_t                     b4_inj_raw_r;
+  // B0 TAG AND PLRU READ
+  plru_t                               plru_bits;
+  tag_set_t                            ram_entry;
+  way_mask_t                           ram_single;
+  way_mask_t                           ram_double;
+  way_mask_t                           ram_pending_shadow;
+  way_mask_t                           ram_dirty_shadow;
+  syndrome_set_t                       ram_syndrome;
+  tag_entry_t                          ram_raw;
+  tag_fwd_t      [     FWD_STAGES-1:0] tag_fwd;
+  tag_fwd_t                            fwd3;
+  tag_fwd_t                            fwd4;
+  tag_fwd_t                            fwd4_look;
+  tag_fwd_t                            fwd5_r;
+  tag_fwd_t                            fwd6_r;
+  logic                                tag_we;
+  way_mask_t                           tag_wmask;
+  logic                                recheck_we4;
+  logic                                inj_tag_we4;
+  tag_entry_t                          b4_inj_raw_r;
+
+  // PLRU FORWARDING
+  // The PLRU bits are read with the tags in B0 and touched in B4, so like the tags they are
+  // forwarded from the ops in B3 to B6.
+  plru_fwd_t     [PLRU_FWD_STAGES-1:0] plru_fwd;
+  plru_fwd_t                           plru3;
+  plru_fwd_t                           plru4;
+  plru_fwd_t                           plru4_spec;
+  logic                                ue_hit4;
+  plru_fwd_t                           plru5_r;
+  plru_fwd_t                           plru6_r;
+
+  assign tag_fwd  = {fwd6_r, fwd5_r, fwd4_look, fwd3};
+  assign plru_fwd = {plru6_r, plru5_r, plru4_spec, plru3};
 
   gyb_bank_tag u_tag (
       .i_clk           (i_clk),
@@ -87,29 +103,10 @@ module gyb_bank
       .i_went          (fwd4.ent),
       .i_raw_we        (inj_tag_we4),
       .i_raw_wway      (b4_ctl_r.way),
-      .i_raw_wentry    (b4_inj_raw_r)
-  );
-
-  // B1 PLRU READ
-  plru_t                           plru_bits;
-  plru_fwd_t [PLRU_FWD_STAGES-1:0] plru_fwd;
-  plru_fwd_t                       plru3;
-  plru_fwd_t                       plru4;
-  plru_fwd_t                       plru4_spec;
-  logic                            ue_hit4;
-  plru_fwd_t                       plru5_r;
-
-  assign tag_fwd  = {fwd6_r, fwd5_r, fwd4, fwd3};
-  assign plru_fwd = {plru5_r, plru4_spec, plru3};
-
-  gyb_bank_plru u_plru (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_rset (b1_op_r.set),
-      .o_bits (plru_bits),
-      .i_we   (plru4.valid),
-      .i_wset (plru4.set),
-      .i_wway (plru4.way)
+      .i_raw_wentry    (b4_inj_raw_r),
+      .o_plru          (plru_bits),
+      .i_plru_we       (plru4.valid),
+      .i_plru_wway     (plru4.way)
   );
 
   // LOST LINES
@@ -130,7 +127,8 @@ module gyb_bank
   logic       stage_free;
   ctl_t       lu_ctl;
   way_mask_t  lu_wmask;
-  tag_set_t   lu_post;
+  tag_set_t   lu_view;
+  tag_data_t  lu_ent;
   logic       lu_alloc_valid;
   alloc_req_t lu_alloc;
   logic       lu_inj_young;
@@ -141,7 +139,7 @@ module gyb_bank
   ctl_t       lk_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
   way_mask_t  lk_wmask;
-  tag_set_t   lk_post;
+  tag_data_t  lk_ent;
   logic       lk_alloc_valid;
   alloc_req_t lk_alloc;
 
@@ -172,7 +170,8 @@ module gyb_bank
       .i_lost              (lost_hit),
       .o_ctl               (lu_ctl),
       .o_wmask             (lu_wmask),
-      .o_post              (lu_post),
+      .o_view              (lu_view),
+      .o_ent               (lu_ent),
       .o_inj_young         (lu_inj_young),
       .o_inj_fwd           (lu_inj_fwd),
       .o_inj_entry         (lu_inj_entry),
@@ -183,33 +182,39 @@ module gyb_bank
   // B2 MAINTENANCE OPS
   logic grant4;
   logic maint_poison4;
+  logic b2_is_port;
+  logic turn2;  // port op in B2 turned back late, see B4 RECORDS SEEN BY B2
 
   gyb_bank_maint #(
       .BANK_INDEX(BANK_INDEX)
   ) u_maint (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ctx        (i_mctx),
-      .i_valid      (b2_valid_r),
-      .i_op         (b2_op_r),
-      .i_stage_free (stage_free),
-      .i_claim_valid(b3_valid_r && b3_ctl_r.claim),
-      .i_claim_set  (b3_op_r.set),
-      .i_claim_way  (b3_ctl_r.way),
-      .i_ctl        (lu_ctl),
-      .i_wmask      (lu_wmask),
-      .i_post       (lu_post),
-      .i_alloc_valid(lu_alloc_valid),
-      .i_alloc      (lu_alloc),
-      .o_ctl        (lk_ctl),
-      .o_wmask      (lk_wmask),
-      .o_post       (lk_post),
-      .o_alloc_valid(lk_alloc_valid),
-      .o_alloc      (lk_alloc),
-      .i_grant4     (grant4),
-      .i_poison4    (maint_poison4),
-      .o_maint_valid(o_maint_valid),
-      .o_maint      (o_maint)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx         (i_mctx),
+      .i_valid       (b2_valid_r),
+      .i_op          (b2_op_r),
+      .i_stage_free  (stage_free),
+      .i_claim_valid (b3_valid_r && b3_ctl_r.claim),
+      .i_claim_set   (b3_op_r.set),
+      .i_claim_way   (b3_ctl_r.way),
+      .i_claim4_valid(b4_valid_r && b4_ctl_r.claim),
+      .i_claim4_set  (b4_op_r.set),
+      .i_claim4_way  (b4_ctl_r.way),
+      .i_ctl         (lu_ctl),
+      .i_wmask       (lu_wmask),
+      .i_view        (lu_view),
+      .i_ent         (lu_ent),
+      .i_alloc_valid (lu_alloc_valid),
+      .i_alloc       (lu_alloc),
+      .o_ctl         (lk_ctl),
+      .o_wmask       (lk_wmask),
+      .o_ent         (lk_ent),
+      .o_alloc_valid (lk_alloc_valid),
+      .o_alloc       (lk_alloc),
+      .i_grant4      (grant4),
+      .i_poison4     (maint_poison4),
+      .o_maint_valid (o_maint_valid),
+      .o_maint       (o_maint)
   );
 
   always_ff @(posedge i_clk) begin
@@ -225,12 +230,13 @@ module gyb_bank
       b2_valid_r        <= b1_valid_r;
       b3_valid_r        <= b2_valid_r;
       b4_valid_r        <= b3_valid_r;
-      o_alloc_valid     <= lk_alloc_valid;
+      o_alloc_valid     <= lk_alloc_valid && !turn2;
       o_mshr_free_valid <= b2_valid_r && (b2_op_r.op == OP_FILL);
     end
   end
 
   assign local_insert = b2_valid_r && (lk_ctl.tag_err.kind == ERR_TAG_LOST);
+  assign b2_is_port   = (b2_op_r.op == OP_READ) || (b2_op_r.op == OP_WRITE);
 
   // B2 TO B3
   // The victim, the written-back line and the checked line share the line fields. A claimed
@@ -286,7 +292,19 @@ module gyb_bank
     ctl2.twr.mask     = lk_wmask;
     ctl2.twr.way      = lk_ctl.way;
     ctl2.twr.cond     = lk_ctl.claim;
-    ctl2.twr.ent      = lk_ctl.claim ? lk_ctl.claim_entry : lk_post[lk_ctl.way];
+    ctl2.twr.ent      = lk_ctl.claim ? lk_ctl.claim_entry : lk_ent;
+    // A turned-back op keeps only its tag error report and the unreadable way it empties.
+    if (turn2) begin
+      ctl2.act       = ACT_RETRY;
+      ctl2.stage_rsv = 1'b0;
+      ctl2.touch     = 1'b0;
+      ctl2.claim     = 1'b0;
+      ctl2.rd_b3     = 1'b0;
+      ctl2.wr_b3     = 1'b0;
+      ctl2.twr.mask  = lk_ctl.tag_kill ? way_bit(lk_ctl.tag_err.way) : '0;
+      ctl2.twr.cond  = 1'b0;
+      ctl2.twr.ent   = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -325,8 +343,8 @@ module gyb_bank
   end
 
   // B3 INJECTION SOURCE
-  // A way an older op wrote after this op's tag read is taken from its write record. The op
-  // one ahead is in B4 now, with its claim decided.
+  // A way an older op wrote after this op's tag read is taken from its write record. The ops
+  // one and two ahead are in B4 and B5 now, with their claims decided.
   logic                       b3_inj_young_r;
   logic                       b3_inj_fwd_r;
   logic                       inj_fwd3;
@@ -353,6 +371,10 @@ module gyb_bank
   always_comb begin
     inj_fwd3   = b3_inj_fwd_r;
     inj_entry3 = b3_inj_entry_r;
+    if (fwd5_r.valid && (fwd5_r.set == b3_op_r.set) && fwd5_r.mask[b3_op_r.way]) begin
+      inj_fwd3   = 1'b1;
+      inj_entry3 = fwd_entry(fwd5_r, b3_op_r.way);
+    end
     if (b3_inj_young_r && fwd4.valid && fwd4.mask[b3_op_r.way]) begin
       inj_fwd3   = 1'b1;
       inj_entry3 = fwd_entry(fwd4, b3_op_r.way);
@@ -451,13 +473,36 @@ module gyb_bank
     if (claim4) begin
       fwd4.mask = b4_ctl_r.twr.mask | way_bit(b4_ctl_r.way);
     end
-    fwd4.valid       = b4_valid_r && (fwd4.mask != '0);
-    plru4_spec.valid = touch4;
+    fwd4.valid  = b4_valid_r && (fwd4.mask != '0);
+    plru4       = '0;
+    plru4.valid = touch4 && !ue_hit4;
+    plru4.set   = b4_op_r.set;
+    plru4.way   = b4_ctl_r.way;
+  end
+
+  // B4 RECORDS SEEN BY B2
+  // The allocation answer arrives late in B4, so the op in B2 sees the op in B4 as if it got the
+  // answer it asked for. When it does not, a port op in B2 of the same set is turned back below,
+  // and maintenance ops treat the claimed way as pending.
+  logic       look4;
+  alloc_ans_e expect4;
+
+  always_comb begin
+    fwd4_look.set    = b4_op_r.set;
+    fwd4_look.mask   = b4_ctl_r.twr.mask | (b4_ctl_r.claim ? way_bit(b4_ctl_r.way) : '0);
+    fwd4_look.way    = b4_ctl_r.twr.way;
+    fwd4_look.ent_on = 1'b1;
+    fwd4_look.ent    = b4_ctl_r.twr.ent;
+    fwd4_look.valid  = b4_valid_r && (fwd4_look.mask != '0);
+    plru4_spec.valid = b4_valid_r && b4_ctl_r.touch;
     plru4_spec.set   = b4_op_r.set;
     plru4_spec.way   = b4_ctl_r.way;
-    plru4            = plru4_spec;
-    plru4.valid      = touch4 && !ue_hit4;
   end
+
+  assign look4 = b4_valid_r && (b4_ctl_r.claim || (b4_ctl_r.touch && b4_ctl_r.touch_cond)) &&
+      (b4_op_r.set == b2_op_r.set);
+  assign expect4 = (b4_ctl_r.kind == ALLOC_SECONDARY) ? ANS_PARK : ANS_GRANT;
+  assign turn2 = b2_valid_r && b2_is_port && look4 && (i_ans.ans != expect4);
 
   // A refused write keeps the dirty bit out of the array. It holds its set, so no younger
   // lookup has seen its B3 or B4 record.
@@ -703,6 +748,7 @@ module gyb_bank
       fwd5_r.valid   <= 1'b0;
       fwd6_r.valid   <= 1'b0;
       plru5_r.valid  <= 1'b0;
+      plru6_r.valid  <= 1'b0;
     end else begin
       b5_rsp_valid_r  <= rsp_valid4;
       b5_stat_r.valid <= concl4;
@@ -715,6 +761,7 @@ module gyb_bank
       fwd5_r.valid    <= fwd4.valid && (fwd4_kept != '0);
       fwd6_r.valid    <= fwd5_r.valid;
       plru5_r.valid   <= plru4.valid;
+      plru6_r.valid   <= plru5_r.valid;
     end
   end
 
@@ -736,6 +783,8 @@ module gyb_bank
     fwd6_r.ent    <= fwd5_r.ent;
     plru5_r.set   <= plru4.set;
     plru5_r.way   <= plru4.way;
+    plru6_r.set   <= plru5_r.set;
+    plru6_r.way   <= plru5_r.way;
   end
 
   // B5 OUTPUTS
@@ -758,7 +807,7 @@ module gyb_bank
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .o_free   (stage_free),
-      .i_reserve(b2_valid_r && lk_ctl.stage_rsv),
+      .i_reserve(b2_valid_r && lk_ctl.stage_rsv && !turn2),
       .i_release(b4_valid_r && b4_ctl_r.stage_rsv && !grant4),
       .i_push   (push4),
       .i_line   (stage_in),
@@ -868,9 +917,8 @@ module gyb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op_valid && i_op.second_slot |-> ##2 !i_op_valid);
   a_one_tag_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b2_valid_r |-> tag_writes_one_entry(
-      lk_wmask, lk_post, lk_ctl.way
-  ) && (!lk_ctl.claim || !lk_wmask[lk_ctl.way] || (lk_post[lk_ctl.way] == '0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b2_valid_r && lk_ctl.claim |-> !lk_wmask[lk_ctl.way] || (lk_ent == '0));
   a_line_register_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr4 && rsp_valid4 |-> rsp4.is_write || (rsp4.res != RES_DONE));

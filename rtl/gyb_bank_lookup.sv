@@ -32,7 +32,8 @@ module gyb_bank_lookup
     input  logic                                i_lost,
     output ctl_t                                o_ctl,
     output way_mask_t                           o_wmask,
-    output tag_set_t                            o_post,
+    output tag_set_t                            o_view,
+    output tag_data_t                           o_ent,
     output logic                                o_inj_young,
     output logic                                o_inj_fwd,
     output tag_data_t                           o_inj_entry,
@@ -194,6 +195,18 @@ module gyb_bank_lookup
   assign hit_p   = match & pending_w & ~valid_w;
   assign hit_way = way_index(match);
 
+  // At most one way matches, so its entry is an OR over the ways.
+  tag_data_t hit_entry;
+
+  always_comb begin
+    hit_entry = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (match[w]) begin
+        hit_entry = hit_entry | view[w];
+      end
+    end
+  end
+
   // PLRU VIEW
   // The touch of a read hit in B4 is withdrawn when its data turns out unreadable, so the
   // victim is picked both ways and chosen late.
@@ -249,6 +262,8 @@ module gyb_bank_lookup
   assign lost_miss = (|lost) || i_lost;
 
   // DECISION
+  // An op writes one entry into its way and empties every other way of its mask, so only that
+  // entry leaves the lookup. A written way other than those below is an unreadable one emptied.
   tag_data_t chk;
   way_mask_t fix_left;
   ctl_t      base_ctl;  // tag error fields only, shared by every outcome
@@ -267,7 +282,7 @@ module gyb_bank_lookup
 
   always_comb begin
     o_ctl         = base_ctl;
-    o_post        = view;
+    o_ent         = '0;
     o_wmask       = rep_kill;
     o_alloc_valid = 1'b0;
 
@@ -278,21 +293,19 @@ module gyb_bank_lookup
       // A failed fill frees its way, also when it comes from a timeout marked not installing.
       if (i_op.resp != RESP_OKAY) begin
         if (i_op.install || (match[i_op.way] && pending_w[i_op.way])) begin
-          o_wmask          = o_wmask | way_bit(i_op.way);
-          o_post[i_op.way] = '0;
+          o_wmask = o_wmask | way_bit(i_op.way);
         end
       end else if (i_op.install) begin
-        o_wmask                 = o_wmask | way_bit(i_op.way);
-        o_post[i_op.way]        = '0;
+        o_wmask        = o_wmask | way_bit(i_op.way);
         // Poison from DRAM stays unless the primary's bytes replace the whole line.
-        o_post[i_op.way].poison = i_op.poison && !(merge && (&i_op.strb));
-        o_post[i_op.way].dirty  = merge;
-        o_post[i_op.way].valid  = 1'b1;
-        o_post[i_op.way].owner  = i_op.part;
-        o_post[i_op.way].tag    = tag;
-        o_ctl.merge_b5          = merge;
-        o_ctl.rd_b3             = merge;
-        o_ctl.wr_b3             = !merge;
+        o_ent.poison   = i_op.poison && !(merge && (&i_op.strb));
+        o_ent.dirty    = merge;
+        o_ent.valid    = 1'b1;
+        o_ent.owner    = i_op.part;
+        o_ent.tag      = tag;
+        o_ctl.merge_b5 = merge;
+        o_ctl.rd_b3    = merge;
+        o_ctl.wr_b3    = !merge;
       end
     end else if (is_port) begin
       if (o_ctl.tag_retry || claim_hit) begin
@@ -300,14 +313,15 @@ module gyb_bank_lookup
       end else if (|hit_v) begin
         o_ctl.act        = ACT_HIT;
         o_ctl.way        = hit_way;
-        o_ctl.hit_poison = view[hit_way].poison;
+        o_ctl.hit_poison = hit_entry.poison;
         o_ctl.touch      = first;
         o_ctl.rd_b3      = !(is_write && i_op.full);
         if (is_write) begin
-          o_wmask               = o_wmask | way_bit(hit_way);
-          o_post[hit_way].dirty = 1'b1;
+          o_wmask     = o_wmask | way_bit(hit_way);
+          o_ent       = hit_entry;
+          o_ent.dirty = 1'b1;
           if (i_op.full) begin
-            o_post[hit_way].poison = 1'b0;
+            o_ent.poison = 1'b0;
           end
         end
       end else if (|hit_p) begin
@@ -364,13 +378,14 @@ module gyb_bank_lookup
         o_ctl     = base_ctl;
         o_ctl.act = ACT_RETRY;
         o_wmask   = rep_kill;
+        o_ent     = '0;
       end
       o_alloc_valid = (o_ctl.act == ACT_ALLOC);
     end else if (is_tagfix) begin
       o_ctl.way = i_op.way;
       if (fix[i_op.way]) begin
-        o_wmask          = o_wmask | way_bit(i_op.way);
-        o_post[i_op.way] = view[i_op.way];
+        o_wmask = o_wmask | way_bit(i_op.way);
+        o_ent   = chk;
       end
     end else if (is_scrub || is_recheck || is_correct || is_inject) begin
       o_ctl.way = i_op.way;
@@ -386,10 +401,9 @@ module gyb_bank_lookup
       o_ctl.rd_b3 = is_correct || (is_inject && !i_op.target_tag) || o_ctl.chk_line;
       // The recheck's tag write is enabled in B4 once the data decode is known.
       if (is_recheck && o_ctl.chk_line) begin
-        o_post[i_op.way] = '0;
         if (chk.dirty) begin
-          o_post[i_op.way]        = chk;
-          o_post[i_op.way].poison = 1'b1;
+          o_ent        = chk;
+          o_ent.poison = 1'b1;
         end
       end
     end
@@ -410,14 +424,17 @@ module gyb_bank_lookup
     end
   end
 
+  assign o_view = view;
+
   // INJECTION SOURCE
-  // A way written by an older op in flight has no raw entry in the array yet. The op in B3
-  // may still be refused its claim, so its record is left to B3 and the older ones kept.
+  // A way written by an older op in flight has no raw entry in the array yet. The ops in B3
+  // and B4 may still be refused their claims, so their records are left to B3 and only the
+  // older ones are taken here.
   always_comb begin
     o_inj_young = fwd_set[0] && i_fwd[0].mask[i_op.way];
     o_inj_fwd   = 1'b0;
     o_inj_entry = i_ram_entry[i_op.way];
-    for (int s = FWD_STAGES - 1; s > 0; s--) begin
+    for (int s = FWD_STAGES - 1; s > 1; s--) begin
       if (fwd_set[s] && i_fwd[s].mask[i_op.way]) begin
         o_inj_fwd   = 1'b1;
         o_inj_entry = fwd_entry(i_fwd[s], i_op.way);
@@ -477,10 +494,9 @@ module gyb_bank_lookup
       i_valid && is_tagfix |-> (o_wmask & ~way_bit(
       i_op.way
   )) == '0 && !o_alloc_valid && (!o_ctl.tag_err.valid || o_ctl.tag_err.kind == ERR_TAG_CE));
-  a_one_entry_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> tag_writes_one_entry(
-      o_wmask, o_post, o_ctl.way
-  ));
+  a_entry_own_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && (o_ent != '0) |-> o_wmask[o_ctl.way] || is_recheck);
   a_one_unreadable_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_wmask & dbl & ~fwd_way

@@ -21,14 +21,18 @@ module gyb_bank_maint
     input  logic       i_claim_valid,
     input  set_t       i_claim_set,
     input  way_t       i_claim_way,
+    input  logic       i_claim4_valid,
+    input  set_t       i_claim4_set,
+    input  way_t       i_claim4_way,
     input  ctl_t       i_ctl,
     input  way_mask_t  i_wmask,
-    input  tag_set_t   i_post,
+    input  tag_set_t   i_view,
+    input  tag_data_t  i_ent,
     input  logic       i_alloc_valid,
     input  alloc_req_t i_alloc,
     output ctl_t       o_ctl,
     output way_mask_t  o_wmask,
-    output tag_set_t   o_post,
+    output tag_data_t  o_ent,
     output logic       o_alloc_valid,
     output alloc_req_t o_alloc,
     // B4
@@ -51,13 +55,12 @@ module gyb_bank_maint
   assign is_maint = is_probe || is_wback || is_tinit;
 
   // SCOPE
-  // For a non-port op the lookup passes its tag view through as the post state.
   tag_set_t  view;
   way_mask_t present;
   way_mask_t legal;
   way_mask_t scope;
 
-  assign view = i_post;
+  assign view = i_view;
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -76,11 +79,15 @@ module gyb_bank_maint
     end
   end
 
-  // An older miss in B3 may still be refused and leave the line it claimed in place, so its
-  // way counts as pending for a probe and refuses a writeback.
+  // An older miss in B3 or B4 may still be refused and leave the line it claimed in place, so
+  // its way counts as pending for a probe and refuses a writeback.
   way_mask_t claimed;
 
-  assign claimed = (i_claim_valid && (i_claim_set == i_op.set)) ? way_bit(i_claim_way) : '0;
+  assign claimed = ((i_claim_valid && (i_claim_set == i_op.set)) ? way_bit(
+      i_claim_way
+  ) : '0) | ((i_claim4_valid && (i_claim4_set == i_op.set)) ? way_bit(
+      i_claim4_way
+  ) : '0);
 
   // PROBE
   way_mask_t aff_valid;
@@ -132,7 +139,7 @@ module gyb_bank_maint
   always_comb begin
     o_ctl         = i_ctl;
     o_wmask       = i_wmask;
-    o_post        = i_post;
+    o_ent         = i_ent;
     o_alloc_valid = i_alloc_valid;
     o_alloc       = i_alloc;
 
@@ -146,17 +153,12 @@ module gyb_bank_maint
       o_ctl.tag_fix_req = i_ctl.tag_fix_req;
       o_ctl.tag_fix_way = i_ctl.tag_fix_way;
       o_alloc_valid     = 1'b0;
+      // Every way these ops write is emptied, and the lookup passes no entry for them.
       if (is_probe && !i_ctl.tag_retry) begin
         o_wmask = i_wmask | inval;
-        for (int w = 0; w < NUM_WAYS; w++) begin
-          if (inval[w]) begin
-            o_post[w] = '0;
-          end
-        end
       end
       if (is_tinit) begin
-        o_wmask          = i_wmask | way_bit(i_op.way);
-        o_post[i_op.way] = '0;
+        o_wmask = i_wmask | way_bit(i_op.way);
       end
       // The line leaves through a writeback entry granted like a full-line write miss: no MSHR,
       // a CAM hit on the line parks it, and its entry is charged to the owner.
@@ -275,6 +277,8 @@ module gyb_bank_maint
   a_wb_list_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       track2.valid |-> (track2.dirty & ~aff_dirty) == '0);
+  a_maint_no_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && is_maint |-> i_ent == '0);
   a_wback_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_go |-> i_stage_free);
   a_wback_one_outcome :

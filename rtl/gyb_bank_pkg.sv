@@ -5,7 +5,7 @@ package gyb_bank_pkg;
 
   localparam int unsigned ROW_W = SET_W + WAY_W;  // data array row {set, way}
   localparam int unsigned FWD_STAGES = 4;  // tag writers B3 to B6
-  localparam int unsigned PLRU_FWD_STAGES = 3;  // PLRU writers B3 to B5
+  localparam int unsigned PLRU_FWD_STAGES = 4;  // PLRU writers B3 to B6
   localparam int unsigned LOCAL_LOST = 4;  // lost sets kept until the error unit's record
   localparam int unsigned LOCAL_LIFE = 8;  // cycles a local lost set stays
 
@@ -153,18 +153,6 @@ package gyb_bank_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Every written way but one is emptied, so one entry describes the writes.
-  function automatic logic tag_writes_one_entry(way_mask_t mask, tag_set_t post, way_t way);
-    logic ok;
-    ok = 1'b1;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (mask[w] && (way_t'(w) != way) && (post[w] != '0)) begin
-        ok = 1'b0;
-      end
-    end
-    return ok;
-  endfunction
-
   // PLRU TREE
   // Node n has children 2n+1 (lower ways) and 2n+2. A bit of 0 points the victim search left.
   function automatic plru_t plru_touch(plru_t bits, way_t way);
@@ -229,16 +217,6 @@ package gyb_bank_pkg;
     return (mask & (mask - way_mask_t'(1))) != '0;
   endfunction
 
-  // Severity of an error kind when an op finds several
-  function automatic logic [1:0] err_rank(err_kind_e kind);
-    unique case (kind)
-      ERR_TAG_LOST: return 2'd3;
-      ERR_TAG_CE, ERR_DATA_CE: return 2'd1;
-      ERR_NONE: return 2'd0;
-      default: return 2'd2;
-    endcase
-  endfunction
-
   function automatic way_t way_index(way_mask_t onehot);
     way_t way;
     way = '0;
@@ -261,14 +239,6 @@ package gyb_bank_pkg;
       any[i] = |strb[i*4+:4];
     end
     return any;
-  endfunction
-
-  function automatic word_mask_t words_all(strb_t strb);
-    word_mask_t all;
-    for (int i = 0; i < WORDS_PER_LINE; i++) begin
-      all[i] = &strb[i*4+:4];
-    end
-    return all;
   endfunction
 
   // Byte select: strobed bytes from a, others from b

@@ -1,4 +1,4 @@
-// Tag arrays of one bank with SECDED decode, write encode and tag init after reset.
+// Tag arrays and PLRU bits of one bank with SECDED decode, write encode and init after reset.
 module gyb_bank_tag
   import gyb_pkg::*;
   import gyb_bank_pkg::*;
@@ -24,7 +24,10 @@ module gyb_bank_tag
     input  tag_data_t     i_went,
     input  logic          i_raw_we,
     input  way_t          i_raw_wway,
-    input  tag_entry_t    i_raw_wentry
+    input  tag_entry_t    i_raw_wentry,
+    output plru_t         o_plru,
+    input  logic          i_plru_we,
+    input  way_t          i_plru_wway
 );
 
   // TAG INIT
@@ -100,15 +103,45 @@ module gyb_bank_tag
     empty_cw.check        = empty_check;
   end
 
+  // PLRU TOUCH
+  // A touch writes only the nodes on the way's path, each pointing away from the way.
+  plru_t plru_wmask;
+  plru_t plru_wbits;
+  logic  plru_we;
+
+  always_comb begin
+    plru_wmask = '0;
+    plru_wbits = '0;
+    for (int unsigned level = 0; level < WAY_W; level++) begin
+      plru_wmask[((1<<level)-1)+(int'(i_plru_wway)>>(WAY_W-level))] = 1'b1;
+      plru_wbits[((1<<level)-1)+(int'(i_plru_wway)>>(WAY_W-level))] = !i_plru_wway[WAY_W-1-level];
+    end
+    plru_we = i_plru_we;
+    if (init_busy_r) begin
+      plru_wmask = '1;
+      plru_wbits = '0;
+      plru_we    = 1'b1;
+    end
+  end
+
   // ARRAYS
+  // The PLRU bits of a set ride in spare columns of way 0's tag RAM. An op writes its tag
+  // entries and its touch in the same set in B4.
+  localparam int unsigned WAY0_W = TAG_ENTRY_W + PLRU_W;
+
   tag_entry_t    [NUM_WAYS-1:0] wentry;
   tag_entry_t    [NUM_WAYS-1:0] rentry;
   tag_set_t                     dec_data;
   way_mask_t                    dec_single;
   way_mask_t                    dec_double;
   syndrome_set_t                dec_syndrome;
+  plru_t                        plru_rbits;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    logic tag_we;
+
+    assign tag_we = ram_we && ram_wmask[w];
+
     always_comb begin
       wentry[w] = ram_ent[w] ? ent_cw : empty_cw;
       if (ram_raw[w]) begin
@@ -116,19 +149,40 @@ module gyb_bank_tag
       end
     end
 
-    gyb_ram_1r1w #(
-        .DEPTH(NUM_SETS),
-        .WIDTH(TAG_ENTRY_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_we   (ram_we && ram_wmask[w]),
-        .i_waddr(ram_wset),
-        .i_wdata(wentry[w]),
-        .i_wmask('1),
-        .i_re   (i_re),
-        .i_raddr(i_rset),
-        .o_rdata(rentry[w])
-    );
+    if (w == 0) begin : g_plru
+      logic [WAY0_W-1:0] rdata;
+
+      gyb_ram_1r1w #(
+          .DEPTH(NUM_SETS),
+          .WIDTH(WAY0_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_we   (tag_we || plru_we),
+          .i_waddr(ram_wset),
+          .i_wdata({plru_wbits, wentry[w]}),
+          .i_wmask({plru_we ? plru_wmask : '0, {TAG_ENTRY_W{tag_we}}}),
+          .i_re   (i_re),
+          .i_raddr(i_rset),
+          .o_rdata(rdata)
+      );
+
+      assign rentry[w]  = rdata[TAG_ENTRY_W-1:0];
+      assign plru_rbits = rdata[TAG_ENTRY_W+:PLRU_W];
+    end else begin : g_tag
+      gyb_ram_1r1w #(
+          .DEPTH(NUM_SETS),
+          .WIDTH(TAG_ENTRY_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_we   (tag_we),
+          .i_waddr(ram_wset),
+          .i_wdata(wentry[w]),
+          .i_wmask('1),
+          .i_re   (i_re),
+          .i_raddr(i_rset),
+          .o_rdata(rentry[w])
+      );
+    end
 
     // B1 DECODE
     gyb_secded_dec #(
@@ -150,6 +204,7 @@ module gyb_bank_tag
     o_double <= dec_double;
     o_syndrome <= dec_syndrome;
     o_raw <= rentry[i_raw_rway];
+    o_plru <= plru_rbits;
     for (int w = 0; w < NUM_WAYS; w++) begin
       o_pending_shadow[w] <= rentry[w].pending_shadow;
       o_dirty_shadow[w]   <= rentry[w].dirty_shadow;
@@ -162,6 +217,8 @@ module gyb_bank_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_re && !i_we);
   a_raw_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_raw_we |-> !i_we);
+  a_plru_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plru_we |-> !$isunknown(i_plru_wway));
   a_init_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |=> o_init_done);
 `endif

@@ -11,7 +11,6 @@ rtl/gyb_bank_event.sv
 rtl/gyb_bank_lookup.sv
 rtl/gyb_bank_lost.sv
 rtl/gyb_bank_maint.sv
-rtl/gyb_bank_plru.sv
 rtl/gyb_bank_stage.sv
 rtl/gyb_bank_tag.sv
 rtl/gyb_err.sv

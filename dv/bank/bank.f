@@ -9,7 +9,6 @@ rtl/gyb_secded_dec.sv
 rtl/gyb_ram_1r1w.sv
 rtl/gyb_ram_1rw_words.sv
 rtl/gyb_bank_tag.sv
-rtl/gyb_bank_plru.sv
 rtl/gyb_bank_lookup.sv
 rtl/gyb_bank_maint.sv
 rtl/gyb_bank_data.sv

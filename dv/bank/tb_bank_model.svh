@@ -75,6 +75,16 @@ bit prev_vic_valid;
 tag_t prev_vic_tag;
 bit prev_touch;
 bit prev_touched;
+bit prev_turn;  // the answer was not the one asked for
+
+// Ops two cycles older, by issue cycle. Their answer comes too late for the op being decided, so
+// the bank takes them as answered as asked, turns a port op of the same set back when they are
+// not, and keeps maintenance away from the way they claim.
+int h_set[int];
+int h_way[int];
+bit h_claim[int];
+bit h_turn[int];
+int n_turn_retry;
 
 // Outcome counts
 int n_hit;
@@ -112,6 +122,12 @@ function automatic void model_reset();
     end
   end
   prev_valid = 1'b0;
+  prev_turn = 1'b0;
+  h_set.delete();
+  h_way.delete();
+  h_claim.delete();
+  h_turn.delete();
+  n_turn_retry = 0;
   m_spill.delete();
   exp_clear();
   m_dflip.delete();
@@ -238,6 +254,15 @@ function automatic int rank(err_kind_e k);
     ERR_TAG_LOST: return 3;
     default: return 2;
   endcase
+endfunction
+
+function automatic bit older_turns(int issue_cycle, int s);
+  return h_set.exists(issue_cycle - 2) && h_set[issue_cycle-2] == s && h_turn[issue_cycle-2];
+endfunction
+
+function automatic bit older_claims(int issue_cycle, int s, int w);
+  return h_set.exists(issue_cycle - 2) && h_set[issue_cycle-2] == s && h_claim[issue_cycle-2] &&
+      h_way[issue_cycle-2] == w;
 endfunction
 
 // Way whose entry the bank takes from the older op's claim in B3, so its codeword is not read
@@ -435,6 +460,17 @@ function automatic void process_record();
     if (stat.valid) fail("statistics event for an internal op");
     model_iop(io);
   end
+  h_set[io.cycle]   = prev_set;
+  h_way[io.cycle]   = prev_way;
+  h_claim[io.cycle] = prev_claim;
+  h_turn[io.cycle]  = prev_turn;
+  prev_turn         = 1'b0;
+  if (h_set.exists(io.cycle - 8)) begin
+    h_set.delete(io.cycle - 8);
+    h_way.delete(io.cycle - 8);
+    h_claim.delete(io.cycle - 8);
+    h_turn.delete(io.cycle - 8);
+  end
   if (maint_valid != (io.op.op == OP_WBACK)) fail("maintenance outcome");
 endfunction
 
@@ -543,9 +579,10 @@ function automatic void model_port(IssuedOp io);
   if (nmatch > 1) fail($sformatf("model holds two copies of line %h", r.line));
   load = at(load_at, io.cycle + 2);
 
-  if (conflict || tc_retry) begin
+  if (conflict || tc_retry || older_turns(io.cycle, s)) begin
     act = P_RETRY;
-    if (!tc_retry) n_claim_retry++;
+    if (!tc_retry && !conflict) n_turn_retry++;
+    else if (!tc_retry) n_claim_retry++;
   end else if (hw >= 0 && vv[hw]) begin
     act = P_HIT;
     way = hw;
@@ -837,6 +874,8 @@ function automatic void model_port(IssuedOp io);
       (act == P_ALLOC && kind inside {ALLOC_SECONDARY, ALLOC_MISS, ALLOC_FULLW}));
   prev_touched    = (act == P_HIT && !ue_read) || (kind == ALLOC_SECONDARY && an == ANS_PARK) ||
       (kind inside {ALLOC_MISS, ALLOC_FULLW} && an == ANS_GRANT);
+  prev_turn       = (prev_claim && an != ANS_GRANT) ||
+      (first && act == P_ALLOC && kind == ALLOC_SECONDARY && an != ANS_PARK);
 
   // COUNTS AND REQUEST STATE
   if (concl && hit) n_hit++;
@@ -1024,7 +1063,8 @@ function automatic void model_iop(IssuedOp io);
     tag_check(s, cw);
     expect_tag_err(s, 1'b0, '0, '0, -1);
     expect_fix(s, -1);
-    valid = m_valid[s][w] && !tc_dbl[w];
+    // A way claimed two ops ahead shows pending, whatever its answer.
+    valid = m_valid[s][w] && !tc_dbl[w] && !older_claims(io.cycle, s, w);
     d2    = dwords(s, w, 2);
     d1    = dwords(s, w, 1);
     case (o.op)
@@ -1098,7 +1138,7 @@ function automatic void model_wback(IssuedOp io, int cw);
   vdirty  = claimed ? prev_claim_full : m_dirty[s][w];
   cand    = int'(mctx.way) == w && vvalid && vdirty;
   load    = at(load_at, io.cycle + 2);
-  hold    = tc_retry || tc_killed || claimed;
+  hold    = tc_retry || tc_killed || claimed || older_claims(io.cycle, s, w);
   go      = cand && load < STAGE_SLOTS && !hold;
   stall   = (cand && load >= STAGE_SLOTS) || hold;
   l       = {m_tag[s][w], 2'b00};
@@ -1163,6 +1203,7 @@ function automatic void model_wback(IssuedOp io, int cw);
   prev_claim      = go;
   prev_wback      = 1'b1;
   prev_granted    = granted;
+  prev_turn       = go && !granted;
   prev_way        = w;
   prev_claim_full = 1'b0;
   prev_part       = '0;

@@ -246,6 +246,52 @@ task automatic test_victim_refused();
 endtask
 
 // A pending hit parks as a conclusive hit; a miss whose victim is pending parks
+// A miss refused in the cycle the lookup two behind it is decided turns that lookup back, as
+// the answer comes too late for it. Granted as asked, the lookup goes on.
+task automatic test_late_refusal();
+  localparam int S = 20;
+  localparam way_mask_t MASK = way_mask_t'(16'h0007);
+  line_addr_t al;
+  line_addr_t xl;
+  line_addr_t yl;
+  Req ra, rx, ra2, ry, ra3;
+  al = mk_line(1, S);
+  xl = mk_line(2, S);
+  yl = mk_line(3, S);
+
+  @(posedge clk);
+  ra = rd(0, 3'd0, MASK, al);
+  wait_done(ra);
+  repeat (10) @(posedge clk);
+
+  refuse_next = 1;
+  @(posedge clk);
+  rx = rd(0, 3'd0, MASK, xl);
+  repeat (2) @(posedge clk);
+  ra2 = rd(1, 3'd0, MASK, al);
+  wait_results(rx, 1);
+  wait_results(ra2, 1);
+  expect_true(ra2.issue_cycles[0] == rx.issue_cycles[0] + 2, "lookup two behind the miss");
+  expect_true(res_at(rx, 0) == RES_RETRY && rx.kind_log[0] == ALLOC_MISS, "miss refused");
+  expect_true(res_at(ra2, 0) == RES_RETRY && ra2.kind_log.size() == 0,
+              "lookup behind the refused miss turned back");
+  wait_done(rx);
+  wait_done(ra2);
+  expect_true(ra2.concl_hit && ra2.final_resp == RESP_OKAY, "turned-back lookup hits again");
+  repeat (10) @(posedge clk);
+
+  @(posedge clk);
+  ry = rd(0, 3'd0, MASK, yl);
+  repeat (2) @(posedge clk);
+  ra3 = rd(1, 3'd0, MASK, al);
+  wait_done(ry);
+  wait_done(ra3);
+  expect_true(ra3.issue_cycles[0] == ry.issue_cycles[0] + 2, "lookup two behind the next miss");
+  expect_true(res_at(ry, 0) == RES_MISS, "next miss granted");
+  expect_true(res_at(ra3, 0) == RES_DONE && ra3.concl_hit, "lookup behind a granted miss hits");
+  expect_true(n_turn_retry == 1, "one late turn-back");
+endtask
+
 // without concluding and re-issues as a first pass.
 task automatic test_pending_victim();
   localparam int S = 20;
@@ -354,8 +400,8 @@ task automatic test_random();
       void'(rd(0, 3'd0, ALL_WAYS, mk_line(u, sets[s])));
     end
   end
-  $display("random: hits %0d misses %0d retries %0d (claim %0d, staging %0d) parks %0d", n_hit,
-           n_miss, n_retry, n_claim_retry, n_stage_retry, n_park);
+  $display("random: hits %0d misses %0d retries %0d (claim %0d, late answer %0d, staging %0d) parks %0d",
+           n_hit, n_miss, n_retry, n_claim_retry, n_turn_retry, n_stage_retry, n_park);
   $display("random: victim pending %0d evictions %0d fills %0d bypass %0d staged %0d", n_vicpend,
            n_evict, n_fill, n_bypass, stage_pops);
 endtask
@@ -929,6 +975,67 @@ task automatic test_err_poison();
   do_rd(1, mk_line(4, S), r, way_mask_t'(1) << way_of(q));
   repeat (20) @(posedge clk);
   expect_true(saw(mark, ERR_WB_POISON, S), "poisoned dirty victim reported");
+endtask
+
+// A partial write hit on a poisoned line that meets a single-bit error in another word reports
+// it and keeps the poison.
+task automatic test_err_poison_write_ce();
+  localparam int S = 23;
+  line_addr_t d;
+  int mark;
+  Req r;
+  d = mk_line(1, S);
+  do_rd(0, d, r);
+  r = wr_words(0, d, 16'h0F00);
+  wait_done(r);
+  flip_data(d, 1, 2);
+  do_rd(0, d, r);
+  expect_true(r.final_resp == RESP_SLVERR, "poisoned read SLVERR");
+  wait_iops();
+  flip_data(d, 5, 1);
+  mark = ev_log.size();
+  r = wr_words(1, d, 16'h0100);
+  wait_done(r);
+  expect_true(r.final_resp == RESP_OKAY && r.concl_hit && res_at(r, 0) == RES_DONE,
+              "write hit on the poisoned line applied");
+  expect_true(saw(mark, ERR_DATA_CE, S), "single-bit error reported");
+  do_rd(0, d, r);
+  expect_true(r.final_resp == RESP_SLVERR, "line stays poisoned");
+endtask
+
+// Five lost dirty lines found back to back fill the bank's own places before the error unit's
+// records arrive, so every miss of the bank answers SLVERR in the meantime.
+task automatic test_err_lost_burst();
+  localparam int SETS = 5;  // one more than the four places of the bank
+  localparam int BASE = 40;
+  line_addr_t d;
+  int mark;
+  Req r, x[SETS], y;
+  for (int i = 0; i < SETS; i++) begin
+    d = mk_line(1, BASE + i);
+    do_rd(0, d, r);
+    do_wr(0, d, 1'b0, r);
+    flip_tag(d, 2);
+  end
+  lost_delay = 6;
+  mark = ev_log.size();
+  for (int i = 0; i < SETS; i++) x[i] = rd(i % NUM_PORTS, 3'd0, ALL_WAYS, mk_line(10, BASE + i));
+  y = rd(1, 3'd0, ALL_WAYS, mk_line(10, 60));
+  for (int i = 0; i < SETS; i++) wait_done(x[i]);
+  wait_done(y);
+  for (int i = 0; i < SETS; i++) begin
+    expect_true(saw(mark, ERR_TAG_LOST, BASE + i), $sformatf("lost line %0d reported", i));
+    expect_true(x[i].final_resp == RESP_SLVERR, $sformatf("miss %0d answered SLVERR", i));
+  end
+  expect_true(x[SETS-1].issue_cycles[0] <= x[0].issue_cycles[0] + SETS,
+              "lookups issued back to back");
+  expect_true(y.issue_cycles[0] <= x[SETS-1].issue_cycles[0] + 3, "other miss right behind");
+  expect_true(y.final_resp == RESP_SLVERR && y.concl_seen && !y.concl_hit,
+              "miss of another set answered SLVERR");
+  repeat (20) @(posedge clk);
+  expect_true(lost.overflow, "error unit table overflowed");
+  clear_records();
+  lost_delay = 3;
 endtask
 
 // Partial write hits that meet a double-bit error are refused like reads; poison wins.
