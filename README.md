@@ -192,13 +192,13 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   unit), and the sum is far above the 400,000-cell budget.
 - Layout: the AXI master passes every criterion; the registers route cleanly but fail setup at
   WC (-105 ps). The bank, port slice, MSHR unit and writeback buffer have not been laid out.
-- Coverage misses the 90% goal in four files (`make coverage`): gyb_bank_pkg lines 73.1% (the
-  case arms of err_rank and the function words_all, which nothing calls, show no hits;
-  gyb_bank_event does call err_rank, so how Verilator counts an inlined package function is not
-  yet traced), gyb_bank_event lines 87.5% (no test makes a partial write hit meet a correctable
-  data error), gyb_bank_lost lines 88.9% (no test fills the bank's local lost-line places, so
-  their overflow never starts) and gyb_err_log branches 83.3% (no test saturates the error
-  counters). No bench defines the test plan's cover points or covergroups yet. These misses are
+- Coverage misses the 90% goal in gyb_err_log (branches 83.3% in the last full `make coverage`,
+  as no test saturates the error counters). That run also had gyb_bank_pkg, gyb_bank_event and
+  gyb_bank_lost below the goal. The uncalled package functions are gone since, and
+  bank_err_poison_write_ce and bank_err_lost_burst cover the two missing cases: the bank bench
+  alone with coverage (`make test COVERAGE=1 T="bank "`) gives gyb_bank_pkg 100%, gyb_bank_event
+  93.8% and gyb_bank_lost 100% of lines, and the full `make coverage` has not been rerun. The
+  event line left unhit is the spill overflow, which an assertion rules out. No bench defines the test plan's cover points or covergroups yet. These misses are
   listed in dv/coverage_known.tsv and reported as known failures. The figures are Verilator's,
   where a line point is a block of statements.
 - Checks found too weak by reading the testbench: test_random accepts SLVERR on a line for the
