@@ -63,6 +63,7 @@ module gyb_bank
   tag_fwd_t                            fwd6_r;
   logic                                tag_we;
   way_mask_t                           tag_wmask;
+  way_mask_t                           tag_wmay;
   logic                                recheck_we4;
   logic                                inj_tag_we4;
   tag_entry_t                          b4_inj_raw_r;
@@ -98,6 +99,7 @@ module gyb_bank
       .i_we            (tag_we),
       .i_wset          (fwd4.set),
       .i_wmask         (tag_wmask),
+      .i_wmay          (tag_wmay),
       .i_wway          (fwd4.way),
       .i_went_on       (fwd4.ent_on),
       .i_went          (fwd4.ent),
@@ -515,6 +517,19 @@ module gyb_bank
   assign inj_tag_we4 = b4_valid_r && (b4_op_r.op == OP_INJECT) && b4_op_r.target_tag;
   assign tag_wmask = fwd4_kept | (recheck_we4 ? way_bit(b4_ctl_r.way) : '0);
   assign tag_we = b4_valid_r && (tag_wmask != '0);
+
+  // Ways the op in B4 may write, known from its registers alone. A write it drops late always
+  // takes its PLRU touch with it, so this can steer the column mask of the RAM that shares the
+  // PLRU bits without its late enable fanning out to every column.
+  always_comb begin
+    tag_wmay = b4_ctl_r.twr.mask;
+    if (b4_ctl_r.claim || (b4_op_r.op == OP_RECHECK) || inj_tag_we4) begin
+      tag_wmay = tag_wmay | way_bit(b4_ctl_r.way);
+    end
+    if (!b4_valid_r) begin
+      tag_wmay = '0;
+    end
+  end
   assign maint_poison4 = b4_ctl_r.line_poison || (dd4 != '0);
 
   // B4 RESULT

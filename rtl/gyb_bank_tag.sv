@@ -19,6 +19,7 @@ module gyb_bank_tag
     input  logic          i_we,
     input  set_t          i_wset,
     input  way_mask_t     i_wmask,
+    input  way_mask_t     i_wmay,            // superset of i_wmask from registers
     input  way_t          i_wway,
     input  logic          i_went_on,
     input  tag_data_t     i_went,
@@ -126,8 +127,13 @@ module gyb_bank_tag
 
   // ARRAYS
   // The PLRU bits of a set ride in spare columns of way 0's tag RAM. An op writes its tag
-  // entries and its touch in the same set in B4.
+  // entries and its touch in the same set in B4. The tag columns of that RAM are masked by
+  // the ways the op may write, so the late write enable reaches only the enable pin.
   localparam int unsigned WAY0_W = TAG_ENTRY_W + PLRU_W;
+
+  logic tag_may0;
+
+  assign tag_may0 = init_busy_r || i_wmay[0];
 
   tag_entry_t    [NUM_WAYS-1:0] wentry;
   tag_entry_t    [NUM_WAYS-1:0] rentry;
@@ -160,7 +166,7 @@ module gyb_bank_tag
           .i_we   (tag_we || plru_we),
           .i_waddr(ram_wset),
           .i_wdata({plru_wbits, wentry[w]}),
-          .i_wmask({plru_we ? plru_wmask : '0, {TAG_ENTRY_W{tag_we}}}),
+          .i_wmask({plru_we ? plru_wmask : '0, {TAG_ENTRY_W{tag_may0}}}),
           .i_re   (i_re),
           .i_raddr(i_rset),
           .o_rdata(rdata)
@@ -217,6 +223,11 @@ module gyb_bank_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_re && !i_we);
   a_raw_write_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_raw_we |-> !i_we);
+  a_tag_write_foreseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> (i_wmask & ~i_wmay) == '0);
+  a_plru_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_plru_we && !(i_we && i_wmask[0]) && !(i_raw_we && (i_raw_wway == '0)) |-> !i_wmay[0]);
   a_plru_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plru_we |-> !$isunknown(i_plru_wway));
   a_init_once :
