@@ -142,6 +142,11 @@ class gyb_axi_txn;
     foreach (lines[k]) line_data_at.push_back(-1);
   endfunction
 
+  function bit exists_line(bit [LINE_ADDR_W-1:0] line);
+    foreach (lines[k]) if (lines[k] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Beat i is the last beat of its line request
   function bit ends_line(int unsigned i);
     return i + 1 >= beats() || beat_line[i+1] != beat_line[i];

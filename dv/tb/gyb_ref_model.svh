@@ -242,7 +242,15 @@ class gyb_ref_model;
     lines_accessed += t.lines.size();
     passing = 1'b0;
     behind = 1'b0;
-    t.rd_deps = inflight[t.port];
+    // Only own writes that share a line with the read matter
+    t.rd_deps.delete();
+    foreach (inflight[t.port][d]) begin
+      w = inflight[t.port][d];
+      foreach (w.lines[m]) if (t.exists_line(w.lines[m])) begin
+        t.rd_deps.push_back(w);
+        break;
+      end
+    end
     t.rd_viable.delete();
     t.rd_pass_w.delete();
     t.rd_pass_k.delete();
