@@ -710,7 +710,11 @@ endtask
 // Partition 3 (port 1) evicts dirty lines whose writes DRAM always answers DECERR, while
 // isolated partition 1 (port 0) replays its task. Partition 1's outcomes must be those of a run
 // without partition 3, and all of its responses OKAY. Firmware releases the holds and clears
-// the lost-line records now and then, so partition 3 keeps going.
+// the lost-line records every WE_RELEASE cycles, so partition 3 keeps going. Its reserved
+// writeback entries stay held from one release to the next, so the period sets how many write
+// errors it makes.
+localparam int unsigned WE_RELEASE = 500;
+
 task automatic test_wr_err_isolation();
   gyb_axi_txn stream[$];
   gyb_axi_txn noise[$];
@@ -764,14 +768,14 @@ task automatic test_wr_err_isolation();
       foreach (noise[k]) push(1, noise[k].clone());
       od_random_stream(2, port_base(2), 'h1_0000, 0, 600, 0, 10);
     end
-    next_release = cycle + 2000;
+    next_release = cycle + WE_RELEASE;
     while (port_q[0].size() > 0 || port_outstanding[0] > 0) begin
       clocks(16);
       if (run == 1 && cycle >= next_release) begin
         regs.command(gyb_reg_layer::RELEASE_WR_HOLDS, ok);
         regs.write_ok(ERR_LOST_CLEAR, 32'hF, ok);
         regs.write_ok(ERR_LOST_EXACT_STATUS, 32'hFFFF, ok);
-        next_release = cycle + 2000;
+        next_release = cycle + WE_RELEASE;
       end
     end
     if (run == 1) begin

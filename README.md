@@ -225,10 +225,6 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   five minutes.
 - Both mutant rows marked equivalent were shown so by reading, not by eqy.
 - The maintenance engine has one writeback in flight per bank.
-- test_wr_err_isolation fails one check of its own load: partition 3, whose writes DRAM always
-  fails, made only 35 write errors (it requires 50) while partition 1 ran, because its holds now
-  fill its writeback entries between the test's releases every 2,000 cycles. Partition 1's
-  outcomes and responses matched. The test's release cadence has not been revised.
 
 ## Repository
 
