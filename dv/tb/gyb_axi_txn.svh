@@ -34,6 +34,8 @@ class gyb_axi_txn;
   bit pred_done[$];  // per line: outcome predicted
   int line_data_at[$];  // per write line: cycle of its last W beat, -1 before
   bit [LINE_ADDR_W-1:0] lines[$];
+  bit err_at_accept[$];  // per line: in error at acceptance
+  int unsigned err_events_at_accept[$];  // per line: error events before acceptance
   int unsigned beat_line[$];
   bit rd_stable[bit [ADDR_W-1:0]];  // byte checkable, captured at AR
   int unsigned rd_epoch[bit [ADDR_W-1:0]];  // other ports' write events at AR

@@ -329,6 +329,7 @@ module gyb_dram_model
           remove(rd_q, r_cur);
           dram_r_lines++;
           if (r_cur.late) dram_late_delivered++;
+          else if (r_cur.good()) ref_model.line_whole(r_cur.line());
           r_cur = null;
         end
       end

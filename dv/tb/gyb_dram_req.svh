@@ -20,6 +20,14 @@ class gyb_dram_req;
     return addr[ADDR_W-1:OFFSET_W];
   endfunction
 
+  // Read delivered with every beat OKAY and no poison
+  function bit good();
+    if (drop || late) return 1'b0;
+    foreach (beat_resp[k]) if (beat_resp[k] != 2'b00) return 1'b0;
+    foreach (poison[k]) if (poison[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function bit [DRAM_WORD_W-1:0] word(int unsigned i);
     return addr[ADDR_W-1:5] + DRAM_WORD_W'(i);
   endfunction

@@ -18,6 +18,11 @@ class gyb_ref_model;
   int unsigned busy_port[bit [ADDR_W+1:0]];  // {port, byte}
   int last_seq[bit [ADDR_W+1:0]];  // newest applied write of a port, in acceptance order
   bit err_line[bit [LINE_ADDR_W-1:0]];
+  // With err_heal set a line leaves err_line when it is whole again, and SLVERR is accepted
+  // only from a line in error at the request's acceptance or failing while it is in flight
+  bit err_heal;
+  int unsigned err_events[bit [LINE_ADDR_W-1:0]];
+  longint unsigned lines_healed;
 
   // PARTITIONS
   bit predict[NUM_PARTS];
@@ -95,16 +100,44 @@ class gyb_ref_model;
 
   function void mark_line_err(bit [LINE_ADDR_W-1:0] line);
     err_line[line] = 1'b1;
+    err_events[line] = (err_events.exists(line) ? err_events[line] : 0) + 1;
   endfunction
 
   // Lost write data: the line's bytes are no longer known
   function void mark_line_unknown(bit [LINE_ADDR_W-1:0] line);
     /*verilator unroll_disable*/ for (int unsigned i = 0; i < LINE_BYTES; i++) unknown[{line, 6'(i)}] = 1'b1;
-    err_line[line] = 1'b1;
+    mark_line_err(line);
+  endfunction
+
+  // A good refetch or a write of all 64 bytes
+  function void line_whole(bit [LINE_ADDR_W-1:0] line);
+    if (!err_heal || !err_line.exists(line)) return;
+    err_line.delete(line);
+    lines_healed++;
+  endfunction
+
+  // Error state of every line of a request at its acceptance
+  function void capture_err(gyb_axi_txn t);
+    t.err_at_accept.delete();
+    t.err_events_at_accept.delete();
+    foreach (t.lines[k]) begin
+      t.err_at_accept.push_back(err_line.exists(t.lines[k]));
+      t.err_events_at_accept.push_back(err_events.exists(t.lines[k]) ? err_events[t.lines[k]] : 0);
+    end
+  endfunction
+
+  // Line request k may answer SLVERR from a DRAM error or a lost write of its line
+  function bit line_err_ok(gyb_axi_txn t, int unsigned k);
+    bit [LINE_ADDR_W-1:0] line;
+    line = t.lines[k];
+    if (!err_heal) return err_line.exists(line);
+    if (k >= t.err_at_accept.size()) return 1'b0;
+    return t.err_at_accept[k] ||
+        (err_events.exists(line) && err_events[line] > t.err_events_at_accept[k]);
   endfunction
 
   function bit any_line_err(gyb_axi_txn t);
-    foreach (t.lines[k]) if (err_line.exists(t.lines[k])) return 1'b1;
+    foreach (t.lines[k]) if (line_err_ok(t, k)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -125,6 +158,7 @@ class gyb_ref_model;
     bit [ADDR_W-1:0] hi;
     if (t.expect_err) return;
     lines_accessed += t.lines.size();
+    capture_err(t);
     audit_slave_write(t);
     /*verilator unroll_disable*/ for (int unsigned i = 0; i < t.beats(); i++) begin
       t.beat_bytes(i, lo, hi);
@@ -196,6 +230,13 @@ class gyb_ref_model;
         end
       end
     end
+    // A full line written with no error of the line while the write was in flight
+    if (resp == 2'b00)
+      foreach (t.lines[k])
+      if (line_full(t, k) && k < t.err_events_at_accept.size() &&
+          (err_events.exists(t.lines[k]) ? err_events[t.lines[k]] : 0) ==
+          t.err_events_at_accept[k])
+        line_whole(t.lines[k]);
     foreach (inflight[t.port][k])
     if (inflight[t.port][k] == t) begin
       inflight[t.port].delete(k);
@@ -240,6 +281,7 @@ class gyb_ref_model;
     bit behind;
     if (t.expect_err) return;
     lines_accessed += t.lines.size();
+    capture_err(t);
     passing = 1'b0;
     behind = 1'b0;
     // Only own writes that share a line with the read matter
@@ -338,7 +380,7 @@ class gyb_ref_model;
     end
     line_rsp = t.pred_valid ? t.pred_err[t.beat_line[i]] : RSP_OKAY;
     if (resp != 2'b00) begin
-      if (resp == 2'b10 && (err_line.exists(lo[ADDR_W-1:OFFSET_W]) || line_rsp != RSP_OKAY))
+      if (resp == 2'b10 && (line_err_ok(t, t.beat_line[i]) || line_rsp != RSP_OKAY))
         return "";
       return $sformatf("beat %0d resp %0d, expected OKAY", i, resp);
     end

@@ -16,6 +16,7 @@ class gyb_reg_layer;
   localparam bit [APB_ADDR_W-1:0] RD_ERROR_CNT = 12'h044;
   localparam bit [APB_ADDR_W-1:0] WR_TIMEOUT_CNT = 12'h048;
   localparam bit [APB_ADDR_W-1:0] WR_ERROR_CNT = 12'h04C;
+  localparam bit [APB_ADDR_W-1:0] HOLD_STATUS = 12'h450;
   localparam bit [APB_ADDR_W-1:0] SHADOW_BASE = 12'h100;
   localparam bit [APB_ADDR_W-1:0] ACTIVE_BASE = 12'h180;
   localparam bit [APB_ADDR_W-1:0] STATS_BASE = 12'h200;

@@ -199,11 +199,16 @@ module gyb_tb_tests
     require_checks('h1000);
   endtask
 
+  // Each port writes only its own 16 bytes of two lines and reads them whole, so the bytes a
+  // port wrote itself are always checkable, and other ports' bytes only while no other write of
+  // them is in flight.
   task automatic test_same_line_4ports();
     bit [ADDR_W-1:0] lines[4];
     bit [ADDR_W-1:0] a;
     gyb_axi_txn t;
+    int unsigned reads;
     do_reset();
+    reads = 0;
     foreach (lines[k]) lines[k] = port_base(0) + ADDR_W'(k * 'h1_0000);
     /*verilator unroll_disable*/ for (int unsigned i = 0; i < 150; i++) begin
       /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -213,6 +218,7 @@ module gyb_tb_tests
             t = stim.make(1'b1, a + ADDR_W'(16 * p), 1, 4, 2'b01, stim.rng.below(4), 0);
           else t = stim.make(1'b1, a + ADDR_W'(16 * p), 4, 2, 2'b01, stim.rng.below(4), 0);
         end else begin
+          reads++;
           if (stim.rng.chance(50)) t = stim.make(1'b0, a, 4, 4, 2'b01, stim.rng.below(4), 0);
           else
             t = stim.make(
@@ -227,7 +233,8 @@ module gyb_tb_tests
     /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++)
       foreach (lines[k]) push(p, stim.line(1'b0, lines[k], 9, 0));
     wait_idle(20_000, "read back");
-    require_checks(1000);
+    // Own bytes of every read in traffic, and every byte read back
+    require_checks(16 * reads + NUM_PORTS * 4 * LINE_BYTES);
   endtask
 
   task automatic test_read_write_same_line();
@@ -509,6 +516,10 @@ module gyb_tb_tests
   task automatic test_write_timeout_late_b();
     bit ok;
     bit [ADDR_W-1:0] a;
+    bit [ADDR_W-1:0] b;
+    bit [NUM_WB-1:0] held;
+    bit [APB_DATA_W-1:0] data;
+    gyb_axi_txn t;
     do_reset();
     regs.set_timeouts(2000, 2000, ok);
     if (!ok) begin
@@ -529,6 +540,39 @@ module gyb_tb_tests
     clocks(8000);
     push(0, stim.line(1'b0, a, 2, 0));
     wait_idle(20_000, "read after late B");
+
+    // A read miss of a line held by its timed-out write answers SLVERR with hit flag 0
+    b = line_addr(1000, 10, 2);
+    dram_late_wr_line[b[ADDR_W-1:OFFSET_W]] = 1'b1;
+    push(0, stim.line(1'b1, b, 1, 0));
+    /*verilator unroll_disable*/ for (int unsigned w = 0; w < 20; w++)
+      push(0, stim.line(1'b1, line_addr(1300 + w, 10, 2), 1, 0));
+    wait_idle(100_000, "eviction of the second line");
+    held = '0;
+    /*verilator unroll_disable*/ for (int unsigned i = 0; i < 100 && held == '0; i++) begin
+      clocks(100);
+      regs.read_ok(gyb_reg_layer::HOLD_STATUS, data);
+      held = data[NUM_WB-1:0];
+    end
+    if (held == '0) tb_error("no hold 10,000 cycles after the timed-out writeback");
+    regs.read_ok(gyb_reg_layer::WR_TIMEOUT_CNT, data);
+    if (data < 2) tb_error($sformatf("WR_TIMEOUT_CNT reads %0d after two timed-out writes", data));
+    t = stim.line(1'b0, b, 3, 0);
+    push(0, t);
+    wait_idle(20_000, "read miss of the held line");
+    od_expect_rsp(t, 2'b10, "read miss of a held line");
+    od_expect_hit(t, 1'b0, "read miss of a held line");
+
+    // A full-line write miss is not affected, and the line then hits
+    push(0, stim.line(1'b1, b, 4, 0));
+    wait_idle(20_000, "full write of the held line");
+    t = stim.line(1'b0, b, 5, 0);
+    push(0, t);
+    wait_idle(20_000, "read after the full write");
+    od_expect_rsp(t, 2'b00, "read of the held line after a full-line write");
+    od_expect_hit(t, 1'b1, "read of the held line after a full-line write");
+    clocks(8000);
+    require_checks(64);
   endtask
 
   task automatic test_read_timeout_reuse();
@@ -733,6 +777,7 @@ module gyb_tb_tests
     };
     gyb_axi_txn stream[$];
     do_reset();
+    ref_model.err_heal = 1'b1;
     dram_lat_min   = 10 + stim.rng.below(40);
     dram_lat_max   = dram_lat_min + stim.rng.below(200);
     dram_ready_pct = 60 + stim.rng.below(41);
@@ -757,6 +802,9 @@ module gyb_tb_tests
     dram_decerr_pm = 0;
     read_back(0, PORT_BASE - 'h4000, 'h4000);
     wait_idle(100_000, "read back");
+    tb_info($sformatf("%0d lines in error, %0d made whole again, %0d still in error",
+                      ref_model.err_events.size(), ref_model.lines_healed,
+                      ref_model.err_line.size()));
     require_checks(50_000);
   endtask
 

@@ -201,11 +201,13 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   counters). No bench defines the test plan's cover points or covergroups yet. These misses are
   listed in dv/coverage_known.tsv and reported as known failures. The figures are Verilator's,
   where a line point is a block of statements.
-- Checks found too weak by reading the testbench: test_random accepts SLVERR on a line for the
-  rest of the run once the line has had one DRAM error; test_write_timeout_late_b never makes a
-  read miss on a held line, so the SLVERR rule for such misses is exercised only by
-  test_wr_err_hold_bypass; test_same_line_4ports requires only 1,000 checked bytes while most of
-  its read bytes are skipped.
+- Checks that stay loose: only test_random clears a line's error in the reference model once the
+  line is written whole or refetched without error. Every other test accepts SLVERR on a line for
+  the rest of its run once the line has had a DRAM error or a lost write. In
+  test_same_line_4ports a read made during traffic is checked only on the bytes its own port
+  writes, because another port's write of the rest of the line is nearly always in flight (5,840
+  bytes checked on seed 1, the count the test now requires). The other bytes are checked only by
+  the read-back at the end.
 - The sweep proof (`make formal`) is bounded: a two-set walk to depth 24 with one watched (set,
   way), the other ways arbitrary and the bank arbiter replaced by a free ready signal;
   k-induction of the whole walk did not finish in five minutes. The MSHR uniqueness proof runs
