@@ -34,6 +34,8 @@ class gyb_axi_txn;
   bit pred_done[$];  // per line: outcome predicted
   int line_data_at[$];  // per write line: cycle of its last W beat, -1 before
   bit [LINE_ADDR_W-1:0] lines[$];
+  bit err_at_accept[$];  // per line: in error at acceptance
+  int unsigned err_events_at_accept[$];  // per line: error events before acceptance
   int unsigned beat_line[$];
   bit rd_stable[bit [ADDR_W-1:0]];  // byte checkable, captured at AR
   int unsigned rd_epoch[bit [ADDR_W-1:0]];  // other ports' write events at AR
@@ -140,6 +142,11 @@ class gyb_axi_txn;
     end
     line_data_at.delete();
     foreach (lines[k]) line_data_at.push_back(-1);
+  endfunction
+
+  function bit exists_line(bit [LINE_ADDR_W-1:0] line);
+    foreach (lines[k]) if (lines[k] == line) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Beat i is the last beat of its line request
