@@ -111,7 +111,10 @@ the simulator's library and the assertions' checker code), each with its reason.
 the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
 estimate is the architecture's area row. The bank and port slice figures were taken before this
 release's bank and port changes, the writeback buffer figure after the write holds (and before
-their review fixes). The MSHR unit has not been synthesized since its rework.
+their review fixes). The MSHR unit has not been synthesized since its rework. The registers,
+error unit and maintenance figures are of this release: the registers with their setup-phase
+decode, the maintenance engine with its reworked plan, the error unit with the write-hold
+records and without the per-bank copy of the injection mask.
 
 | unit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -119,9 +122,9 @@ their review fixes). The MSHR unit has not been synthesized since its rework.
 | gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
 | gyb_wbuf (with gyb_axi_master) | 52,652 | 4,111 (before the write holds) | 8 fakeregfile_128x64 | -381 ps | +731 ps | 20,000 |
 | gyb_axi_master | 7,750 | 1,428 | | +492 ps | +2,166 ps | (in gyb_wbuf) |
-| gyb_err | 33,834 | 4,188 | | +99 ps | +906 ps | 60,000 with regs and maint |
-| gyb_maint | 30,792 | 3,032 | | +797 ps | +1,549 ps | (with err) |
-| gyb_regs | 19,481 | 2,584 | | -164 ps | +1,818 ps | (with err) |
+| gyb_err | 40,077 | 4,734 | | +226 ps | +988 ps | 60,000 with regs and maint |
+| gyb_maint | 23,706 | 3,032 | | +797 ps | +1,533 ps | (with err) |
+| gyb_regs | 19,553 | 2,606 | | +130 ps | +1,774 ps | (with err) |
 
 The port slice after its rework measured 41,200 cells, +999 ps register to register and +251 ps
 from its inputs. Where the units go over their estimates:
@@ -133,8 +136,19 @@ from its inputs. Where the units go over their estimates:
   cells.
 - Writeback buffer: line strobes and addresses in flops, 144 address comparators, a two-line
   buffer in the master and sixteen token buckets.
-- Maintenance: per-bank copies of the new placement computed in one cycle, and a 256-bit revisit
-  map per walker.
+- Registers, counters, error unit and maintenance: 83,336 cells together against 60,000. The
+  maintenance plan indexed the table with the domain number for every bank and partition (15,837
+  cells) and now picks between each partition's own region and the pool's (8,894 cells, of which
+  1,056 flops hold the per-bank places and limits). The rest is storage and checks that the
+  register manual asks for. Each set walker keeps a 256-bit revisit map (about 2,900 cells per
+  walker), because a command probes again exactly the sets where it found a pending line, and a
+  coarser map would probe sets whose later lines a command must leave alone. The registers hold
+  24 48-bit statistics counters that take up to four events a cycle (8,614 cells) and the shadow
+  and active partition tables with 28 pairwise commit checks (9,036 cells). The error unit holds
+  64 16-bit correction counters with their retirement requests (8,749 cells), the eight-entry log
+  written from six sources in one cycle (6,582), four lost-line tables that work out the smallest
+  domain of a lost line (about 2,600 cells each) and four op queues (about 1,750 each). The
+  earlier error unit figure of 33,834 cells predates the write holds' exact records.
 
 ## Layout of units
 
@@ -146,7 +160,15 @@ is laid out unit by unit.
 | unit | cells | area | utilization | nets routed | DRC | WC setup / hold | BC setup / hold | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gyb_axi_master | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
-| gyb_regs | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
+| gyb_regs | 19,553 (synthesis) | | | not routed | | +22 ps after clock tree synthesis | | not finished |
+
+The registers' first layout routed cleanly but failed setup at WC (-105 ps, PADDR decode to the
+maintenance command). The RTL now decodes the address in the setup phase and acts on the
+registered decode in the access phase, and the second layout (`make pnr UNIT=gyb_regs`, two
+cores) passed floorplan, placement and clock tree synthesis with no negative slack at WC (worst
++22 ps, PADDR through the retirement lock check to o_retire_ack, with placement parasitics). It
+was stopped after 83 minutes in global routing, which the loaded machine could not finish in the
+time left, so it has no routed, DRC or BC figures yet.
 
 `make gate-reset UNIT=<module>` simulates a unit's synthesized netlist in Icarus from X and
 checks that every control output is known after reset. It passes for gyb_regs, gyb_err,
@@ -184,14 +206,16 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   on port-budget paths of the bank (-716 ps, the registered allocation answer through tag
   forwarding and the maintenance writeback decision into the staging reservation), the writeback
   buffer (-381 ps, a read request through the regulator to its ready; -180 ps, a forwarding query
-  to its answer) and the registers (-164 ps, PADDR decode to the maintenance command; -105 ps
-  after layout). Register-to-register paths are positive in every unit. The MSHR unit has not
+  to its answer). The registers now meet timing in synthesis (+130 ps, PADDR through the lock
+  check of a retirement start to o_retire_ack), with +22 ps left on that path after clock tree
+  synthesis. Register-to-register paths are positive in every unit. The MSHR unit has not
   been synthesized since its rework. A synthesis of the whole design (`make synth`, two cores)
   was still in gate mapping after 70 minutes and has no figures yet.
 - Area: every unit synthesized so far is above the architecture's estimate (see Synthesis by
   unit), and the sum is far above the 400,000-cell budget.
-- Layout: the AXI master passes every criterion; the registers route cleanly but fail setup at
-  WC (-105 ps). The bank, port slice, MSHR unit and writeback buffer have not been laid out.
+- Layout: the AXI master passes every criterion. The registers' second layout, with the
+  setup-phase decode, was stopped in global routing and has no routed result (see Layout of
+  units). The bank, port slice, MSHR unit and writeback buffer have not been laid out.
 - Coverage missed the 90% goal in four files in the last full run (`make coverage`): gyb_bank_pkg
   lines 73.1% (the case arms of err_rank and the function words_all, which nothing calls, show no
   hits; gyb_bank_event does call err_rank, so how Verilator counts an inlined package function is
