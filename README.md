@@ -148,7 +148,9 @@ from its inputs. Where the units go over their estimates:
   64 16-bit correction counters with their retirement requests (8,749 cells), the eight-entry log
   written from six sources in one cycle (6,582), four lost-line tables that work out the smallest
   domain of a lost line (about 2,600 cells each) and four op queues (about 1,750 each). The
-  earlier error unit figure of 33,834 cells predates the write holds' exact records.
+  earlier error unit figure of 33,834 cells predates the write holds' exact records. Synthesized
+  the same way, the error unit before this release's changes measures 41,420 cells and 4,909
+  flops, so the registered decode and the shared injection mask save 1,343 cells.
 
 ## Layout of units
 
