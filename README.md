@@ -110,15 +110,16 @@ the simulator's library and the assertions' checker code), each with its reason.
 `make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
 the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
 estimate is the architecture's area row. The bank and port slice figures were taken before this
-release's bank and port changes, the writeback buffer figure after the write holds (and before
-their review fixes). The MSHR unit has not been synthesized since its rework.
+release's bank and port changes. The writeback buffer figure is from commit 260b4a6 and the
+master's from cd72295 (the master is unchanged between them). The MSHR unit has not been
+synthesized since its rework.
 
 | unit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- |
 | gyb_bank | 100,605 | 13,523 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | -716 ps | +241 ps | 50,000 |
 | gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
-| gyb_wbuf (with gyb_axi_master) | 52,652 | 4,111 (before the write holds) | 8 fakeregfile_128x64 | -381 ps | +731 ps | 20,000 |
-| gyb_axi_master | 7,750 | 1,428 | | +492 ps | +2,166 ps | (in gyb_wbuf) |
+| gyb_wbuf (with gyb_axi_master) | 44,387 | 2,970 | 9 fakeregfile_128x64 | -100 ps | +797 ps | 20,000 |
+| gyb_axi_master | 4,159 | 845 | | +322 ps | +2,214 ps | (in gyb_wbuf) |
 | gyb_err | 33,834 | 4,188 | | +99 ps | +906 ps | 60,000 with regs and maint |
 | gyb_maint | 30,792 | 3,032 | | +797 ps | +1,549 ps | (with err) |
 | gyb_regs | 19,481 | 2,584 | | -164 ps | +1,818 ps | (with err) |
@@ -131,8 +132,17 @@ from its inputs. Where the units go over their estimates:
   with a 256-way read (about 27,800 cells), and two whole 16-way tag sets are forwarded.
 - Port slice: the 32-entry request table with its age matrix and per-bank picks, about 22,800
   cells.
-- Writeback buffer: line strobes and addresses in flops, 144 address comparators, a two-line
-  buffer in the master and sixteen token buckets.
+- Writeback buffer: the entry table is about 30,000 cells. Each forwarding query compares its
+  line with all 16 entry addresses in the cycle it is asked (64 comparators of 32 bits), because
+  any entry may hold a line of any bank, and the 16 line addresses (34 bits each) stay in flops
+  for those comparators and are written from four open ports. The rest is per-MSHR wait records
+  (32 of them, updated from four query ports), the older-entry matrix that lets a full line end
+  the holds of its line, 16 write deadlines and three 16-way address reads (AW, error record,
+  hold release). Strobes now sit in the data RAM, opens compare only with entries of their own
+  bank (16 comparators), the master keeps one line instead of two and four forward records
+  replace the 32 per-MSHR ones, which took the unit from 59,160 cells to the figure above. The
+  regulator (about 4,300 cells for sixteen buckets) and the master (4,159) are near a fifth of
+  the estimate each.
 - Maintenance: per-bank copies of the new placement computed in one cycle, and a 256-bit revisit
   map per walker.
 
@@ -150,7 +160,9 @@ is laid out unit by unit.
 
 `make gate-reset UNIT=<module>` simulates a unit's synthesized netlist in Icarus from X and
 checks that every control output is known after reset. It passes for gyb_regs, gyb_err,
-gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
+gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port. The gyb_axi_master run is from the
+netlist of the table above; the gyb_wbuf run and the master's layout predate the one-line W
+register and the registered regulator.
 
 ## Known issues
 
@@ -180,11 +192,15 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   the line as lost although DRAM was made whole. With no writeback reservations (the reset
   default) held entries take shared entries until firmware releases them, and a refused release
   raises no interrupt.
+- The writeback buffer keeps WB_FWD_MAX (4) forward records and relies on the MSHR unit asking
+  only while one of its forwarded-line slots is free. The MSHR unit sizes those slots with its
+  own FWD_SLOTS (also 4), which WB_FWD_MAX must not fall below. Nothing ties the two constants
+  together. An assertion in gyb_wb_fwd catches, in simulation, a forward that finds no free record.
 - Timing at 384 MHz (slow corner) is not met everywhere. Per-unit synthesis shows negative slack
   on port-budget paths of the bank (-716 ps, the registered allocation answer through tag
   forwarding and the maintenance writeback decision into the staging reservation), the writeback
-  buffer (-381 ps, a read request through the regulator to its ready; -180 ps, a forwarding query
-  to its answer) and the registers (-164 ps, PADDR decode to the maintenance command; -105 ps
+  buffer (-100 ps, a forwarding query to its answer, which compares the query's line with
+  all 16 entries in the cycle it is asked) and the registers (-164 ps, PADDR decode to the maintenance command; -105 ps
   after layout). Register-to-register paths are positive in every unit. The MSHR unit has not
   been synthesized since its rework. A synthesis of the whole design (`make synth`, two cores)
   was still in gate mapping after 70 minutes and has no figures yet.
