@@ -164,9 +164,9 @@ module gyb_wb_entries
   typedef struct packed {
     logic open_any;
     logic open_partial;
-    logic [NUM_WB-1:0] full;
-    logic [NUM_WB-1:0] held;
-    logic [NUM_WB-1:0] pending;
+    logic full_hit;
+    logic held_any;
+    logic pending_hit;
     logic rec_fail;
     logic rec_wait;
   } q_hits_t;
@@ -229,15 +229,7 @@ module gyb_wb_entries
       ans_held = rec_fail || base_held;
       ans_data = !rec_fail && !rec_wait && base_data;
       q_wait[q] = !ans_held && (rec_wait || base_bit1);
-      q_hits[q] = '{
-          open_any,
-          open_partial,
-          same & tail_full,
-          same & holding,
-          same & tail_pending,
-          rec_fail,
-          rec_wait
-      };
+      q_hits[q] = '{open_any, open_partial, full_hit, held_any, pending_hit, rec_fail, rec_wait};
 
       q_wait_idx[q] = open_any ? open_idx : tail_idx;
       q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : (tail_any && fail_reach[tail_idx]);
@@ -259,9 +251,9 @@ module gyb_wb_entries
     gyb_wb_fwd_ans u_ans (
         .i_open_any    (q_hits[q].open_any),
         .i_open_partial(q_hits[q].open_partial),
-        .i_full        (q_hits[q].full),
-        .i_held        (q_hits[q].held),
-        .i_pending     (q_hits[q].pending),
+        .i_full_hit    (q_hits[q].full_hit),
+        .i_held_any    (q_hits[q].held_any),
+        .i_pending_hit (q_hits[q].pending_hit),
         .i_rec_fail    (q_hits[q].rec_fail),
         .i_rec_wait    (q_hits[q].rec_wait),
         .o_ans         (o_fwd_ans[q])
