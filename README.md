@@ -111,7 +111,7 @@ the simulator's library and the assertions' checker code), each with its reason.
 the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
 estimate is the architecture's area row. The bank and port slice figures were taken before this
 release's bank and port changes. The writeback buffer figure is from commit 260b4a6 and the
-master's from cd72295 (the master is unchanged between them). The MSHR unit has not been
+master's from cd72295, and the RTL of neither unit has changed since. The MSHR unit has not been
 synthesized since its rework.
 
 | unit | cells | flops | macros | worst slack from ports | register to register | estimate |
