@@ -245,8 +245,7 @@ module gyb_wb_entries
     end
   end
 
-  // The output answer is built in its own module from the same hits, so that the loads of the
-  // internal uses above stay off the path from the query to the answer
+  // OUTPUT ANSWERS
   for (genvar q = 0; q < WB_QUERY_PORTS; q++) begin : g_ans
     gyb_wb_fwd_ans u_ans (
         .i_open_any    (q_hits[q].open_any),

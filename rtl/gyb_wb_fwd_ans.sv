@@ -1,4 +1,4 @@
-// Forwarding answer of one query from its hits, kept apart so that no internal load slows it.
+// Forwarding answer of one query from its hits.
 module gyb_wb_fwd_ans
   import gyb_pkg::*;
 (
