@@ -109,13 +109,13 @@ the simulator's library and the assertions' checker code), each with its reason.
 
 `make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
 the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
-estimate is the architecture's area row. The bank and port slice figures were taken before this
-release's bank and port changes, the writeback buffer figure after the write holds (and before
-their review fixes). The MSHR unit has not been synthesized since its rework.
+estimate is the architecture's area row. The bank figure is of commit 0cb7419. The port slice
+figure was taken before this release's port changes, the writeback buffer figure after the write
+holds (and before their review fixes). The MSHR unit has not been synthesized since its rework.
 
 | unit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- |
-| gyb_bank | 100,605 | 13,523 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | -716 ps | +241 ps | 50,000 |
+| gyb_bank | 61,437 | 6,707 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +220 ps | +507 ps | 50,000 |
 | gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
 | gyb_wbuf (with gyb_axi_master) | 52,652 | 4,111 (before the write holds) | 8 fakeregfile_128x64 | -381 ps | +731 ps | 20,000 |
 | gyb_axi_master | 7,750 | 1,428 | | +492 ps | +2,166 ps | (in gyb_wbuf) |
@@ -126,9 +126,15 @@ their review fixes). The MSHR unit has not been synthesized since its rework.
 The port slice after its rework measured 41,200 cells, +999 ps register to register and +251 ps
 from its inputs. Where the units go over their estimates:
 
-- Bank: every op carried its 512-bit line and strobes through B1 to B4 (since cut to 5,520 stage
-  register bits from 8,379, not yet resynthesized), the PLRU state of 3,840 bits is kept in flops
-  with a 256-way read (about 27,800 cells), and two whole 16-way tag sets are forwarded.
+- Bank (61,437 cells, from 100,605 before the PLRU bits moved into spare columns of way 0's tag
+  RAM and the lookup stopped passing whole post-state tag sets): the lookup takes 16,025 cells
+  (the tag view of 16 ways forwarded from four older ops, 16 tag compares, two masked PLRU picks
+  and the victim choice), the tag array logic 10,163 (16 SECDED decoders, per-way write data),
+  the data array logic 10,245 (16 word decoders and encoders around the macros), the
+  maintenance decision 7,077 (each way's owner selects its placement under the new table, an
+  8-way choice per way) and victim staging 5,210 (two lines in flops). The pipeline registers of
+  the top module hold 4,326 flops, mostly the line and strobes that writes and fills carry to
+  B4.
 - Port slice: the 32-entry request table with its age matrix and per-bank picks, about 22,800
   cells.
 - Writeback buffer: line strobes and addresses in flops, 144 address comparators, a two-line
@@ -181,13 +187,12 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   default) held entries take shared entries until firmware releases them, and a refused release
   raises no interrupt.
 - Timing at 384 MHz (slow corner) is not met everywhere. Per-unit synthesis shows negative slack
-  on port-budget paths of the bank (-716 ps, the registered allocation answer through tag
-  forwarding and the maintenance writeback decision into the staging reservation), the writeback
-  buffer (-381 ps, a read request through the regulator to its ready; -180 ps, a forwarding query
-  to its answer) and the registers (-164 ps, PADDR decode to the maintenance command; -105 ps
-  after layout). Register-to-register paths are positive in every unit. The MSHR unit has not
-  been synthesized since its rework. A synthesis of the whole design (`make synth`, two cores)
-  was still in gate mapping after 70 minutes and has no figures yet.
+  on port-budget paths of the writeback buffer (-381 ps, a read request through the regulator to
+  its ready; -180 ps, a forwarding query to its answer) and the registers (-164 ps, PADDR decode
+  to the maintenance command; -105 ps after layout). The bank now meets timing before layout
+  (+220 ps from its ports). Register-to-register paths are positive in every unit. The MSHR unit
+  has not been synthesized since its rework. A synthesis of the whole design (`make synth`, two
+  cores) was still in gate mapping after 70 minutes and has no figures yet.
 - Area: every unit synthesized so far is above the architecture's estimate (see Synthesis by
   unit), and the sum is far above the 400,000-cell budget.
 - Layout: the AXI master passes every criterion; the registers route cleanly but fail setup at
