@@ -147,7 +147,7 @@ module gyb_fv_sweep
   logic       at_watch;
   ctl_t       bm_ctl;
   way_mask_t  bm_wmask;
-  tag_set_t   bm_post;
+  tag_data_t  bm_ent;
   logic       bm_claim_valid;
 
   assign at_watch = s_r[B2_STAGE].valid && (s_r[B2_STAGE].set == watch_set);
@@ -172,29 +172,33 @@ module gyb_fv_sweep
   assign bm_claim_valid = i_claim_valid && !((i_claim_set == watch_set) && (i_claim_way == watch_way));
 
   gyb_bank_maint u_bm (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_ctx        (ctx),
-      .i_valid      (s_r[B2_STAGE].valid),
-      .i_op         (op2),
-      .i_stage_free (i_stage_free),
-      .i_claim_valid(bm_claim_valid),
-      .i_claim_set  (i_claim_set),
-      .i_claim_way  (i_claim_way),
-      .i_ctl        ('0),
-      .i_wmask      ('0),
-      .i_post       (view),
-      .i_alloc_valid(1'b0),
-      .i_alloc      ('0),
-      .o_ctl        (bm_ctl),
-      .o_wmask      (bm_wmask),
-      .o_post       (bm_post),
-      .o_alloc_valid(),
-      .o_alloc      (),
-      .i_grant4     (grant_r[1]),
-      .i_poison4    (i_poison),
-      .o_maint_valid(rsp_valid),
-      .o_maint      (rsp)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_ctx         (ctx),
+      .i_valid       (s_r[B2_STAGE].valid),
+      .i_op          (op2),
+      .i_stage_free  (i_stage_free),
+      .i_claim_valid (bm_claim_valid),
+      .i_claim_set   (i_claim_set),
+      .i_claim_way   (i_claim_way),
+      .i_claim4_valid(1'b0),
+      .i_claim4_set  ('0),
+      .i_claim4_way  ('0),
+      .i_ctl         ('0),
+      .i_wmask       ('0),
+      .i_view        (view),
+      .i_ent         ('0),
+      .i_alloc_valid (1'b0),
+      .i_alloc       ('0),
+      .o_ctl         (bm_ctl),
+      .o_wmask       (bm_wmask),
+      .o_ent         (bm_ent),
+      .o_alloc_valid (),
+      .o_alloc       (),
+      .i_grant4      (grant_r[1]),
+      .i_poison4     (i_poison),
+      .o_maint_valid (rsp_valid),
+      .o_maint       (rsp)
   );
 
   // WATCHED LINE
@@ -222,7 +226,7 @@ module gyb_fv_sweep
     probe_drop = 1'b0;
     if (at_watch) begin
       if ((s_r[B2_STAGE].op == OP_PROBE) && bm_wmask[watch_way]) begin
-        line_nxt   = bm_post[watch_way];
+        line_nxt   = (bm_ctl.way == watch_way) ? bm_ent : '0;
         probe_drop = present(line_r);
       end
       if ((bm_ctl.act == ACT_WBACK) && (bm_ctl.way == watch_way) && i_grant) begin
