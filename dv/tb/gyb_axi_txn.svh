@@ -17,6 +17,7 @@ class gyb_axi_txn;
   // RESULTS
   int unsigned seq;
   int unsigned port;
+  int unsigned t_issue;  // address valid raised
   int unsigned t_accept;
   int unsigned t_first;
   int unsigned t_done;

@@ -66,6 +66,7 @@ module gyb_core_agent
   gyb_axi_txn  w_q                                           [      $];
   gyb_axi_txn  mid_line;  // read burst stopped inside a line
   int unsigned w_beat;
+  int          next;
   int unsigned gap;
   int unsigned since_reset;
   int unsigned w_since_reset;
@@ -79,11 +80,22 @@ module gyb_core_agent
 
   bit          txn_trace = $test$plusargs("TXN_TRACE");
 
+  // First queued burst whose partition is below its limit, -1 when none
+  function automatic int next_index();
+    int unsigned limit;
+    foreach (port_q[PORT][k]) begin
+      limit = port_part_max_out[PORT][port_q[PORT][k].part];
+      if (limit == 0 || port_part_out[PORT][port_q[PORT][k].part] < limit) return k;
+    end
+    return -1;
+  endfunction
+
   function automatic void finish_txn(gyb_axi_txn t);
     if (txn_trace) tb_info($sformatf("done %s resp %0d %s", t.describe(), t.resp[0], t.outcome()));
     t.done   = 1'b1;
     t.t_done = cycle;
     if (port_outstanding[PORT] > 0) port_outstanding[PORT]--;
+    if (port_part_out[PORT][t.part] > 0) port_part_out[PORT][t.part]--;
     if (port_keep_log[PORT]) port_log[PORT].push_back(t);
   endfunction
 
@@ -103,6 +115,7 @@ module gyb_core_agent
       foreach (rd_out[i]) rd_out[i].delete();
       foreach (b_out[i]) b_out[i].delete();
       port_outstanding[PORT] = 0;
+      foreach (port_part_out[PORT][q]) port_part_out[PORT][q] = 0;
       gap = 0;
       since_reset = 0;
       rng_issue = new(port_seed[PORT] ^ 64'h11);
@@ -134,14 +147,18 @@ module gyb_core_agent
         cur = null;
       end
 
-      if (cur == null && port_q[PORT].size() > 0 && port_outstanding[PORT] < port_max_out[PORT]
+      next = next_index();
+      if (cur == null && next >= 0 && port_outstanding[PORT] < port_max_out[PORT]
           && !(port_ordered[PORT] && w_q.size() > 0) && !(port_sep_ar_w[PORT] &&
-          !port_q[PORT][0].is_write && (o_wvalid || cycle % 2 != 0))) begin
-        if (gap < port_q[PORT][0].delay) begin
+          !port_q[PORT][next].is_write && (o_wvalid || cycle % 2 != 0))) begin
+        if (gap < port_q[PORT][next].delay) begin
           gap++;
         end else begin
           gap = 0;
-          cur = port_q[PORT].pop_front();
+          cur = port_q[PORT][next];
+          port_q[PORT].delete(next);
+          port_part_out[PORT][cur.part]++;
+          cur.t_issue = cycle;
           cur.port = PORT;
           cur.seq = port_seq[PORT]++;
           cur.expect_err = cur.is_bad();

@@ -837,6 +837,185 @@ task automatic test_wr_err_isolation();
   measure("wr_err_isolation_differences", real'(differ), 0.0, 1'b1);
 endtask
 
+// Pooled partition 2 and isolated partition 1 share port 0, as two masters behind one
+// interconnect port with disjoint IDs and at most two bursts in flight each. Partition 2 writes
+// whole lines into one set, so each of its misses evicts one of its own dirty lines, and DRAM
+// answers every write it is charged for with DECERR. Its holds then take every shared writeback
+// entry, and its next dirty miss is turned back, with its next request to the same set behind
+// it, until firmware releases the holds, every WS_RELEASE cycles. Partition 1's reservations
+// cover its requests in flight, so its outcomes must be those of a run without partition 2, and
+// each of its bursts must be answered within WS_BOUND cycles of raising its address valid. The
+// bound is far below the release period, so a stall until firmware releases the holds fails it.
+localparam int unsigned WS_RELEASE = 10_000;
+localparam int unsigned WS_BOUND = 2_000;
+localparam int unsigned WS_LIMIT = 25_000;  // cycles given to partition 1's stream
+localparam int unsigned WS_COUNT = 400;
+localparam int unsigned WS_WB_RSV = 8;
+localparam int unsigned WS_SHARED_WB = NUM_WB - 1 - WS_WB_RSV;
+
+task automatic test_wr_err_same_port();
+  gyb_axi_txn stream[$];
+  gyb_axi_txn noise[$];
+  gyb_axi_txn mine[$];
+  gyb_axi_txn t;
+  string first[int unsigned];
+  int unsigned differ;
+  int unsigned compared;
+  int unsigned late;
+  int unsigned lat;
+  int unsigned worst[2];
+  int unsigned start;
+  int unsigned next_release;
+  int unsigned next_poll;
+  int unsigned held_max;
+  int unsigned done_upto;
+  longint unsigned hits;
+  longint unsigned misses;
+  longint unsigned hits0;
+  longint unsigned misses0;
+  bit ok;
+  bit [APB_DATA_W-1:0] data;
+  bit [APB_DATA_W-1:0] status;
+  differ = 0;
+  compared = 0;
+  late = 0;
+  held_max = 0;
+  /*verilator unroll_disable*/ for (int run = 0; run < 2; run++) begin
+    do_reset();
+    hits0 = ref_model.predicted_hits;
+    misses0 = ref_model.predicted_misses;
+    regs.set_partition(0, 1'b0, 8'h00, 7, 16'hFFFF, 0, 0, ok);
+    if (ok) regs.set_partition(1, 1'b0, 8'h80, 4, 16'h00FF, 12, WS_WB_RSV, ok);
+    if (ok) regs.commit(ok, status);
+    if (!ok) begin
+      tb_error("partitions could not be configured");
+      return;
+    end
+    do regs.read_ok(gyb_maint_regs::MAINT_STATUS, status); while (status[gyb_maint_regs::ST_BUSY]);
+    ref_model.clear_private();
+    ref_model.set_private(1, 8'h80, 4, 16'h00FF);
+    port_ordered[0] = 1'b1;
+    port_max_out[0] = 4;
+    port_part_max_out[0][1] = 2;
+    port_part_max_out[0][2] = 2;
+    port_keep_log[0] = 1'b1;
+    port_log[0].delete();
+    if (run == 0) begin
+      stim.load_trace({cases_dir, "/task_control.trc"}, port_base(0), 1, WS_COUNT, 3, stream);
+      /*verilator unroll_disable*/ for (int unsigned i = 0; i < 3 * WS_COUNT; i++)
+        noise.push_back(stim.line(1'b1, line_addr(2000 + i, 5, 0), 40 + i % 8, 2));
+    end
+    mine.delete();
+    foreach (stream[k]) begin
+      mine.push_back(stream[k].clone());
+      push(0, mine[k]);
+      if (run == 1) for (int unsigned j = 0; j < 3; j++) push(0, noise[3*k+j].clone());
+    end
+    if (run == 1) begin
+      dram_wr_err_resp = 2'b11;
+      dram_wr_err_part_pm[2] = 1000;
+    end
+    start = cycle;
+    next_release = cycle + WS_RELEASE;
+    next_poll = cycle;
+    done_upto = 0;
+    while (done_upto < mine.size()) begin
+      clocks(16);
+      while (done_upto < mine.size() && mine[done_upto].done) done_upto++;
+      if (run == 1 && cycle >= next_poll) begin
+        regs.read_ok(gyb_reg_layer::HOLD_STATUS, data);
+        if ($countones(data[15:0]) > held_max) held_max = $countones(data[15:0]);
+        next_poll = cycle + 256;
+      end
+      if (run == 1 && cycle >= next_release) begin
+        regs.read_ok(gyb_reg_layer::HOLD_STATUS, data);
+        tb_info($sformatf("release: %0d of %0d bursts of partition 1 answered, %0d entries held",
+                          done_upto, mine.size(), $countones(data[15:0])));
+        regs.command(gyb_reg_layer::RELEASE_WR_HOLDS, ok);
+        regs.write_ok(ERR_LOST_CLEAR, 32'hF, ok);
+        regs.write_ok(ERR_LOST_EXACT_STATUS, 32'hFFFF, ok);
+        next_release = cycle + WS_RELEASE;
+      end
+      if (cycle - start > WS_LIMIT) begin
+        tb_error($sformatf("run %0d: partition 1 finished %0d of %0d bursts in %0d cycles", run,
+                           done_upto, mine.size(), WS_LIMIT));
+        break;
+      end
+    end
+    port_q[0].delete();
+    if (run == 1) begin
+      regs.read_ok(gyb_reg_layer::WR_ERROR_CNT, data);
+      tb_info($sformatf("WR_ERROR_CNT %0d, at most %0d entries held, while partition 1 ran", data,
+                        held_max));
+      if (held_max < WS_SHARED_WB)
+        tb_error($sformatf("at most %0d writeback entries held, %0d shared", held_max,
+                           WS_SHARED_WB));
+      // Firmware keeps releasing until partition 2's requests are answered
+      while (total_outstanding() != 0) begin
+        clocks(500);
+        regs.command(gyb_reg_layer::RELEASE_WR_HOLDS, ok);
+        regs.write_ok(ERR_LOST_CLEAR, 32'hF, ok);
+        regs.write_ok(ERR_LOST_EXACT_STATUS, 32'hFFFF, ok);
+        if (cycle > next_release + 400_000) begin
+          tb_error("partition 2's requests were not answered");
+          break;
+        end
+      end
+      dram_wr_err_part_pm[2] = 0;
+    end
+    wait_idle(200_000, "drain");
+    regs.read_counter(1, 0, hits);
+    regs.read_counter(1, 1, misses);
+    if (hits != ref_model.predicted_hits - hits0 || misses != ref_model.predicted_misses - misses0)
+      tb_error($sformatf(
+               "run %0d: partition 1 counters show %0d hits and %0d misses, model %0d and %0d",
+               run,
+               hits,
+               misses,
+               ref_model.predicted_hits - hits0,
+               ref_model.predicted_misses - misses0
+               ));
+    worst[run] = 0;
+    foreach (mine[k]) begin
+      t = mine[k];
+      if (!t.done) continue;
+      foreach (t.resp[j])
+      if (t.resp[j] != 2'b00) begin
+        tb_error($sformatf("run %0d: %s answered resp %0d", run, t.describe(), t.resp[j]));
+        break;
+      end
+      lat = t.t_done - t.t_issue;
+      if (lat > worst[run]) worst[run] = lat;
+      if (lat > WS_BOUND) begin
+        late++;
+        if (late < 10)
+          tb_error($sformatf("run %0d: %s answered %0d cycles after its address valid", run,
+                             t.describe(), lat));
+      end
+      if (run == 0) begin
+        first[k] = t.outcome();
+      end else begin
+        compared++;
+        if (!first.exists(k) || first[k] != t.outcome()) begin
+          differ++;
+          if (differ < 10)
+            tb_error($sformatf(
+                     "%s: outcome %s alone, %s beside partition 2",
+                     t.describe(),
+                     first.exists(k) ? first[k] : "none",
+                     t.outcome()
+                     ));
+        end
+      end
+    end
+  end
+  tb_info($sformatf("partition 1 longest burst: %0d cycles alone, %0d beside partition 2",
+                    worst[0], worst[1]));
+  if (compared < WS_COUNT) tb_error($sformatf("only %0d accesses compared", compared));
+  measure("wr_err_same_port_late_bursts", real'(late), 0.0, 1'b1);
+  measure("wr_err_same_port_differences", real'(differ), 0.0, 1'b1);
+endtask
+
 // TEST 6: THE ORDERING CASE OF THE ERROR-RATE RUN ON SEED 4
 // Port 0 accepts a 233-byte INCR read whose third line request is in bank 1 set 04, then a
 // two-beat WRAP write and a WRAP read that reach the same set. Bursts touching the set before
@@ -1072,6 +1251,7 @@ task automatic run_order_test(input string name, output bit found);
     "test_fill_beat_errors": test_fill_beat_errors();
     "test_wr_err_hold_bypass": test_wr_err_hold_bypass();
     "test_wr_err_isolation": test_wr_err_isolation();
+    "test_wr_err_same_port": test_wr_err_same_port();
     "test_err_rate_s4_order": test_err_rate_s4_order();
     "test_read_then_write_order": test_read_then_write_order();
     "test_miss_bandwidth_reorder": test_miss_bandwidth_reorder();

@@ -67,6 +67,10 @@ gyb_ref_model ref_model = new();
   gyb_axi_txn port_log[NUM_PORTS][$];  // completed, in completion order
   int unsigned port_outstanding[NUM_PORTS];
   int unsigned port_max_out[NUM_PORTS] = '{16, 16, 16, 16};
+  // Bursts in flight per partition of a port, 0 for no limit. With a limit set, a burst of
+  // another partition may leave the queue ahead, as from a second master behind the interconnect.
+  int unsigned port_part_max_out[NUM_PORTS][NUM_PARTS];
+  int unsigned port_part_out[NUM_PORTS][NUM_PARTS];
   int unsigned port_rready_pct[NUM_PORTS] = '{100, 100, 100, 100};
   int unsigned port_bready_pct[NUM_PORTS] = '{100, 100, 100, 100};
   int unsigned port_wvalid_pct[NUM_PORTS] = '{100, 100, 100, 100};
@@ -121,6 +125,7 @@ gyb_ref_model ref_model = new();
   function automatic void reset_controls();
     foreach (port_max_out[p]) begin
       port_max_out[p] = 16;
+      foreach (port_part_max_out[p][q]) port_part_max_out[p][q] = 0;
       port_rready_pct[p] = 100;
       port_bready_pct[p] = 100;
       port_wvalid_pct[p] = 100;

@@ -165,7 +165,12 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
 - A port issues nothing to a set that an older unresolved request of the port uses, and its whole
   request stream waits behind such a request. One partition whose misses keep being retried (for
   example while its write holds use up its writeback entries) can therefore stop an isolated
-  partition on the same port until firmware releases the holds. Found by review, no test.
+  partition on the same port until firmware releases the holds. test_wr_err_same_port fails on
+  it (seeds 1 to 3, `make test T=test_wr_err_same_port`): pooled partition 2's writebacks are all
+  answered DECERR and its holds take the seven shared writeback entries, and isolated partition
+  1 on the same port then gets about two bursts answered per 10,000-cycle release period. Its
+  longest burst takes about 10,000 cycles (about 290 alone) against the test's bound of 2,000,
+  and its hit and miss outcomes still match its run alone.
 - With the arbiter's bounded wait, a fill can wait up to three more cycles while ports are busy,
   which counts against the MSHR overhead budget. Not measured at the top level.
 - Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
