@@ -11,6 +11,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 SHIPPED_LIST = os.path.join(ROOT, "rtl", "gyb_l2.f")
 TESTS = os.path.join(ROOT, "dv", "tests.list")
 KNOWN = os.path.join(ROOT, "dv", "coverage_known.tsv")
+PLAN = os.path.join(ROOT, "doc", "verification.rst")
 GOAL = 90.0  # percent of lines and of branches, per file
 PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|function|task)\b")
 
@@ -66,6 +67,83 @@ def known_misses():
                 if fields[0] and not fields[0].startswith("#"):
                     known[fields[0]] = fields[1] if len(fields) > 1 else ""
     return known
+
+
+# Cover point names of the test plan: the first column of its cover point tables
+def plan_points():
+    names = []
+    with open(PLAN) as f:
+        for line in f:
+            m = re.match(r"\s*\* - ``(\w+)``\s*$", line)
+            if m:
+                names.append(m.group(1))
+    return names
+
+
+# Names of the cover points and covergroup bins that each test's own data hit
+def hits_by_test(cov_dir):
+    tests = {}
+    for path in sorted(glob.glob(os.path.join(cov_dir, "*.dat"))):
+        test = os.path.basename(path)[:-len(".dat")]
+        for key, count in read_points(path).items():
+            if key[0] in ("user", "covergroup") and count > 0:
+                tests.setdefault(key[4], set()).add(test)
+    return tests
+
+
+# One line per cover point, hit or missed, then one verdict. A point of the plan that the
+# data lacks, or a point that the plan does not list, fails like a miss.
+def cover_points(points, known, partial, cov_dir):
+    counts = {}
+    where = {}
+    for (kind, path, line, _, name), count in points.items():
+        if kind not in ("user", "covergroup"):
+            continue
+        counts[name] = counts.get(name, 0) + count
+        where.setdefault(name, set()).add(f"{path}:{line}")
+    try:
+        plan = plan_points()
+    except OSError as err:
+        print(f"FAIL coverage/cover-points (test plan unreadable: {err})")
+        return 1
+    if not plan:
+        print("FAIL coverage/cover-points (the test plan lists no cover points)")
+        return 1
+    if not counts:
+        print("FAIL coverage/cover-points (the benches define no cover points or covergroups)")
+        return 1
+    tests = hits_by_test(cov_dir)
+    problems = []
+    for name in sorted(set(plan) - set(counts)):
+        problems.append(f"{name} is in the test plan but not in the coverage data")
+    for name in sorted(set(counts) - set(plan)):
+        problems.append(f"{name} ({', '.join(sorted(where[name]))}) is not in the test plan")
+    for name in sorted(n for n in where if len(where[n]) > 1):
+        problems.append(f"{name} is defined more than once ({', '.join(sorted(where[name]))})")
+    missed = [n for n in plan if counts.get(n, 0) == 0 and n in counts]
+    unlisted = [n for n in missed if "cover:" + n not in known]
+    for name in plan:
+        if name not in counts:
+            continue
+        if counts[name]:
+            hit_by = sorted(tests.get(name, ()))
+            shown = ", ".join(t.split(".", 1)[-1] for t in hit_by[:3])
+            more = f" and {len(hit_by) - 3} more" if len(hit_by) > 3 else ""
+            print(f"  hit    {name}: {counts[name]} times in {len(hit_by)} tests ({shown}{more})")
+        elif "cover:" + name in known:
+            print(f"  missed {name}: known issue, {known['cover:' + name]}")
+        else:
+            print(f"  missed {name}")
+    for name in plan:
+        if counts.get(name, 0) and "cover:" + name in known:
+            print(f"  note: {name} is hit but dv/coverage_known.tsv still lists it")
+    for text in problems:
+        print(f"  error: {text}")
+    ok = not missed and not problems
+    print(f"{verdict(ok, partial, not unlisted and not problems)} coverage/cover-points "
+          f"({len(plan) - len(missed) - len(set(plan) - set(counts))} of {len(plan)} hit)" +
+          (" (misses are known issues)" if missed and not unlisted and not problems else ""))
+    return int(bool(unlisted or problems))
 
 
 def verdict(ok, partial, known=False):
@@ -174,20 +252,7 @@ def main():
     print(f"  coverage total: lines {pct(lh, lf):.1f}% ({lh}/{lf}), branches {pct(bh, bf):.1f}% "
           f"({bh}/{bf}), goal {GOAL:.0f}% of each per file")
 
-    user = {k: v for k, v in points.items() if k[0] in ("user", "covergroup")}
-    if not user:
-        print(f"{verdict(False, partial, 'cover-points' in known)} coverage/cover-points "
-              "(the benches define no cover points or covergroups)")
-        failed += "cover-points" not in known
-    else:
-        missed = sorted(k for k, v in user.items() if v == 0)
-        unlisted = [k for k in missed if "cover:" + k[4] not in known]
-        failed += bool(unlisted)
-        print(f"{verdict(not missed, partial, not unlisted)} coverage/cover-points "
-              f"({len(user) - len(missed)} of {len(user)} hit)" +
-              (" (misses are known issues)" if missed and not unlisted else ""))
-        for _, path, line, _, name in missed[:30]:
-            print(f"  never hit: {name} ({path}:{line})")
+    failed += cover_points(points, known, partial, cov_dir)
     return 1 if failed else 0
 
 

@@ -1,0 +1,14 @@
+// Cover points of the error unit.
+module gyb_cover_err (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic o_retire_valid,
+    input logic i_retire_ack
+);
+
+  auto_retire_way :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid && i_retire_ack);
+
+endmodule
+
+bind gyb_err gyb_cover_err u_cover_err (.*);
