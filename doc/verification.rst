@@ -122,136 +122,136 @@ Cover points
      - tests expected to hit it
    * - ``part_0_used``
      - an AR or AW is accepted with AxUSER partition 0
-     - test_random, test_isolation
+     - test_random_s1, test_isolation_s1, test_bad_bursts
    * - ``part_1_used``
      - the same for partition 1
-     - test_random, test_isolation
+     - test_isolation_s1, test_cmo_by_partition, test_cmo_by_way
    * - ``part_2_used``
      - the same for partition 2
-     - test_random, test_isolation
+     - test_cmo_by_partition, test_cover_regulator, test_fullwrite_bypass_mshr
    * - ``part_3_used``
      - the same for partition 3
-     - test_random, test_isolation
+     - test_err_fill_poison, test_repartition_policy_s1, test_repartition_policy_s2
    * - ``part_4_used``
      - the same for partition 4
-     - test_random, test_isolation
+     - none (no test uses partition 4)
    * - ``part_5_used``
      - the same for partition 5
-     - test_random, test_isolation
+     - test_cover_regulator
    * - ``part_6_used``
      - the same for partition 6
-     - test_random, test_isolation
+     - none (no test uses partition 6)
    * - ``part_7_used``
      - the same for partition 7
-     - test_random, test_isolation
+     - none (no test uses partition 7)
    * - ``burst_wrap_read``
      - a WRAP read burst is accepted
-     - test_random
+     - test_random_s1, test_bad_bursts, test_cover_regulator
    * - ``burst_wrap_write``
      - a WRAP write burst is accepted
-     - test_random
+     - test_random_s1, test_bad_bursts, test_cover_regulator
    * - ``burst_wrap_256``
      - a WRAP burst of 256 bytes (16 beats of 16 bytes) is accepted
-     - test_random
+     - test_random_s1, test_cover_regulator, test_isolation_pending
    * - ``burst_incr_256``
      - an INCR burst of 256 bytes is accepted
-     - test_random, test_hit_bandwidth
+     - test_random_s1, test_hit_bandwidth, test_bad_bursts
    * - ``narrow_read``
      - a read burst with AxSIZE below 16 bytes is accepted
-     - test_random
+     - test_random_s1, test_cover_regulator, test_fill_beat_errors_s1
    * - ``narrow_write``
      - a write burst with AxSIZE below 16 bytes is accepted
-     - test_random
+     - test_random_s1, test_bad_bursts, test_cover_regulator
    * - ``same_line_two_ports``
      - two ports offer a request of one line to a bank arbiter in the same cycle
-     - test_same_line_4ports
+     - test_same_line_4ports, test_cex_fwd_gap, test_hit_latency
    * - ``same_line_read_write_ports``
      - as above, one of them a read and the other a write
-     - test_read_write_same_line
+     - test_read_write_same_line, test_random_s3, test_random_s8
    * - ``alloc_secondary_miss``
      - a lookup finds its line pending and parks on the line's MSHR (secondary miss)
-     - test_same_line_4ports, test_random
+     - test_same_line_4ports, test_random_s1, test_bad_bursts
    * - ``mshr_table_full``
      - every MSHR is busy or orphaned
-     - test_miss_bandwidth, test_random
+     - test_random_s1, test_cover_regulator, test_fill_beat_errors_s1
    * - ``mshr_reservation_full``
      - a partition that holds all its reserved MSHRs asks for another
-     - test_isolation_pending
+     - test_fullwrite_bypass_mshr
    * - ``wb_buffer_full``
      - at most one writeback entry is free, which traffic may not take
      - test_dirty_evict_4banks, test_maint_wb_reserve
    * - ``fwd_from_writeback``
      - a miss takes its line from the writeback buffer or victim staging
-     - test_cex_fwd_gap, test_random
+     - test_cover_auto_retire, test_dirty_evict_4banks, test_isolation_pending
    * - ``fwd_held_line``
      - a miss's forwarding query finds a write hold and completes with SLVERR
      - test_wr_err_hold_bypass
    * - ``fill_beat_slverr``
      - a read beat arrives from DRAM with SLVERR
-     - test_fill_beat_errors
+     - test_fill_beat_errors_s1, test_fill_beat_errors_s2, test_random_s1
    * - ``fill_beat_decerr``
      - a read beat arrives from DRAM with DECERR
-     - test_fill_beat_errors
+     - test_random_s1, test_random_s2, test_random_s3
    * - ``fill_error_second_beat_only``
      - a line's second beat has SLVERR or DECERR after an OKAY first beat
-     - test_fill_beat_errors
+     - test_fill_beat_errors_s1, test_fill_beat_errors_s2
    * - ``read_timeout``
      - a DRAM read times out
      - test_read_timeout_reuse, test_orphan_ids
    * - ``read_late_after_reuse``
      - a timed-out read's response arrives after its MSHR has issued a newer read
-     - test_read_timeout_reuse
+     - test_read_timeout_reuse, test_orphan_ids
    * - ``write_resp_slverr``
      - a DRAM write is answered SLVERR
      - test_wr_err_hold_bypass
    * - ``write_resp_decerr``
      - a DRAM write is answered DECERR
-     - test_wr_err_isolation
+     - test_cover_hold_refused, test_wr_err_isolation
    * - ``write_timeout``
      - a DRAM write times out
-     - test_write_timeout_late_b
+     - test_write_timeout_late_b, test_wr_err_hold_bypass
    * - ``write_hold_start``
      - a writeback entry starts holding its line after a failed or timed-out write
-     - test_wr_err_hold_bypass, test_write_timeout_late_b
+     - test_wr_err_hold_bypass
    * - ``write_hold_end_full_write``
      - a hold ends with no release running, so a full-line write of the line ended it
-     - test_wr_err_hold_bypass
+     - none (no test writes a whole line over a held one)
    * - ``write_hold_release``
      - a firmware release moves a held line into an exact lost-line record
      - test_wr_err_hold_bypass
    * - ``write_hold_release_refused``
      - a release finds the bank's exact records full and is refused
-     - test_wr_err_hold_bypass
+     - test_cover_hold_refused, test_wr_err_isolation
    * - ``regulator_throttle``
      - a partition's downstream request waits with room on the master, held by its token buckets
      - test_cover_regulator
    * - ``tag_single_bit``
      - a tag single-bit error is reported (the lookup retries, the entry is rewritten)
-     - test_tag_ce_traffic, test_err_rate
+     - test_tag_ce_traffic_s1, test_err_inject_regs, test_err_rate_s1
    * - ``tag_double_bit_clean``
      - a tag double-bit error in a clean or pending way
      - test_tag_dbe_pending, test_err_inject_regs
    * - ``tag_double_bit_dirty``
      - a tag double-bit error in a dirty way, which makes a lost-line record
-     - test_lost_dirty_retire, test_lost_line_domain
+     - test_lost_dirty_retire, test_lost_line_domain, test_err_inject_regs
    * - ``data_single_bit``
      - a data single-bit error is corrected and its word queued for rewriting
-     - test_err_inject_regs, test_err_rate
+     - test_err_inject_regs, test_cover_auto_retire, test_scrub_partial_write
    * - ``data_double_bit_clean_line``
      - the recheck of a data double-bit error invalidates a clean line
-     - test_dbe_clean_write_race, test_err_rate
+     - test_dbe_clean_write_race, test_err_inject_regs, test_err_rate_s1
    * - ``data_double_bit_dirty_line``
      - the recheck of a data double-bit error poisons a dirty line
-     - test_err_poison
+     - test_err_poison, test_err_rate_s1
    * - ``data_single_bit_dirty_victim``
      - a dirty victim with a data single-bit error is corrected on its way to the writeback buffer
-     - test_err_rate
+     - test_err_rate_s1
    * - ``data_poison_dirty_victim``
      - a dirty victim with a data double-bit error is written back with WUSER poison
-     - test_dbe_dirty_victim
+     - test_dbe_dirty_victim, test_err_poison, test_err_rate_s1
    * - ``scrub_races_partial_write``
      - a scrub op and a partial write of the same set are in the bank pipeline together
-     - test_scrub_partial_write
+     - test_scrub_partial_write, test_isolation_pending, test_isolation_s1
    * - ``correct_races_partial_write``
      - a data correction op and a partial write of the same set are in the bank pipeline
        together
@@ -262,31 +262,31 @@ Cover points
      - test_cover_auto_retire
    * - ``repartition_pending_way``
      - a COMMIT sweep's probe finds an affected way still waiting for its fill
-     - test_repartition_inflight
+     - test_repartition_inflight, test_repartition_policy_s2, test_repartition_policy_s3
    * - ``retire_last_way_private``
      - a RETIRE removes the last allocatable way of a partition's own entry in a bank
-     - test_retire_last_way
+     - test_retire_last_way, test_lost_dirty_retire
    * - ``retire_last_way_pool``
      - a RETIRE removes the pool's last allocatable way in a bank
      - test_retire_last_way
    * - ``apb_slverr``
      - an APB transfer is answered with PSLVERR
-     - test_err_inject_regs, test_repartition_policy
+     - test_err_inject_regs, test_cmo_by_way
    * - ``irq_ce_raised``
      - the corrected-error interrupt rises
-     - test_err_inject_regs, test_err_rate
+     - test_err_inject_regs
    * - ``irq_ue_raised``
      - the uncorrectable-error interrupt rises
-     - test_err_inject_regs, test_err_rate
+     - test_err_inject_regs, test_err_fill_poison
    * - ``reset_under_traffic``
      - reset is asserted while slave-port bursts are accepted and not yet answered
      - test_reset_midtraffic
    * - ``reset_apb_first_cycle``
      - an APB transfer starts in the first cycle after reset
-     - test_reset_midtraffic
+     - test_reset_midtraffic, test_cover_auto_retire, test_cover_regulator
    * - ``port_open_request_waiting``
      - an AR or AW is already waiting when a port opens after reset and tag init
-     - test_reset_midtraffic
+     - test_reset_midtraffic, test_cover_auto_retire, test_dirty_evict_4banks
 
 Some points see less than their names suggest:
 

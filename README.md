@@ -86,12 +86,44 @@ cycle in the result queue, which is gone.
 ## Coverage and proofs
 
 `make coverage` merges the line and branch coverage of every passing unit and top-level test and
-reports each file of rtl/gyb_l2.f against 90% of lines and of branches. In the last full run,
-lines were 98.6% (829 of 841 points) and branches 99.0% (1,071 of 1,082) over the RTL. Every file
-met the goal except the four in Known issues. Files below 100% but above the goal: gyb_bank,
-gyb_err_corr, gyb_maint, gyb_port_wr, gyb_rr_arb, gyb_wb_regulator (branches 91.7% to 98.1%) and
-gyb_mshr (lines 95.1%). dv/coverage.vlt lists what is left out (the testbench, the macro models,
-the simulator's library and the assertions' checker code), each with its reason.
+reports each file of rtl/gyb_l2.f against 90% of lines and of branches, then each cover point of
+the test plan (doc/verification.rst, Cover points) as hit or missed, with the tests that hit it.
+dv/coverage.vlt lists what is left out (the testbench, the macro models, the simulator's library
+and the assertions' checker code), each with its reason. The cover points are `cover property`
+statements in bind modules of the top-level bench (dv/tb/gyb_cover_*.sv).
+
+The figures below come from the top-level tests alone, built with coverage (`make test COVERAGE=1
+T="top "`, then `make coverage-report`), with 70 passing tests merged. Not run in it were
+test_repartition_policy_s4, test_err_rate_s2 to s4, test_err_rate_s4_order,
+test_random_unordered_s2 to s4, test_read_then_write_order_s2 and the known failures
+test_wr_err_isolation, test_miss_bandwidth_reorder and test_miss_bandwidth_dirty; test_miss_bandwidth
+failed as known, so its data is left out. The unit benches were not run with coverage, so files
+that they reach further read lower here than in a full `make coverage`, whose last run (before
+the cover points) measured lines 98.6% and branches 99.0%.
+
+| unit | files | lines | branches |
+| --- | --- | --- | --- |
+| bank | 10 | 91.3% (136 of 149) | 96.4% (189 of 196) |
+| writeback buffer and master | 7 | 97.7% (84 of 86) | 98.4% (179 of 182) |
+| bank arbiter | 1 | 100.0% (21 of 21) | 100.0% (22 of 22) |
+| error unit | 7 | 96.9% (123 of 127) | 90.9% (120 of 132) |
+| top level | 1 | 100.0% (7 of 7) | none |
+| maintenance | 3 | 100.0% (33 of 33) | 98.5% (67 of 68) |
+| MSHR and fill | 9 | 98.4% (190 of 193) | 98.5% (199 of 202) |
+| registers | 4 | 93.8% (105 of 112) | 100.0% (70 of 70) |
+| port slice | 5 | 100.0% (91 of 91) | 98.9% (180 of 182) |
+| shared | 5 | 100.0% (20 of 20) | 95.0% (19 of 20) |
+
+The shared row is the round-robin arbiter, the RAM wrappers and SECDED. Over the RTL this gives
+lines 96.5% (810 of 839) and branches 97.3% (1,045 of 1,074). Files below the goal in this run:
+gyb_bank_pkg, gyb_bank_event, gyb_bank_lost and gyb_err_log (the four known issues) and
+gyb_err_corr (branches 75.0%), which met the goal with the unit benches in the last full run.
+
+The cover points: 48 of 55 hit. The seven misses (part_4_used, part_6_used, part_7_used,
+write_resp_decerr, write_hold_end_full_write, write_hold_release_refused and
+correct_races_partial_write) are listed in Known issues and dv/coverage_known.tsv. In this run
+wb_buffer_full still read the buffer's free pulses as a free-entry vector, so it was hit in
+nearly every test; the point now counts the entries in use, and that form has not yet run.
 
 `make formal` runs the SymbiYosys tasks, each with a CPU limit of 600 s:
 
@@ -198,9 +230,18 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   yet traced), gyb_bank_event lines 87.5% (no test makes a partial write hit meet a correctable
   data error), gyb_bank_lost lines 88.9% (no test fills the bank's local lost-line places, so
   their overflow never starts) and gyb_err_log branches 83.3% (no test saturates the error
-  counters). No bench defines the test plan's cover points or covergroups yet. These misses are
-  listed in dv/coverage_known.tsv and reported as known failures. The figures are Verilator's,
-  where a line point is a block of statements.
+  counters). These misses are listed in dv/coverage_known.tsv and reported as known failures.
+  The figures are Verilator's, where a line point is a block of statements.
+- Cover points of the test plan missed by the top-level tests (`make coverage`, see Coverage and
+  proofs): part_4_used, part_6_used and part_7_used (no test sends requests of partitions 4, 6
+  or 7), write_hold_end_full_write (no test writes a whole line while its hold stands), and
+  write_resp_decerr and write_hold_release_refused (only test_wr_err_isolation, a known failure
+  whose data is not merged, answers writes DECERR or fills a bank's exact records), and
+  correct_races_partial_write (no test put a correction op and a partial write of one set in a
+  bank pipeline within six cycles of each other).
+  test_cover_hold_refused was written for write_resp_decerr and write_hold_release_refused. It
+  passed in a build without coverage after these figures were taken, so its points are not in
+  them yet.
 - Checks found too weak by reading the testbench: test_random accepts SLVERR on a line for the
   rest of the run once the line has had one DRAM error; test_write_timeout_late_b never makes a
   read miss on a held line, so the SLVERR rule for such misses is exercised only by
