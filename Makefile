@@ -99,10 +99,11 @@ pnr:
 	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
 	@syn/pnr.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
 
-# The unit's synthesized netlist, started from X in Icarus, leaves reset with known control outputs
+# The netlist of make synth (or of UNIT=<module>), started from X in Icarus, leaves reset with
+# known control outputs
 gate-reset:
-	@test -n "$(UNIT)" || { echo "FAIL gate-reset: name the unit, make gate-reset UNIT=<module>"; exit 1; }
-	@python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT)
+	@if [ -n "$(UNIT)" ]; then python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT); \
+	  else python3 syn/gate_reset.py $(BUILD)/synth gyb_l2_top; fi
 
 clean:
 	rm -rf $(BUILD)

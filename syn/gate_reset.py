@@ -8,7 +8,8 @@ from pathlib import Path
 RESET_CYCLES = 16
 CHECK_CYCLES = 8
 # Payload travels beside a valid: AXI and APB payload fields, and any X with an X_valid output
-AXI_PAYLOAD = re.compile(r"^o_(m_)?(aw|w|b|ar|r)(id|addr|len|size|burst|user|data|strb|resp|last)$"
+AXI_PAYLOAD = re.compile(r"^o_([ms]_)?(aw|w|b|ar|r)"
+                         r"(id|addr|len|size|burst|user|data|strb|resp|last)$"
                          r"|^o_(prdata|pslverr)$")
 # Unit ports whose payload is qualified elsewhere: the qualifier must be known instead
 NUM_BANKS = 4
@@ -30,7 +31,8 @@ def main():
     root = Path(__file__).resolve().parent.parent
     netlist = synth / "flow/results/asap7/gybe_l2/base/1_2_yosys.v"
     if not netlist.is_file():
-        sys.exit(f"FAIL gate-reset: no netlist at {netlist}; run make synth UNIT={top} first")
+        command = "make synth" if top == "gyb_l2_top" else f"make synth UNIT={top}"
+        sys.exit(f"FAIL gate-reset: no netlist at {netlist}; run {command} first")
     cells = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/verilog/stdcell"
     models = sorted(cells.glob("asap7sc7p5t_*.v"))
     if not models:
