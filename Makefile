@@ -11,7 +11,7 @@ JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 COVERAGE   ?= 1
 
 .PHONY: ci lint lint-verilator lint-slang test coverage coverage-report elab mutants model formal \
-	synth pnr gate-reset clean
+	synth pnr gate-reset gate-test clean
 
 # One PASS or FAIL line per check, then the tally. The tests build with coverage, so the coverage
 # report reads the data of the same run. The proofs run beside the tests on a quarter of the jobs;
@@ -104,6 +104,14 @@ pnr:
 gate-reset:
 	@if [ -n "$(UNIT)" ]; then python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT); \
 	  else python3 syn/gate_reset.py $(BUILD)/synth gyb_l2_top; fi
+
+# One top-level test in Verilator with the netlist of make synth in place of the RTL top, or with
+# UNIT=<module> in place of one unit that the top instantiates without parameters
+GATE_TEST ?= test_hit_latency
+
+gate-test:
+	@if [ -n "$(UNIT)" ]; then syn/gate_test.sh $(BUILD)/synth/units/$(UNIT) $(UNIT) $(GATE_TEST); \
+	  else syn/gate_test.sh $(BUILD)/synth gyb_l2_top $(GATE_TEST); fi
 
 clean:
 	rm -rf $(BUILD)

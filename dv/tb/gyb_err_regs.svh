@@ -262,6 +262,12 @@ bit err_count_iops;
 longint unsigned err_iop_handshakes;
 longint unsigned err_scrub_handshakes;
 
+// A gate-level top has no internal op signals to count, so a test that counts them stops there
+`ifdef GYB_GATE_LEVEL
+always @(posedge i_clk) begin
+  if (err_count_iops) $fatal(1, "scrub probe counting needs the RTL of gyb_l2_top");
+end
+`else
 always @(posedge i_clk) begin
   if (err_count_iops) begin
     /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
@@ -272,3 +278,4 @@ always @(posedge i_clk) begin
     end
   end
 end
+`endif
