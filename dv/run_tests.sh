@@ -74,8 +74,15 @@ build_bench() {
     for f in "$dir"/*.cpp; do
       [ "$(wc -l <"$f")" -gt "$big_cpp_lines" ] && big+=" $(basename "${f%.cpp}").o"
     done
-    if make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="$opt" OPT_SLOW=-O0 \
-        ${big:+--eval="$big: OPT_FAST=-O0"} sim >>"$build/$bench.log" 2>&1; then
+    # A big file takes the -O0 options and precompiled header of the slow files. OPT_FAST from
+    # the command line wins over a target's own value unless that is an override, and private
+    # keeps the value from the shared header that the file also needs.
+    big_rules=()
+    [ -n "$big" ] && big_rules=(--eval="$big: private override OPT_FAST = \$(OPT_SLOW)"
+      --eval="$big: private VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+      --eval="$big: V${top}__pch.h.slow.gch")
+    if make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="$opt" OPT_SLOW=-O0 "${big_rules[@]}" \
+        sim >>"$build/$bench.log" 2>&1; then
       t2=$(date +%s)
       echo "  build-$bench: Verilator $((t1 - t0)) s, C++ $((t2 - t1)) s at $opt${big:+ (-O0:$big)}"
       built[$bench]=0
