@@ -148,9 +148,19 @@ is laid out unit by unit.
 | gyb_axi_master | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
 | gyb_regs | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
 
-`make gate-reset UNIT=<module>` simulates a unit's synthesized netlist in Icarus from X and
-checks that every control output is known after reset. It passes for gyb_regs, gyb_err,
-gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
+`make gate-reset` simulates the netlist of `make synth` in Icarus from X and checks that every
+control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
+netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and
+gyb_port. `make gate-test` runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in
+Verilator with the netlist of `make synth` in place of the RTL top level; Yosys turns the cells into
+logic from their Liberty functions and the macros keep their models of rtl/macros/.
+`make gate-test UNIT=<module>` puts one unit's netlist into the RTL top level instead, for a unit
+that the top level instantiates without parameters (gyb_maint, gyb_err, gyb_mshr, gyb_wbuf,
+gyb_regs). With the gyb_regs netlist, test_hit_latency passed and measured 10 and 13 cycles, as
+the RTL does. Neither check has run on the whole design's netlist yet, because its synthesis had
+not finished. The gate model of the bank's netlist (100,605 cells) alone took 3.5 GB and 16
+minutes in Verilator and 29 minutes of C++ on two loaded cores, so one Verilator build of the whole
+design is likely to exceed our machines' memory; a hierarchical Verilator build is the likely way.
 
 ## Known issues
 
@@ -212,11 +222,14 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   the whole MSHR unit at four entries with its fill buffer replaced by free read data. The
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
-- CI misses its half-hour aim. The last full `.ci/run` took 61 minutes on the eight-core machine
-  while a full-design synthesis and other builds kept its load between 9 and 15 (85 CPU minutes
-  of user time and 7 of system time), so two free cores would need about 46 minutes. A run
-  restricted to two cores was started beside it and stopped unfinished, so the two-core time is
-  not measured. The top-level bench's C++ build with coverage is the largest item.
+- CI misses its half-hour aim by far on two cores. A clean `.ci/run` restricted to two cores of
+  the eight-core machine (empty HOME, cold compiler cache) was still in its mutants after 135
+  minutes; those two cores were shared with a full-design synthesis and a layout that were not
+  restricted. Its test stage took 108 minutes and the proofs 44 beside it (see Running). The
+  largest single item was one file, the top-level test program, compiled at -O1 for at least 15
+  minutes while nothing else ran; the runner now compiles it at -O0, which makes the top-level
+  tests about 1.6 times slower in CPU time. The net gain on two cores is estimated at a few
+  minutes and has not been measured. The last eight-core run took 61 minutes under load.
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
@@ -250,7 +263,26 @@ The test command is `.ci/run`. It installs what is missing and runs `make ci`: l
 SymbiYosys proofs (`make formal`) and the mutants. It ends with `N passed, M failed`. Targets can
 also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make elab`,
 `make formal`, `make mutants`, `make model` (Murphi, outside CI), `make synth [UNIT=module]`,
-`make pnr UNIT=module` and `make gate-reset UNIT=module` (outside CI).
+`make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
+(outside CI).
+
+On two cores `.ci/run` does not meet its half-hour aim. A clean run restricted to two cores of the
+eight-core machine (`taskset -c 6,7`, empty HOME, cold compiler cache), which a full-design
+synthesis and a layout also used, gave these stage times:
+
+| stage | wall time |
+| --- | --- |
+| lint | 38 s |
+| unit benches built and their tests run | 40 min |
+| top-level bench built (the last 15.5 min compiled its test program alone, at -O1) | 37 min |
+| top-level tests (81) and the error unit's bench | 30 min |
+| proofs, beside the tests (634 s of CPU) | 44 min |
+| mutants | not finished; the run was still in them after 135 min in all |
+
+Since that run, dv/run_tests.sh compiles the generated files of over 50,000 lines at -O0 as it
+always meant to (the rule had been overridden by make's command line). In the top-level bench that
+file compiles in 79 s of CPU instead of over 18 minutes, and its tests take about 1.6 times the
+CPU time (two tests measured). A later two-core run has not been made.
 
 The last full run gave 226 passed and 13 failed on the commit before the final round of fixes:
 six tests listed as known failures that now pass, test_wr_err_isolation, and six coverage lines
