@@ -223,7 +223,7 @@ design is likely to exceed our machines' memory; a hierarchical Verilator build 
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
 - CI misses its half-hour aim by far on two cores. A clean `.ci/run` restricted to two cores of
-  the eight-core machine (empty HOME, cold compiler cache) was still in its mutants after 135
+  the eight-core machine (empty HOME, cold compiler cache) was still in its mutants after 150
   minutes; those two cores were shared with a full-design synthesis and a layout that were not
   restricted. Its test stage took 108 minutes and the proofs 44 beside it (see Running). The
   largest single item was one file, the top-level test program, compiled at -O1 for at least 15
@@ -277,11 +277,11 @@ synthesis and a layout also used, gave these stage times:
 | top-level bench built (the last 15.5 min compiled its test program alone, at -O1) | 37 min |
 | top-level tests (81) and the error unit's bench | 30 min |
 | proofs, beside the tests (634 s of CPU) | 44 min |
-| mutants | not finished; the run was still in them after 135 min in all |
+| mutants | not finished; the run was still in them after 150 min in all |
 
 Since that run, dv/run_tests.sh compiles the generated files of over 50,000 lines at -O0 as it
 always meant to (the rule had been overridden by make's command line). In the top-level bench that
-file compiles in 79 s of CPU instead of over 18 minutes, and its tests take about 1.6 times the
+file compiles in 79 s of CPU instead of 1,137 s, and its tests take about 1.6 times the
 CPU time (two tests measured). A later two-core run has not been made.
 
 The last full run gave 226 passed and 13 failed on the commit before the final round of fixes:
