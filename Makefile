@@ -11,7 +11,7 @@ JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 COVERAGE   ?= 1
 
 .PHONY: ci lint lint-verilator lint-slang test coverage coverage-report elab mutants model formal \
-	synth pnr gate-reset clean
+	synth pnr gate-reset gate-test clean
 
 # One PASS or FAIL line per check, then the tally. The tests build with coverage, so the coverage
 # report reads the data of the same run. The proofs run beside the tests on a quarter of the jobs;
@@ -99,10 +99,19 @@ pnr:
 	@test -n "$(UNIT)" || { echo "FAIL pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
 	@syn/pnr.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
 
-# The unit's synthesized netlist, started from X in Icarus, leaves reset with known control outputs
+# The netlist of make synth (or of UNIT=<module>), started from X in Icarus, leaves reset with
+# known control outputs
 gate-reset:
-	@test -n "$(UNIT)" || { echo "FAIL gate-reset: name the unit, make gate-reset UNIT=<module>"; exit 1; }
-	@python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT)
+	@if [ -n "$(UNIT)" ]; then python3 syn/gate_reset.py $(BUILD)/synth/units/$(UNIT) $(UNIT); \
+	  else python3 syn/gate_reset.py $(BUILD)/synth gyb_l2_top; fi
+
+# One top-level test in Verilator with the netlist of make synth in place of the RTL top, or with
+# UNIT=<module> in place of one unit that the top instantiates without parameters
+GATE_TEST ?= test_hit_latency
+
+gate-test:
+	@if [ -n "$(UNIT)" ]; then syn/gate_test.sh $(BUILD)/synth/units/$(UNIT) $(UNIT) $(GATE_TEST); \
+	  else syn/gate_test.sh $(BUILD)/synth gyb_l2_top $(GATE_TEST); fi
 
 clean:
 	rm -rf $(BUILD)
