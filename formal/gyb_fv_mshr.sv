@@ -110,7 +110,7 @@ module gyb_fv_mshr
     line_dup = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
       for (int j = i + 1; j < ENTRIES; j++) begin
-        if (busy[i] && busy[j] && u_dut.addr_r[i] == u_dut.addr_r[j]) line_dup = 1'b1;
+        if (busy[i] && busy[j] && u_dut.addr_now[i] == u_dut.addr_now[j]) line_dup = 1'b1;
       end
     end
   end

@@ -95,6 +95,12 @@ module gyb_mshr
   req_tag_t     [ NUM_MSHR-1:0]               prim_rtag_r;
   strb_t        [ NUM_MSHR-1:0]               prim_strb_r;
 
+  line_addr_t   [ NUM_MSHR-1:0]               addr_now;
+  part_t        [ NUM_MSHR-1:0]               part_now;
+  set_t         [ NUM_MSHR-1:0]               set_now;
+  way_t         [ NUM_MSHR-1:0]               way_now;
+  logic         [ NUM_MSHR-1:0]               install_now;
+
   logic         [ NUM_MSHR-1:0]               busy;
   logic         [ NUM_MSHR-1:0]               unusable;
   logic         [ NUM_MSHR-1:0]               usable_free;
@@ -227,11 +233,11 @@ module gyb_mshr
       .i_busy         (busy),
       .i_free         (usable_free),
       .i_held         (busy & ~freeing),
-      .i_install      (install_r),
-      .i_addr         (addr_r),
-      .i_set          (set_r),
-      .i_way          (way_r),
-      .i_part         (part_r),
+      .i_install      (install_now),
+      .i_addr         (addr_now),
+      .i_set          (set_now),
+      .i_way          (way_now),
+      .i_part         (part_now),
       .i_gen          (gen_r),
       .i_next_gen     (next_gen),
       .i_all_unusable (all_unusable),
@@ -270,19 +276,73 @@ module gyb_mshr
   end
 
   // REQUEST FIELDS
+  // Each bank's request is registered every cycle and a granted entry copies it in the next
+  // cycle, so the late grant steers no wide register input. In that cycle the entry's fields are
+  // still the old ones, so the line CAM and the fresh read see its bank's staged request, and
+  // nothing else reads the fields of an entry in its first query cycle.
+  typedef struct packed {
+    line_addr_t addr;
+    set_t       set;
+    way_t       way;
+    part_t      part;
+    logic       install;
+    logic       prim_write;
+    port_t      prim_port;
+    req_tag_t   prim_rtag;
+    strb_t      prim_strb;
+  } staged_req_t;
+
+  staged_req_t [NUM_BANKS-1:0] staged_r;
+  logic        [ NUM_MSHR-1:0] fresh_r;
+  bank_t       [ NUM_MSHR-1:0] fresh_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else begin
+      fresh_r <= granted;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fresh_bank_r <= granted_bank;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      staged_r[b].addr       <= i_alloc[b].addr;
+      staged_r[b].set        <= i_alloc[b].set;
+      staged_r[b].way        <= i_alloc[b].way;
+      staged_r[b].part       <= i_alloc[b].part;
+      staged_r[b].install    <= i_alloc[b].kind == ALLOC_MISS;
+      staged_r[b].prim_write <= i_alloc[b].is_write;
+      staged_r[b].prim_port  <= i_alloc[b].port;
+      staged_r[b].prim_rtag  <= i_alloc[b].rtag;
+      staged_r[b].prim_strb  <= i_alloc[b].is_write ? i_alloc[b].strb : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      if (granted[i]) begin
-        addr_r[i]       <= i_alloc[granted_bank[i]].addr;
-        set_r[i]        <= i_alloc[granted_bank[i]].set;
-        way_r[i]        <= i_alloc[granted_bank[i]].way;
-        part_r[i]       <= i_alloc[granted_bank[i]].part;
-        install_r[i]    <= i_alloc[granted_bank[i]].kind == ALLOC_MISS;
-        prim_write_r[i] <= i_alloc[granted_bank[i]].is_write;
-        prim_port_r[i]  <= i_alloc[granted_bank[i]].port;
-        prim_rtag_r[i]  <= i_alloc[granted_bank[i]].rtag;
-        prim_strb_r[i]  <= i_alloc[granted_bank[i]].is_write ? i_alloc[granted_bank[i]].strb : '0;
+      if (fresh_r[i]) begin
+        addr_r[i]       <= staged_r[fresh_bank_r[i]].addr;
+        set_r[i]        <= staged_r[fresh_bank_r[i]].set;
+        way_r[i]        <= staged_r[fresh_bank_r[i]].way;
+        part_r[i]       <= staged_r[fresh_bank_r[i]].part;
+        install_r[i]    <= staged_r[fresh_bank_r[i]].install;
+        prim_write_r[i] <= staged_r[fresh_bank_r[i]].prim_write;
+        prim_port_r[i]  <= staged_r[fresh_bank_r[i]].prim_port;
+        prim_rtag_r[i]  <= staged_r[fresh_bank_r[i]].prim_rtag;
+        prim_strb_r[i]  <= staged_r[fresh_bank_r[i]].prim_strb;
       end
+    end
+  end
+
+  // Fields of every entry as from the end of its grant cycle
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      addr_now[i]    = fresh_r[i] ? staged_r[fresh_bank_r[i]].addr : addr_r[i];
+      part_now[i]    = fresh_r[i] ? staged_r[fresh_bank_r[i]].part : part_r[i];
+      set_now[i]     = fresh_r[i] ? staged_r[fresh_bank_r[i]].set : set_r[i];
+      way_now[i]     = fresh_r[i] ? staged_r[fresh_bank_r[i]].way : way_r[i];
+      install_now[i] = fresh_r[i] ? staged_r[fresh_bank_r[i]].install : install_r[i];
     end
   end
 
@@ -385,7 +445,7 @@ module gyb_mshr
     for (int b = 0; b < NUM_BANKS; b++) begin
       rdq_ok[b] = i_fwd_ans[b] == FWD_NONE && !q_lost[b];
       q_gen[b] = gen_r[q_idx[b]];
-      q_part[b] = part_r[q_idx[b]];
+      q_part[b] = part_now[q_idx[b]];
       fwdq_addr[b] = o_fwdq[b].addr;
     end
     for (int i = 0; i < NUM_MSHR; i++) rd_wait[i] = state_r[i] == ST_AR_QUEUE;
@@ -679,9 +739,12 @@ module gyb_mshr
     victim_dup = 1'b0;
     for (int i = 0; i < NUM_MSHR; i++) begin
       for (int j = 0; j < NUM_MSHR; j++) begin
-        if (i != j && busy[i] && busy[j] && addr_r[i] == addr_r[j]) line_twin[i] = 1'b1;
-        if (i < j && busy[i] && busy[j] && install_r[i] && install_r[j]
-            && entry_bank[i] == entry_bank[j] && set_r[i] == set_r[j] && way_r[i] == way_r[j]) begin
+        if (i != j && busy[i] && busy[j] && addr_now[i] == addr_now[j]) line_twin[i] = 1'b1;
+        if (i < j && busy[i] && busy[j] && install_now[i] && install_now[j] && line_bank(
+                addr_now[i]
+            ) == line_bank(
+                addr_now[j]
+            ) && set_now[i] == set_now[j] && way_now[i] == way_now[j]) begin
           victim_dup = 1'b1;
         end
       end
@@ -696,6 +759,10 @@ module gyb_mshr
     a_release_at_b2 :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) freeing[i] |-> state_r[i] == ST_FILL);
   end
+
+  // An entry reads its staged fields only in its first query cycle
+  a_fresh_query :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fresh_r & ~in_query) == '0);
 
   a_granted_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
