@@ -111,13 +111,16 @@ the simulator's library and the assertions' checker code), each with its reason.
 the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
 estimate is the architecture's area row. The bank and port slice figures were taken before this
 release's bank and port changes, the writeback buffer figure after the write holds (and before
-their review fixes). The MSHR unit has not been synthesized since its rework.
+their review fixes). The MSHR unit was synthesized at commit 6198639, before this release's
+allocation, read slot and request field changes, and again at the commit named in its row.
 
 | unit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- |
 | gyb_bank | 100,605 | 13,523 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | -716 ps | +241 ps | 50,000 |
 | gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
 | gyb_wbuf (with gyb_axi_master) | 52,652 | 4,111 (before the write holds) | 8 fakeregfile_128x64 | -381 ps | +731 ps | 20,000 |
+| gyb_mshr (6198639) | 200,798 | 13,464 | 8 fakeregfile_128x64 | -752 ps | -416 ps | 40,000 |
+| gyb_mshr (bc0e030) | 176,203 | 14,222 | 8 fakeregfile_128x64 | -217 ps | +36 ps | 40,000 |
 | gyb_axi_master | 7,750 | 1,428 | | +492 ps | +2,166 ps | (in gyb_wbuf) |
 | gyb_err | 33,834 | 4,188 | | +99 ps | +906 ps | 60,000 with regs and maint |
 | gyb_maint | 30,792 | 3,032 | | +797 ps | +1,549 ps | (with err) |
@@ -135,6 +138,13 @@ from its inputs. Where the units go over their estimates:
   buffer in the master and sixteen token buckets.
 - Maintenance: per-bank copies of the new placement computed in one cycle, and a 256-bit revisit
   map per walker.
+- MSHR unit: the four fill offers each hold a whole fill op with its 512-bit line (about 2,600
+  flops), because the bank arbiter takes the line with the op. The 32 entries keep their request
+  fields in flops (about 3,900 bits, 2,048 of them the primary's write strobes) with a write port
+  per bank and two read ports (a direct fill and a fill from the buffer). Four forwarded lines
+  and four staged first halves are in flops as well, and the grant is worked out ahead for all
+  sixteen sets of requesting banks. The read slots went from 58,600 to 24,400 cells once waiting
+  reads came through two shared muxes instead of two per partition.
 
 ## Layout of units
 
@@ -157,9 +167,10 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.492 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.468 with the DRAM model reordering and interleaving
   across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.221 when every miss evicts a dirty
-  line (`make test T=test_miss_bandwidth_dirty`). The MSHR unit now offers a fill in the cycle
-  after its last beat and releases the MSHR at the fill's B2, with reuse in that cycle, and its
-  unit bench measures a 64-cycle MSHR lifetime; the rest of the loss is not yet traced. The
+  line (`make test T=test_miss_bandwidth_dirty`), measured again at commit f14e576 with the same
+  figures. The MSHR unit now offers a fill in the cycle after its last beat and releases the MSHR
+  at the fill's B2, with reuse in that cycle, and its unit bench measures a 64-cycle MSHR
+  lifetime; the rest of the loss is not yet traced. The
   dirty-victim figure is what the architecture's own budget gives (15 writeback entries at about
   64 cycles, about 0.23 lines per cycle). Earlier attempts reached 0.434 and 0.468.
 - A port issues nothing to a set that an older unresolved request of the port uses, and its whole
@@ -185,9 +196,12 @@ gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port.
   forwarding and the maintenance writeback decision into the staging reservation), the writeback
   buffer (-381 ps, a read request through the regulator to its ready; -180 ps, a forwarding query
   to its answer) and the registers (-164 ps, PADDR decode to the maintenance command; -105 ps
-  after layout). Register-to-register paths are positive in every unit. The MSHR unit has not
-  been synthesized since its rework. A synthesis of the whole design (`make synth`, two cores)
-  was still in gate mapping after 70 minutes and has no figures yet.
+  after layout). Register-to-register paths are positive in every unit. The MSHR unit (commit
+  bc0e030) is +36 ps register to register but fails from its ports: -217 ps from the requesting
+  partition through the reservation thresholds and the grant table into the entry state (444
+  failing endpoints), and -84 ps from the lost-line table to the read offer, which the
+  specification requires in the same cycle. A synthesis of the whole design (`make synth`, two
+  cores) was still in gate mapping after 70 minutes and has no figures yet.
 - Area: every unit synthesized so far is above the architecture's estimate (see Synthesis by
   unit), and the sum is far above the 400,000-cell budget.
 - Layout: the AXI master passes every criterion; the registers route cleanly but fail setup at
