@@ -5,17 +5,19 @@ module gyb_cover_regulator
     input logic                 i_clk,
     input logic                 i_rst_n,
     input logic [NUM_PARTS-1:0] i_rd_valid,
-    input logic                 i_rd_room,
-    input logic [NUM_PARTS-1:0] i_wr_req,
-    input logic                 i_wr_room,
-    input logic                 o_rd_grant,
+    input logic                 i_rd_room_nxt,
+    input logic [NUM_PARTS-1:0] i_wr_req_nxt,
+    input logic                 i_wr_room_nxt,
+    input logic                 o_rd_fire,
     input logic                 o_wr_grant
 );
 
-  // With room on the master and a request waiting, only the token buckets refuse a grant
+  // Picking a partition takes at most one cycle, so four cycles of waiting with room on the
+  // master are the token buckets' refusal
   regulator_throttle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      (((i_rd_valid != '0) && i_rd_room) || ((i_wr_req != '0) && i_wr_room)) && !o_rd_grant && !o_wr_grant);
+      (((i_rd_valid != '0) || (i_wr_req_nxt != '0)) && i_rd_room_nxt && i_wr_room_nxt &&
+       !o_rd_fire && !o_wr_grant) [* 4]);
 
 endmodule
 

@@ -108,43 +108,69 @@ the simulator's library and the assertions' checker code), each with its reason.
 ## Synthesis by unit
 
 `make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
-the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock. The
-estimate is the architecture's area row. The bank and port slice figures were taken before this
-release's bank and port changes. The writeback buffer figure is from commit 260b4a6 and the
-master's from cd72295, and the RTL of neither unit has changed since. The MSHR unit has not been
-synthesized since its rework.
+the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock, so
+an input-to-output path has 520 ps. The estimate is the architecture's area row. Each figure is
+of the commit named beside it; the RTL of each unit in this release is that commit's or differs
+from it only in comments.
 
-| unit | cells | flops | macros | worst slack from ports | register to register | estimate |
-| --- | --- | --- | --- | --- | --- | --- |
-| gyb_bank | 100,605 | 13,523 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | -716 ps | +241 ps | 50,000 |
-| gyb_port | 65,642 | 5,890 | 17 fakeregfile_128x64 | -264 ps | +593 ps | 20,000 |
-| gyb_wbuf (with gyb_axi_master) | 44,387 | 2,970 | 9 fakeregfile_128x64 | -100 ps | +797 ps | 20,000 |
-| gyb_axi_master | 4,159 | 845 | | +322 ps | +2,214 ps | (in gyb_wbuf) |
-| gyb_err | 33,834 | 4,188 | | +99 ps | +906 ps | 60,000 with regs and maint |
-| gyb_maint | 30,792 | 3,032 | | +797 ps | +1,549 ps | (with err) |
-| gyb_regs | 19,481 | 2,584 | | -164 ps | +1,818 ps | (with err) |
+| unit | commit | cells | flops | macros | worst slack from ports | register to register | estimate |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| gyb_bank (one of four) | 0cb7419 | 61,437 | 6,707 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +220 ps | +507 ps | 50,000 |
+| gyb_port (one of four) | 39ecf74 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +385 ps | +639 ps | 20,000 |
+| gyb_mshr | bc0e030 | 176,203 | 14,222 | 8 fakeregfile_128x64 | -217 ps | +36 ps | 40,000 |
+| gyb_wbuf (with gyb_axi_master) | 260b4a6 | 44,387 | 2,970 | 9 fakeregfile_128x64 | -100 ps | +797 ps | 20,000 |
+| gyb_axi_master | cd72295 | 4,159 | 845 | | +322 ps | +2,214 ps | (in gyb_wbuf) |
+| gyb_err | fd12ce8 | 40,077 | 4,734 | | +226 ps | +988 ps | 60,000 with regs and maint |
+| gyb_maint | fd12ce8 | 23,706 | 3,032 | | +797 ps | +1,533 ps | (with err) |
+| gyb_regs | 6593fdd | 19,553 | 2,606 | | +130 ps | +1,774 ps | (with err) |
 
-The port slice after its rework measured 41,200 cells, +999 ps register to register and +251 ps
-from its inputs. Where the units go over their estimates:
+The units add up to about 716,000 cells (four banks and four port slices), against the
+architecture's 400,000 and about 1.1 million at the previous release. The two failing paths are
+listed in Known issues. Before this release's changes the same runs gave: bank 100,605 cells and
+-716 ps from its ports, port slice 43,486, MSHR unit 200,798 (-752 ps from ports, -416 ps
+register to register), writeback buffer 59,160 (-296 ps), maintenance 30,792, error unit 41,420
+and registers 19,481 (-164 ps).
 
-- Bank: every op carried its 512-bit line and strobes through B1 to B4 (since cut to 5,520 stage
-  register bits from 8,379, not yet resynthesized), the PLRU state of 3,840 bits is kept in flops
-  with a 256-way read (about 27,800 cells), and two whole 16-way tag sets are forwarded.
-- Port slice: the 32-entry request table with its age matrix and per-bank picks, about 22,800
-  cells.
+Where the units go over their estimates:
+
+- Bank: the lookup takes 16,025 cells (the tag view of 16 ways forwarded from four older ops, 16
+  tag compares, two masked PLRU picks and the victim choice), the tag array logic 10,163 (16
+  SECDED decoders, per-way write data), the data array logic 10,245 (16 word decoders and
+  encoders around the macros), the maintenance decision 7,077 and victim staging 5,210 (two lines
+  in flops). The pipeline registers hold 4,326 flops, mostly the line and strobes that writes and
+  fills carry to B4. The PLRU bits now sit in spare columns of way 0's tag RAM instead of 3,840
+  flops with a 256-way read, and the lookup passes the one entry an op writes instead of two
+  whole 16-way tag sets.
+- Port slice: the request table of 32 line requests is 23,287 cells with 2,527 flops. Every cycle
+  its 32 line addresses (34 bits each) are compared with the candidate's, its MSHR references
+  with the wakes of four banks (128 comparisons of 8 bits), and the stream order of the 32
+  entries (496 flops) picks the oldest eligible new request and the oldest re-issue. Skipping
+  held requests costs about 2,500 cells. The reorder buffer's slot state and two-beat R queue take
+  7,880 cells and the write side 8,950. Both line buffers are RAM macros.
+- MSHR unit: the four fill offers each hold a whole fill op with its 512-bit line (about 2,600
+  flops), because the bank arbiter takes the line with the op. The 32 entries keep their request
+  fields in flops (about 3,900 bits, 2,048 of them the primary's write strobes) with a write port
+  per bank and two read ports. Four forwarded lines and four staged first halves are in flops as
+  well, and the grant is worked out ahead for all sixteen sets of requesting banks. The read
+  slots went from 58,600 to 24,400 cells once waiting reads came through two shared muxes.
 - Writeback buffer: the entry table is about 30,000 cells. Each forwarding query compares its
-  line with all 16 entry addresses in the cycle it is asked (64 comparators of 32 bits), because
-  any entry may hold a line of any bank, and the 16 line addresses (34 bits each) stay in flops
-  for those comparators and are written from four open ports. The rest is per-MSHR wait records
-  (32 of them, updated from four query ports), the older-entry matrix that lets a full line end
-  the holds of its line, 16 write deadlines and three 16-way address reads (AW, error record,
-  hold release). Strobes now sit in the data RAM, opens compare only with entries of their own
-  bank (16 comparators), the master keeps one line instead of two and four forward records
-  replace the 32 per-MSHR ones, which took the unit from 59,160 cells to the figure above. The
-  regulator (about 4,300 cells for sixteen buckets) and the master (4,159) are near a fifth of
-  the estimate each.
-- Maintenance: per-bank copies of the new placement computed in one cycle, and a 256-bit revisit
-  map per walker.
+  line with all 16 entry addresses in the cycle it is asked (64 comparators of 32 bits), and the
+  16 line addresses stay in flops for those comparators, written from four open ports. The rest
+  is 32 per-MSHR wait records, the older-entry matrix that lets a full line end the holds of its
+  line, 16 write deadlines and three 16-way address reads. Strobes now sit in the data RAM, opens
+  compare only with entries of their own bank, the master keeps one line instead of two and four
+  forward records replace 32.
+- Registers, counters, error unit and maintenance: 83,336 cells together. Each set walker keeps a
+  256-bit revisit map (about 2,900 cells per walker), because a command probes again exactly the
+  sets where it found a pending line. The registers hold 24 48-bit statistics counters that take
+  up to four events a cycle (8,614 cells) and the shadow and active partition tables with 28
+  pairwise commit checks (9,036). The error unit holds 64 16-bit correction counters (8,749), the
+  eight-entry log written from six sources in one cycle (6,582), four lost-line tables (about
+  2,600 each) and four op queues (about 1,750 each). The maintenance plan now picks between each
+  partition's own region and the pool's instead of indexing the table for every bank and
+  partition (8,894 cells from 15,837).
+
+`make synth` of the whole design (stock flow, two cores) FULLSYNTH_PLACEHOLDER
 
 ## Layout of units
 
@@ -153,38 +179,79 @@ syn/constraint.sdc, with separate minimum and maximum delays on every port, and 
 routed result at WC and BC (syn/check_pnr.py). The full design is far above 40,000 cells, so it
 is laid out unit by unit.
 
-| unit | cells | area | utilization | nets routed | DRC | WC setup / hold | BC setup / hold | result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gyb_axi_master | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
-| gyb_regs | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
+| unit | commit | cells | area | utilization | nets routed | DRC | WC setup / hold | BC setup / hold | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gyb_axi_master | previous release | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
+| gyb_regs | previous release | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
+| gyb_regs | 6593fdd | 19,553 (synthesis) | | | not routed | | +22 ps after clock tree synthesis | | not finished |
+ERRLAYOUT_PLACEHOLDER
 
-`make gate-reset UNIT=<module>` simulates a unit's synthesized netlist in Icarus from X and
-checks that every control output is known after reset. It passes for gyb_regs, gyb_err,
-gyb_maint, gyb_wbuf, gyb_axi_master, gyb_bank and gyb_port. The gyb_axi_master run is from the
-netlist of the table above; the gyb_wbuf run and the master's layout predate the one-line W
-register and the registered regulator.
+The registers' first layout failed setup at WC on PADDR decode to the maintenance command. The
+RTL now decodes the address in the setup phase and acts on the registered decode in the access
+phase. The second layout passed floorplan, placement and clock tree synthesis with no negative
+slack at WC (worst +22 ps, PADDR through the retirement lock check to o_retire_ack, with
+placement parasitics) and was stopped after 83 minutes in global routing on a loaded machine, so
+it has no routed, DRC or BC figures. The AXI master's layout predates its one-line W register.
+
+`make gate-reset` simulates the netlist of `make synth` in Icarus from X and checks that every
+control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
+netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_bank and gyb_port (netlists
+of the previous release) and for gyb_axi_master and gyb_bank of this release. `make gate-test`
+runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in Verilator with the netlist of
+`make synth` in place of the RTL top level; Yosys turns the cells into logic from their Liberty
+functions and the macros keep their models of rtl/macros/. `make gate-test UNIT=<module>` puts
+one unit's netlist into the RTL top level instead, for a unit that the top level instantiates
+without parameters (gyb_maint, gyb_err, gyb_mshr, gyb_wbuf, gyb_regs). With the gyb_regs netlist,
+test_hit_latency passed and measured 10 and 13 cycles, as the RTL does. Neither check has run on
+the whole design's netlist. The gate model of the bank's netlist (100,605 cells) alone took 3.5 GB
+and 16 minutes in Verilator, so one Verilator build of the whole design is likely to exceed the
+machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
 
+- Timing at 384 MHz (slow corner) is missed in two units after the second attempt at the clock
+  (`make synth UNIT=<module>`, see Synthesis by unit). The MSHR unit fails from its ports by
+  -217 ps, from the requesting partition of an allocation request through the reservation
+  thresholds and the grant table into the entry state (444 failing endpoints), and by -84 ps
+  from the lost-line table to the read offer, an input-to-output path that the specification
+  requires in the same cycle. The writeback buffer fails by -100 ps from a forwarding query to
+  its answer (7 endpoints, input to output), which compares the query's line with all 16 entries
+  in the cycle it is asked. Both budgets are the SDC's 40% per side at a unit boundary. Every
+  other unit meets timing from its ports, and register-to-register paths are positive in every
+  unit (the MSHR unit by +36 ps). FULLSYNTH_KNOWN
+- Area: the units add up to about 716,000 cells against the architecture's 400,000 (see
+  Synthesis by unit). The MSHR unit (176,203 against 40,000) is the largest miss.
+- Layout: only the AXI master has passed every layout criterion. The registers failed setup at
+  WC in their first layout (-105 ps) and their second layout, with the RTL fix, was stopped in
+  global routing with no routed figures. ERRLAYOUT_KNOWN The bank, port slice, MSHR unit and
+  writeback buffer have not been laid out, and the whole design's netlist has not passed a
+  top-level test or the reset check from X.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.492 lines per
-  cycle (`make test T=test_miss_bandwidth`), 0.468 with the DRAM model reordering and interleaving
-  across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.221 when every miss evicts a dirty
-  line (`make test T=test_miss_bandwidth_dirty`). The MSHR unit now offers a fill in the cycle
-  after its last beat and releases the MSHR at the fill's B2, with reuse in that cycle, and its
-  unit bench measures a 64-cycle MSHR lifetime; the rest of the loss is not yet traced. The
-  dirty-victim figure is what the architecture's own budget gives (15 writeback entries at about
-  64 cycles, about 0.23 lines per cycle). Earlier attempts reached 0.434 and 0.468.
-- A port issues nothing to a set that an older unresolved request of the port uses, and its whole
-  request stream waits behind such a request. One partition whose misses keep being retried (for
-  example while its write holds use up its writeback entries) can therefore stop an isolated
-  partition on the same port until firmware releases the holds. test_wr_err_same_port fails on
-  it (seeds 1 to 3, `make test T=test_wr_err_same_port`): pooled partition 2's writebacks are all
-  answered DECERR and its holds take the seven shared writeback entries, and isolated partition
-  1 on the same port then gets about two bursts answered per 10,000-cycle release period. Its
-  longest burst takes about 10,000 cycles (about 290 alone) against the test's bound of 2,000,
-  and its hit and miss outcomes still match its run alone.
+  cycle (`make test T=test_miss_bandwidth`), 0.468 with the DRAM model reordering and
+  interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.221 when every miss
+  evicts a dirty line (`make test T=test_miss_bandwidth_dirty`), the same on this release's
+  MSHR unit. The unit bench measures a 64-cycle MSHR lifetime; the rest of the loss is not yet
+  traced. The dirty-victim figure is what the architecture's own budget gives (15 writeback
+  entries at about 64 cycles, about 0.23 lines per cycle). Earlier attempts reached 0.434 and
+  0.468.
+- SAMEPORT_KNOWN
+- A partition whose requests cannot finish (for example misses retried while its write holds use
+  up its writeback entries) no longer holds up other partitions' requests at the banks, but it
+  still shares its port's AXI channels and buffers. Once its reads fill the port's 16 reorder
+  slots or its writes the 8 write data slots, or where it uses an AXI ID of the isolated
+  partition, an isolated partition on the same port waits until firmware releases the holds.
+  Found by reasoning, no test.
+- When the MSHR unit answers a bank's allocation request differently from what B2 assumed (a
+  refusal), the bank turns back every port op two behind in the same set, including ops of
+  other partitions whose ways it does not touch. This changes their latency, not their outcome,
+  and happens only under resource refusal. A probe behind a B4 claim in its set always revisits
+  it, and a scrub of a way claimed by a refused miss skips its data check.
+- The bank's B4 stage register still carries fields no later stage reads (the op's way, the B3
+  write flag, the upper flip bits). Synthesis removes them.
 - With the arbiter's bounded wait, a fill can wait up to three more cycles while ports are busy,
-  which counts against the MSHR overhead budget. Not measured at the top level.
+  which counts against the MSHR overhead budget. Not measured at the top level. A partition
+  whose read slot empties while it is not the last to issue can wait up to eight cycles for the
+  regulator's round-robin refill.
 - Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
   refused until each has been handled one per lookup; an unreadable tag found by an internal op
   (scrub, maintenance, correction, recheck) or in a way outside the lookup's own domain is logged
@@ -200,46 +267,24 @@ register and the registered regulator.
 - The writeback buffer keeps WB_FWD_MAX (4) forward records and relies on the MSHR unit asking
   only while one of its forwarded-line slots is free. The MSHR unit sizes those slots with its
   own FWD_SLOTS (also 4), which WB_FWD_MAX must not fall below. Nothing ties the two constants
-  together. An assertion in gyb_wb_fwd catches, in simulation, a forward that finds no free record.
-- Timing at 384 MHz (slow corner) is not met everywhere. Per-unit synthesis shows negative slack
-  on port-budget paths of the bank (-716 ps, the registered allocation answer through tag
-  forwarding and the maintenance writeback decision into the staging reservation), the writeback
-  buffer (-100 ps, a forwarding query to its answer, which compares the query's line with
-  all 16 entries in the cycle it is asked) and the registers (-164 ps, PADDR decode to the maintenance command; -105 ps
-  after layout). Register-to-register paths are positive in every unit. The MSHR unit has not
-  been synthesized since its rework. A synthesis of the whole design (`make synth`, two cores)
-  was still in gate mapping after 70 minutes and has no figures yet.
-- Area: every unit synthesized so far is above the architecture's estimate (see Synthesis by
-  unit), and the sum is far above the 400,000-cell budget.
-- Layout: the AXI master passes every criterion; the registers route cleanly but fail setup at
-  WC (-105 ps). The bank, port slice, MSHR unit and writeback buffer have not been laid out.
-- Coverage misses the 90% goal in gyb_err_log (branches 83.3% in the last full `make coverage`,
-  as no test saturates the error counters). That run also had gyb_bank_pkg, gyb_bank_event and
-  gyb_bank_lost below the goal. The uncalled package functions are gone since, and
-  bank_err_poison_write_ce and bank_err_lost_burst cover the two missing cases: the bank bench
-  alone with coverage (`make test COVERAGE=1 T="bank "`) gives gyb_bank_pkg 100%, gyb_bank_event
-  93.8% and gyb_bank_lost 100% of lines, and the full `make coverage` has not been rerun. The
-  event line left unhit is the spill overflow, which an assertion rules out. No bench defines the test plan's cover points or covergroups yet. These misses are
-  listed in dv/coverage_known.tsv and reported as known failures. The figures are Verilator's,
-  where a line point is a block of statements.
+  together. An assertion in gyb_wb_fwd catches, in simulation, a forward that finds no free
+  record.
+- COVERAGE_KNOWN
 - Checks that stay loose: only test_random clears a line's error in the reference model once the
   line is written whole or refetched without error. Every other test accepts SLVERR on a line for
   the rest of its run once the line has had a DRAM error or a lost write. In
   test_same_line_4ports a read made during traffic is checked only on the bytes its own port
   writes, because another port's write of the rest of the line is nearly always in flight (5,840
   bytes checked on seed 1, the count the test now requires). The other bytes are checked only by
-  the read-back at the end.
+  the read-back at the end. err_saturate presets CE_COUNT and UE_COUNT near their top with
+  `force`, in the design and the model alike, because 2^32 events do not fit in a simulation.
 - The sweep proof (`make formal`) is bounded: a two-set walk to depth 24 with one watched (set,
   way), the other ways arbitrary and the bank arbiter replaced by a free ready signal;
   k-induction of the whole walk did not finish in five minutes. The MSHR uniqueness proof runs
   the whole MSHR unit at four entries with its fill buffer replaced by free read data. The
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
-- CI misses its half-hour aim. The last full `.ci/run` took 61 minutes on the eight-core machine
-  while a full-design synthesis and other builds kept its load between 9 and 15 (85 CPU minutes
-  of user time and 7 of system time), so two free cores would need about 46 minutes. A run
-  restricted to two cores was started beside it and stopped unfinished, so the two-core time is
-  not measured. The top-level bench's C++ build with coverage is the largest item.
+- CITIME_KNOWN
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
