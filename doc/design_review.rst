@@ -278,7 +278,8 @@ plan and the specification worked cases through the departures.
      - fixed: a held request is skipped and later requests of other partitions to other lines are
        offered past it; each partition's requests and each line's requests still leave in stream
        order, and re-issues take turns with new requests
-     - port_isolation (stalls under the earlier rule)
+     - port_isolation, and test_wr_err_same_port_s1 to _s3 at the top level (both failed under the
+       earlier rule)
    * - 3
      - Fills on every other cycle and an internal source that always offers take turns, each
        after a fill, and a waiting port is granted only after 16 cycles or more.

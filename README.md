@@ -86,12 +86,33 @@ cycle in the result queue, which is gone.
 ## Coverage and proofs
 
 `make coverage` merges the line and branch coverage of every passing unit and top-level test and
-reports each file of rtl/gyb_l2.f against 90% of lines and of branches. In the last full run,
-lines were 98.6% (829 of 841 points) and branches 99.0% (1,071 of 1,082) over the RTL. Every file
-met the goal except the four in Known issues. Files below 100% but above the goal: gyb_bank,
-gyb_err_corr, gyb_maint, gyb_port_wr, gyb_rr_arb, gyb_wb_regulator (branches 91.7% to 98.1%) and
-gyb_mshr (lines 95.1%). dv/coverage.vlt lists what is left out (the testbench, the macro models,
+reports each file of rtl/gyb_l2.f against 90% of lines and of branches, then each cover point of
+the test plan (doc/verification.rst, Cover points) as hit or missed, with the tests that hit it.
+The cover points are `cover property` statements in bind modules of the top-level bench
+(dv/tb/gyb_cover_*.sv). dv/coverage.vlt lists what is left out (the testbench, the macro models,
 the simulator's library and the assertions' checker code), each with its reason.
+
+The figures below are from the last full `.ci/run` (150 passing tests merged, the unit benches
+and the top level). Every file meets the goal. Over the RTL, lines are 99.7% (877 of 880) and
+branches 99.3% (1,140 of 1,148).
+
+| unit | files | lines | branches |
+| --- | --- | --- | --- |
+| bank | 9 | 99.3% (140 of 141) | 98.5% (201 of 204) |
+| bank arbiter | 1 | 100.0% (21 of 21) | 100.0% (22 of 22) |
+| port slice | 5 | 100.0% (97 of 97) | 99.5% (191 of 192) |
+| MSHR and fill | 9 | 99.1% (218 of 220) | 100.0% (234 of 234) |
+| writeback buffer and master | 8 | 100.0% (88 of 88) | 99.5% (193 of 194) |
+| error unit | 7 | 100.0% (128 of 128) | 99.3% (133 of 134) |
+| maintenance | 3 | 100.0% (40 of 40) | 98.6% (71 of 72) |
+| registers | 4 | 100.0% (116 of 116) | 100.0% (70 of 70) |
+| top level | 1 | 100.0% (7 of 7) | none |
+| shared (round-robin arbiter, RAM wrappers, SECDED) | 5 | 100.0% (22 of 22) | 96.2% (25 of 26) |
+
+The figures are Verilator's, where a line point is a block of statements. The one event line
+left in gyb_bank_event is the spill overflow, which an assertion rules out. Cover points: 50 of
+55 are hit. The five misses are in Known issues and dv/coverage_known.tsv, and CI reports them as
+known failures.
 
 `make formal` runs the SymbiYosys tasks, each with a CPU limit of 600 s:
 
@@ -170,7 +191,26 @@ Where the units go over their estimates:
   partition's own region and the pool's instead of indexing the table for every bank and
   partition (8,894 cells from 15,837).
 
-`make synth` of the whole design (stock flow, two cores) FULLSYNTH_PLACEHOLDER
+`make synth` of the whole design (stock flow with syn/config.mk, then OpenSTA at WC) finished on
+the previous release's RTL (commit 6198639), not on this release's, in 3 hours 17 minutes on two
+cores of a loaded machine with a peak of 4.1 GB:
+
+| part | cells | flops | macros | failing endpoints | worst setup slack |
+| --- | --- | --- | --- | --- | --- |
+| four port slices | 172,360 | 23,056 | 68 | 0 | +454 ps |
+| four bank arbiters | 58,008 | 3,192 | | 0 | +902 ps |
+| four banks | 378,797 | 42,184 | 256 | 0 | +71 ps |
+| MSHR unit | 201,777 | 13,464 | 8 | 5,117 | -770 ps |
+| writeback buffer and master | 60,605 | 4,668 | 8 | 478 | -675 ps |
+| registers | 19,541 | 2,584 | | 0 | +793 ps |
+| top level with error unit and maintenance | 79,805 | 7,941 | | 30 | -41 ps |
+| whole design | 970,893 | 97,089 | 128 fakeram7_2048x39, 212 fakeregfile_128x64 | 5,625 | -770 ps |
+
+The worst paths start at the MSHR unit's registered forwarding query, go through the writeback
+buffer's forwarding answer and end in MSHR entry state or writeback buffer registers. The top
+level's 30 endpoints are PADDR to PRDATA through the read multiplexers of the registers and the
+error unit (-41 ps). This release's changes to both units shorten the forwarding answer and the
+MSHR unit's use of it, but the cross-unit path has not been timed again.
 
 ## Layout of units
 
@@ -184,7 +224,7 @@ is laid out unit by unit.
 | gyb_axi_master | previous release | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
 | gyb_regs | previous release | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
 | gyb_regs | 6593fdd | 19,553 (synthesis) | | | not routed | | +22 ps after clock tree synthesis | | not finished |
-ERRLAYOUT_PLACEHOLDER
+| gyb_err | 6198639 (previous release) | | 5,621 um2 after clock tree synthesis | 53% | not routed | 15,991 after the first detailed routing pass | +77 ps after global routing | | not finished |
 
 The registers' first layout failed setup at WC on PADDR decode to the maintenance command. The
 RTL now decodes the address in the setup phase and acts on the registered decode in the access
@@ -192,6 +232,11 @@ phase. The second layout passed floorplan, placement and clock tree synthesis wi
 slack at WC (worst +22 ps, PADDR through the retirement lock check to o_retire_ack, with
 placement parasitics) and was stopped after 83 minutes in global routing on a loaded machine, so
 it has no routed, DRC or BC figures. The AXI master's layout predates its one-line W register.
+The error unit's layout (`make pnr UNIT=gyb_err`, three cores, on the previous release's RTL)
+placed at 53% utilization, met setup at WC after clock tree synthesis (hold repaired with 2,847
+buffers against the SDC's minimum input delays) and after global routing (+77 ps). It was in the
+second pass of detailed routing, with 15,991 violations left by the first, when this was
+written, so it has no routed result either.
 
 `make gate-reset` simulates the netlist of `make synth` in Icarus from X and checks that every
 control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
@@ -218,12 +263,18 @@ machine's 24 GB; a hierarchical build is the likely way.
   its answer (7 endpoints, input to output), which compares the query's line with all 16 entries
   in the cycle it is asked. Both budgets are the SDC's 40% per side at a unit boundary. Every
   other unit meets timing from its ports, and register-to-register paths are positive in every
-  unit (the MSHR unit by +36 ps). FULLSYNTH_KNOWN
+  unit (the MSHR unit by +36 ps). The whole design, synthesized on the previous release's RTL
+  (`make synth`), failed by -770 ps at 5,625 endpoints, almost all on the path from the MSHR
+  unit's forwarding query through the writeback buffer's answer back into either unit, and by
+  -41 ps from PADDR to PRDATA. This release has not been synthesized whole, so that cross-unit
+  path is not timed on it.
 - Area: the units add up to about 716,000 cells against the architecture's 400,000 (see
   Synthesis by unit). The MSHR unit (176,203 against 40,000) is the largest miss.
 - Layout: only the AXI master has passed every layout criterion. The registers failed setup at
   WC in their first layout (-105 ps) and their second layout, with the RTL fix, was stopped in
-  global routing with no routed figures. ERRLAYOUT_KNOWN The bank, port slice, MSHR unit and
+  global routing with no routed figures. A layout of the error unit (previous release's RTL)
+  reached +77 ps at WC after global routing but was still in detailed routing, with 15,991
+  violations after the first pass, when this was written. The bank, port slice, MSHR unit and
   writeback buffer have not been laid out, and the whole design's netlist has not passed a
   top-level test or the reset check from X.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.492 lines per
@@ -234,7 +285,6 @@ machine's 24 GB; a hierarchical build is the likely way.
   traced. The dirty-victim figure is what the architecture's own budget gives (15 writeback
   entries at about 64 cycles, about 0.23 lines per cycle). Earlier attempts reached 0.434 and
   0.468.
-- SAMEPORT_KNOWN
 - A partition whose requests cannot finish (for example misses retried while its write holds use
   up its writeback entries) no longer holds up other partitions' requests at the banks, but it
   still shares its port's AXI channels and buffers. Once its reads fill the port's 16 reorder
@@ -269,7 +319,15 @@ machine's 24 GB; a hierarchical build is the likely way.
   own FWD_SLOTS (also 4), which WB_FWD_MAX must not fall below. Nothing ties the two constants
   together. An assertion in gyb_wb_fwd catches, in simulation, a forward that finds no free
   record.
-- COVERAGE_KNOWN
+- Cover points of the test plan missed in the last full run (`make coverage`): part_4_used,
+  part_6_used and part_7_used (no top-level test sends requests of partitions 4, 6 or 7),
+  correct_races_partial_write (no test puts a correction op and a partial write of one set in a
+  bank pipeline within six cycles of each other) and write_hold_end_full_write. The last is not
+  hit although test_write_timeout_late_b writes a whole held line; the point infers the end of a
+  hold from a hold ending while no release runs, and why it did not fire is not yet traced. Some
+  points approximate their meaning, as doc/verification.rst states: data_single_bit cannot tell a
+  clean line from a dirty one, a dirty victim's error is matched by line address within eight
+  cycles of its allocation, and a read timeout counts every open ID of its line.
 - Checks that stay loose: only test_random clears a line's error in the reference model once the
   line is written whole or refetched without error. Every other test accepts SLVERR on a line for
   the rest of its run once the line has had a DRAM error or a lost write. In
@@ -284,7 +342,11 @@ machine's 24 GB; a hierarchical build is the likely way.
   the whole MSHR unit at four entries with its fill buffer replaced by free read data. The
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
-- CITIME_KNOWN
+- CI's two-core time is not measured. A clean `.ci/run` on two cores of the eight-core machine
+  (`taskset -c 6,7`, empty HOME, cold compiler cache), which other builds also used, was still in
+  its mutants after 150 minutes and was stopped (stage times in Running). The last full run took
+  32 minutes on eight cores with 105 CPU minutes (user and system), so two free cores would need
+  at least 53 minutes, above the half-hour aim and well inside the two-hour limit.
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
@@ -314,14 +376,35 @@ The test command is `.ci/run`. It installs what is missing and runs `make ci`: l
 SymbiYosys proofs (`make formal`) and the mutants. It ends with `N passed, M failed`. Targets can
 also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make elab`,
 `make formal`, `make mutants`, `make model` (Murphi, outside CI), `make synth [UNIT=module]`,
-`make pnr UNIT=module` and `make gate-reset UNIT=module` (outside CI).
+`make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
+(outside CI).
 
-The last full run gave 226 passed and 13 failed on the commit before the final round of fixes:
-six tests listed as known failures that now pass, test_wr_err_isolation, and six coverage lines
-(since resolved or listed in dv/coverage_known.tsv, and the FIFO file was removed). The fixes
-that followed (the read passing rule, the known marks and the coverage list) were checked with
-the port unit tests, the top-level tests and the coverage report on that run's data, not with a
-second full run.
+The last full `.ci/run` (clean clone, empty HOME, cold compiler cache, eight cores shared with a
+full-design synthesis and a layout for part of its run) took 31 minutes 56 seconds, 99 CPU
+minutes of user time and 6 of system time: lint 48 s, unit and top-level tests 1,180 s (the
+top-level bench built in 5 minutes with coverage), coverage report 12 s, elaboration 48 s,
+proofs 310 s beside the tests, and mutants 628 s. It gave 249 passed and 3 failed; the three were
+test_wr_err_same_port_s1 to _s3, listed as known failures but passing after the port fix, and
+their marks are removed since. 37 of 39 mutants were killed and the two equivalent rows survived
+as known failures.
+
+A run restricted to two cores of the same machine (`taskset -c 6,7`) on the previous release,
+which a full-design synthesis and a layout also used, gave these stage times before it was
+stopped:
+
+| stage | wall time |
+| --- | --- |
+| lint | 38 s |
+| unit benches built and their tests run | 40 min |
+| top-level bench built (the last 15.5 min compiled its test program alone, at -O1) | 37 min |
+| top-level tests (81) and the error unit's bench | 30 min |
+| proofs, beside the tests (634 s of CPU) | 44 min |
+| mutants | not finished; the run was still in them after 150 min in all |
+
+Since then dv/run_tests.sh compiles generated files of over 50,000 lines at -O0, as it always
+meant to (make's command line had overridden the rule). The top-level bench's test program now
+compiles in 79 s of CPU instead of 1,137 s, and its tests take about 1.6 times the CPU time (two
+tests measured).
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
