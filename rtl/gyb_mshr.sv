@@ -322,11 +322,11 @@ module gyb_mshr
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_MSHR; i++) begin
       if (fresh_r[i]) begin
-        addr_r[i]       <= staged_r[fresh_bank_r[i]].addr;
-        set_r[i]        <= staged_r[fresh_bank_r[i]].set;
-        way_r[i]        <= staged_r[fresh_bank_r[i]].way;
-        part_r[i]       <= staged_r[fresh_bank_r[i]].part;
-        install_r[i]    <= staged_r[fresh_bank_r[i]].install;
+        addr_r[i]       <= addr_now[i];
+        set_r[i]        <= set_now[i];
+        way_r[i]        <= way_now[i];
+        part_r[i]       <= part_now[i];
+        install_r[i]    <= install_now[i];
         prim_write_r[i] <= staged_r[fresh_bank_r[i]].prim_write;
         prim_port_r[i]  <= staged_r[fresh_bank_r[i]].prim_port;
         prim_rtag_r[i]  <= staged_r[fresh_bank_r[i]].prim_rtag;
