@@ -128,9 +128,11 @@ module gyb_l2_top
   // BANK OPS
   logic            [     NUM_BANKS-1:0]                op_valid;
   bank_op_t        [     NUM_BANKS-1:0]                op;
+  logic            [     NUM_BANKS-1:0]                fill_slot;
   logic            [     NUM_BANKS-1:0]                fill_valid;
-  fill_op_t        [     NUM_BANKS-1:0]                fill;
-  logic            [     NUM_BANKS-1:0]                fill_ready;
+  fill_op_t                                            fill;
+  line_t                                               fill_line;
+  logic            [     NUM_BANKS-1:0]                inj_drop;
   logic            [     NUM_BANKS-1:0]                maint_iop_valid;
   iop_t            [     NUM_BANKS-1:0]                maint_iop;
   logic            [     NUM_BANKS-1:0]                maint_iop_ready;
@@ -153,9 +155,10 @@ module gyb_l2_top
   logic            [     NUM_BANKS-1:0]                stage_ready;
 
   // FORWARDING
-  logic            [WB_QUERY_PORTS-1:0]                fwdq_valid;
-  fwd_query_t      [WB_QUERY_PORTS-1:0]                fwdq;
-  fwd_ans_e        [WB_QUERY_PORTS-1:0]                fwd_ans;
+  fwd_ans_e        [     NUM_BANKS-1:0]                fwd_ans;
+  logic                                                fwdq_valid;
+  fwd_query_t                                          fwdq;
+  fwd_ans_e                                            fwdq_ans;
   logic                                                fwd_valid;
   fwd_line_t                                           fwd;
   logic                                                wb_done;
@@ -216,6 +219,7 @@ module gyb_l2_top
   dram_err_evt_t                 mshr_err;
   dram_err_evt_t                 wbuf_err;
   lost_tab_t     [NUM_BANKS-1:0] lost;
+  logic          [NUM_BANKS-1:0] lost_new;
   ereg_req_t                     ereg_req;
   ereg_rsp_t                     ereg_rsp;
   logic                          ce_evt;
@@ -236,6 +240,8 @@ module gyb_l2_top
       .i_mshr_err    (mshr_err),
       .i_wbuf_err    (wbuf_err),
       .o_lost        (lost),
+      .o_lost_new    (lost_new),
+      .i_inj_drop    (inj_drop),
       .i_hold_rel    (hold_rel),
       .o_hold_rel_ans(hold_rel_ans),
       .i_hold_status (hold_status),
@@ -337,8 +343,8 @@ module gyb_l2_top
   end
 
   // REQUEST ROUTING
-  // A port's offer is hidden from every arbiter while a fill for one of its requests is offered,
-  // so the fill's result and a result of the port never leave their banks in one cycle.
+  // A port's offer is hidden from every arbiter in the cycle a fill for one of its requests is
+  // issued, so the fill's result and a result of the port never leave their banks in one cycle.
   always_comb begin
     port_req_grant = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -391,9 +397,10 @@ module gyb_l2_top
         .i_req_valid  (arb_req_valid[b]),
         .i_req        (arb_req[b]),
         .o_req_grant  (arb_req_grant[b]),
+        .o_fill_slot  (fill_slot[b]),
         .i_fill_valid (fill_valid[b]),
-        .i_fill       (fill[b]),
-        .o_fill_ready (fill_ready[b]),
+        .i_fill       (fill),
+        .i_port_held  (fill_ports),
         .i_maint_valid(maint_iop_valid[b]),
         .i_maint      (maint_iop[b]),
         .o_maint_ready(maint_iop_ready[b]),
@@ -414,6 +421,7 @@ module gyb_l2_top
         .o_init_done      (bank_init_done[b]),
         .i_op_valid       (op_valid[b]),
         .i_op             (op[b]),
+        .i_fill_line      (fill_line),
         .o_alloc_valid    (alloc_valid[b]),
         .o_alloc          (alloc[b]),
         .i_ans_valid      (ans_valid[b]),
@@ -430,6 +438,7 @@ module gyb_l2_top
         .o_maint_valid    (maint_rsp_valid[b]),
         .o_maint          (maint_rsp[b]),
         .o_err            (bank_err[b]),
+        .o_inj_drop       (inj_drop[b]),
         .i_lost           (lost[b])
     );
   end
@@ -449,17 +458,22 @@ module gyb_l2_top
       .i_wb_free        (wb_free),
       .i_mshr_free_valid(mshr_free_valid),
       .i_mshr_free_idx  (mshr_free_idx),
+      .i_fill_slot      (fill_slot),
       .o_fill_valid     (fill_valid),
       .o_fill           (fill),
       .o_fill_ports     (fill_ports),
-      .i_fill_ready     (fill_ready),
+      .o_fill_line      (fill_line),
+      .i_port_offer     (port_req_valid),
+      .i_port_grant     (port_req_grant),
+      .i_fwd_ans        (fwd_ans),
       .o_fwdq_valid     (fwdq_valid),
       .o_fwdq           (fwdq),
-      .i_fwd_ans        (fwd_ans),
+      .i_fwdq_ans       (fwdq_ans),
       .i_fwd_valid      (fwd_valid),
       .i_fwd            (fwd),
       .i_wb_done        (wb_done),
       .i_lost           (lost),
+      .i_lost_new       (lost_new),
       .o_rd_valid       (dram_rd_valid),
       .o_rd             (dram_rd),
       .i_rd_ready       (dram_rd_ready),
@@ -485,9 +499,14 @@ module gyb_l2_top
       .i_stage_valid   (stage_valid),
       .i_stage         (stage),
       .o_stage_ready   (stage_ready),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc         (alloc),
+      .i_ans_valid     (ans_valid),
+      .i_ans           (ans),
+      .o_fwd_ans       (fwd_ans),
       .i_fwdq_valid    (fwdq_valid),
       .i_fwdq          (fwdq),
-      .o_fwd_ans       (fwd_ans),
+      .o_fwdq_ans      (fwdq_ans),
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
       .o_wb_done       (wb_done),
@@ -606,6 +625,27 @@ module gyb_l2_top
         {arb_req_grant[3][p], arb_req_grant[2][p], arb_req_grant[1][p], arb_req_grant[0][p]}
     ));
   end
+
+  // At most one fill per cycle over all banks, each into a slot its bank announced a cycle
+  // before, taken in that cycle while the primary's port withholds its offer
+  a_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_valid));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill_checks
+    a_fill_announced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid[b] |-> $past(
+        fill_slot[b]
+    ));
+    a_fill_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fill_valid[b] |=> op_valid[b] && (op[b].op == OP_FILL) && (op[b].mref == $past(fill.mref)));
+    a_fill_port_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fill_valid[b] && fill.prim_valid |-> fill_ports[fill.prim_port] && (arb_req_grant[b] == '0));
+  end
+
+  a_held_port_not_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_ports & port_req_grant) == '0);
 
   // Every port grant has its result RSP_DELAY cycles later in the same bank, and every result
   // without a wake belongs to such a grant.

@@ -57,12 +57,14 @@ package gyb_pkg;
   localparam int unsigned STAGE_SLOTS = 2;  // victim staging lines per bank
   localparam int unsigned MSHR_RSV_MAX = NUM_MSHR - 1;  // reservation sum limit
   localparam int unsigned WB_RSV_MAX = NUM_WB - 1;  // one entry kept for maintenance
-  localparam int unsigned WB_QUERY_PORTS = NUM_BANKS;
-  localparam int unsigned WB_FWD_MAX = 4;  // forwards outstanding, the MSHR unit's line slots
+  localparam int unsigned WB_FWD_MAX = 4;  // forward records of the writeback buffer
 
   // PIPELINE AND TIMING
   localparam int unsigned RETRY_FALLBACK_CYCLES = 32;
   localparam int unsigned RSP_DELAY = 6;  // cycles from a bank grant to its B5 result
+  // A fill issued in cycle g is in its bank's B3 in g + FILL_LINE_DELAY, where the fill buffer's
+  // read data drives the data array write.
+  localparam int unsigned FILL_LINE_DELAY = 4;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned CNT_W = 48;
 
@@ -206,7 +208,8 @@ package gyb_pkg;
     part_t part;
   } iop_t;
 
-  // Fill op from the MSHR unit to a bank arbiter. The line travels with the op.
+  // Fill op from the MSHR unit to a bank arbiter. The line follows from the fill buffer
+  // FILL_LINE_DELAY cycles after the issue.
   typedef struct packed {
     mshr_ref_t mref;
     line_addr_t addr;
@@ -221,7 +224,6 @@ package gyb_pkg;
     port_t prim_port;
     req_tag_t prim_rtag;
     strb_t prim_strb;  // bytes the primary write already placed in the way
-    line_t data;
   } fill_op_t;
 
   // BANK OP (arbiter B0 output into the bank pipeline)
@@ -433,7 +435,9 @@ package gyb_pkg;
     line_t data;
   } wb_ram_t;
 
-  // FORWARDING QUERY (MSHR unit to writeback buffer)
+  // FORWARDING
+  // The writeback buffer answers each bank's allocation request in the cycle of the MSHR unit's
+  // answer, and a waiting MSHR's query in the cycle after it.
   typedef enum logic [1:0] {
     FWD_NONE = 2'd0,  // read DRAM
     FWD_DATA = 2'd1,  // a full line follows on the forward channel
@@ -510,7 +514,9 @@ package gyb_pkg;
     logic [WORD_IDX_W-1:0] word;  // data errors
     line_addr_t addr;  // line address; for unreadable tags only the bank and index bits known
     logic [TAG_CHK_W-1:0] syndrome;  // tag or data syndrome
-    part_t part;  // requester or line owner; for unreadable tags the lookup's domain
+    part_t part;  // requester or line owner
+    logic part_unknown;  // part and the address bits above the index are not known
+    logic from_fix;  // reported by an OP_TAGFIX op
     logic fix_req;  // data single-bit: queue OP_CORRECT (set, way, word)
     logic recheck_req;  // data double-bit on a valid line: queue OP_RECHECK (set, way)
     logic tag_fix_req;  // queue OP_TAGFIX (tag_fix_set, tag_fix_way), also without valid
