@@ -750,11 +750,13 @@ several ways still gets one event per way, over as many lookups of the set as th
 uncorrectable entry with the pending shadow set is not rewritten, and it is reported only by a
 lookup that reports nothing else, because every later lookup of the set finds it again.
 
-A tag single-bit error is corrected and reported by a tag fix op, which the error unit queues
-for the lowest such way of the set that the lookup does not rewrite itself. The lookup that finds
-it reports no event for it. The fix op rewrites the entry corrected when the entry still holds
-its error, and then reports TAG_CE, so one flipped tag bit gives one event however many lookups
-meet it first. An entry rewritten by another op before the fix op runs is not reported.
+A tag single-bit error is corrected by a tag fix op, which the error unit queues for the lowest
+such way of the set that the lookup does not rewrite itself. The lookup that leaves the way to
+the fix reports TAG_CE for it, unless it has a double-bit event to report. The fix op rewrites
+the entry corrected when the entry still holds its error, and then reports TAG_CE too. The
+error unit logs and counts one of these reports (see Log and counters), so one flipped tag bit
+gives one TAG_CE however many lookups meet it before the fix op runs, and a lookup's TAG_CE
+stays counted when another op rewrites the entry before the fix op runs.
 
 A data error is reported as an event of its own, in the lowest failing word. A lookup that
 writes an uncorrectable tag entry invalid reads no data in the same pass: a line request that
@@ -781,8 +783,8 @@ these, and the others read 0.
    * - TAG_UE, TAG_LOST found in any other way, or by an internal op (scrub, maintenance,
        correction, recheck)
      - the bank bits [7:6]
-     - 0
-   * - TAG_CE
+     - 0, with PART_UNKNOWN set
+   * - TAG_CE, from a lookup or a tag fix op
      - [39:6], from the corrected entry
      - the entry's owner
    * - DATA_CE, DATA_UE, DATA_INVAL, DATA_POISON, WB_POISON
@@ -794,7 +796,8 @@ these, and the others read 0.
 
 Domains whose regions share a set have disjoint way masks, and every line sits where its owner's
 domain places it, so a way of the lookup's own allocation mask holds a line of that domain. For
-any other way the bank does not know the domain, as it holds no partition table. The lost-line
+any other way the bank does not know the domain, as it holds no partition table. The log entry
+then has PART_UNKNOWN set, so that its PART of 0 is not read as partition 0. The lost-line
 record of a TAG_LOST event is made from the active table instead (see Lost lines), so its mask
 can be finer than what the log entry gives.
 
@@ -820,7 +823,7 @@ and the error costs it latency only. The last column is the event logged (see Lo
        the error leaves no other trace. A lookup before the tag fix op has run is turned back
        again.
      - a tag fix op rewrites the entry corrected, one op per way
-     - TAG_CE, from the fix op
+     - TAG_CE, logged once
    * - tag double-bit, pending shadow set
      - The way matches no request. A request for the line being filled there misses, finds the
        MSHR by its line address and is answered from the fill, hit flag 0. For victim choice the
@@ -986,6 +989,11 @@ of this section, and the shadows are never flipped. An injection reports no even
 counter. The error shows when the codeword is next read. An injection started during tag init
 waits for it to finish.
 
+A data injection into a way whose row is pending for a fill writes nothing, since the fill is
+about to replace the row. The error unit then sends the injection again until it takes effect,
+so it lands in the line that the fill installs. INJ_CMD.BUSY reads 1 until the injection has
+taken effect.
+
 Log and counters
 ~~~~~~~~~~~~~~~~
 
@@ -1001,17 +1009,25 @@ the log unless the log was full, in which case the overflow count shows it. One 
 several events, for example DATA_UE and then DATA_INVAL, a DATA_UE from each read that meets it
 before its recheck runs, a TAG_UE from lookups of a pending way, or one from each scrub pass over a
 poisoned line that keeps it. Data single-bit errors are counted the same way, so one flipped data
-bit read again before its correction op has run is counted again. A tag single-bit error is
-counted once, by its fix op.
+bit read again before its correction op has run is counted again.
+
+A tag single-bit error is logged and counted at most once. The error unit keeps the first TAG_CE
+of a lookup whose fix request is queued or already waiting, or else the fix op's TAG_CE, as when
+the lookup that found the error had a double-bit event to report, and it drops every other
+TAG_CE of that error (the rules are under Registers, Events and counters). A dropped TAG_CE raises no counter,
+CORR_COUNT or interrupt bit. An error whose entry another op rewrites before one of its reports
+is kept is not counted. That happens when the only lookups that met it had a double-bit event to
+report or found the error op queue full, and for an error in a way above the lowest single-bit
+way of its set, since a lookup reports only the lowest one.
 
 Correction counts and way retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every TAG_CE and DATA_CE event raises CORR_COUNT of its (bank, way). When a count reaches
-RETIRE_THRESH, the block retires that way in that bank by itself, through the RETIRE command
-described under Maintenance, started when the maintenance engine is free (see Registers,
-Correction counters and retirement). While it runs, firmware writes that the busy engine refuses
-answer PSLVERR as usual.
+Every TAG_CE and DATA_CE event that is logged and counted raises CORR_COUNT of its (bank, way).
+When a count reaches RETIRE_THRESH, the block retires that way in that bank by itself, through the
+RETIRE command described under Maintenance, started when the maintenance engine is free (see
+Registers, Correction counters and retirement). While it runs, firmware writes that the busy
+engine refuses answer PSLVERR as usual.
 
 Interrupts
 ~~~~~~~~~~
@@ -1048,6 +1064,8 @@ Where errors meet requests
      - A miss whose DRAM read has been issued finishes normally. A miss whose read is not yet
        issued (waiting for the regulator or the writeback buffer) answers SLVERR once its line
        matches a record, because the MSHR unit checks the table again before it issues the read.
+       A read issued in the cycle a record enters the table (see Registers, Lost-line records),
+       or later, is checked against it. The read may wait one cycle for that check.
    * - LOST_CLEAR against misses in flight
      - a miss looked up after the clear takes effect is served normally
    * - a release against a write of all 64 bytes of the same line

@@ -288,7 +288,8 @@ Offset  Name              Access Reset        Description
 0x418   LOG_POP           WO     --           any write pops the head entry; [31] with
                                               PSTRB[3] also clears the lost-entry count
 0x41C   LOG_HEAD0         RO     0x00000000   head entry: [3:0] KIND, [5:4] BANK, [11:8] WAY,
-                                              [15:12] WORD, [18:16] PART, [31:24] SET
+                                              [15:12] WORD, [18:16] PART, [19]
+                                              PART_UNKNOWN, [31:24] SET
 0x420   LOG_ADDR_LO       RO     0x00000000   head entry byte address [31:6], [5:0] read 0
 0x424   LOG_ADDR_HI       RO     0x00000000   [7:0] head entry byte address [39:32]
 0x428   LOG_SYNDROME      RO     0x00000000   [6:0] head entry syndrome
@@ -358,6 +359,21 @@ cycle and the events counted in that same cycle are added after the clear. The s
 for the lost-entry count and for CORR_COUNT. o_irq_ce and o_irq_ue follow the CE and UE
 interrupt bits (see Interrupts).
 
+A tag single-bit error can be reported several times, once by each lookup or probe that finds it
+and leaves it to a tag fix op (its TAG_CE event carries the fix request of that set and way),
+and once more by the tag fix op that rewrites it. The error unit keeps one report per error,
+by these rules:
+
+* a lookup's TAG_CE whose fix request is queued as a new request (see Error ops);
+* a lookup's TAG_CE whose fix request equals a queued or placed tag fix for which no TAG_CE has
+  been kept yet, and that tag fix then counts as kept;
+* a tag fix op's TAG_CE when no TAG_CE has been kept for that tag fix, for example when the
+  lookup that found the error had a double-bit event to report instead.
+
+Every other TAG_CE is dropped. It enters no log entry, counter, CORR_COUNT or interrupt bit, and
+the rest of this manual counts only kept events. A lookup's TAG_CE whose fix request finds the
+queue full is dropped too, and the error is kept when a later lookup or probe finds it again.
+
 Error log
 ^^^^^^^^^
 
@@ -369,9 +385,12 @@ the log is empty. A LOG_POP of an empty log does nothing.
 
 A bank entry holds the bank, the physical set and the way of the error, the word of a data
 error, the line address bits that the bank knows (given per kind in the specification, Errors,
-Where errors are found), the syndrome and the partition. An entry of the MSHR unit or writeback
+Where errors are found), the syndrome and the partition. PART_UNKNOWN is 1 in a TAG_UE or
+TAG_LOST entry whose partition the bank does not know (an unreadable entry found by an internal
+op, or in a way outside the lookup's allocation mask). PART and the address bits above the index
+then read 0, and PART must not be taken as partition 0. An entry of the MSHR unit or writeback
 buffer holds the line address, the partition and the bank of that address, and reads 0 in
-SET, WAY, WORD and LOG_SYNDROME.
+SET, WAY, WORD, PART_UNKNOWN and LOG_SYNDROME.
 
 Error ops
 ^^^^^^^^^
@@ -387,10 +406,20 @@ A DATA_CE event with a correction request queues OP_CORRECT (set, way, word) and
 event with a recheck request queues OP_RECHECK (set, way, line address), both for the bank that
 reported it. A tag fix request, which a bank sends with or without an event, queues OP_TAGFIX
 (set, way). When one cycle brings a data request and a tag fix request, the data request is
-queued first. The queue of each bank holds four requests besides the one on offer. A request
-equal to one that is queued or on offer (same op, set and way, and same word for a correction)
-is dropped, and so is a request that finds four queued. Nothing is lost by a drop, because the
-scrubber finds the error again. A request reported in cycle c can be offered from cycle c + 3.
+queued first. The queue of each bank holds four requests besides the one on offer. A correction
+or recheck request equal to one that is queued or on offer (same op, set and way, and same word
+for a correction) is dropped. A tag fix request is dropped while a tag fix of the same set and
+way is queued or holds the tag fix place. A request that finds four queued is dropped too.
+Nothing is lost by a drop, because the scrubber finds the error again. A request reported in
+cycle c can be offered from cycle c + 3.
+
+Each bank has one tag fix place. A tag fix takes it in the cycle it is chosen for the op slot
+and holds it while it is on offer. Once the arbiter accepts the op in cycle g, the place stays
+held until the error unit has taken the op's TAG_CE event, or else up to cycle g + 9 included,
+because the bank reports the event of an op accepted in cycle g in cycle g + 6, g + 7 or g + 8
+and the unit takes it a cycle later. When the oldest queued request is a tag fix and the place
+is held, that request waits, and the slot offers no correction, recheck or scrub op meanwhile
+(an injection still goes ahead).
 
 Scrubbing
 ^^^^^^^^^
@@ -408,18 +437,25 @@ Injection
 ^^^^^^^^^
 
 Firmware writes INJ_LOC, INJ_FLIP_LO and INJ_FLIP_HI, then INJ_CMD with START. The write takes a
-copy of the three registers and BUSY reads 1 until the bank arbiter has accepted the OP_INJECT,
-so the registers can be rewritten at once. The op flips the bits set in the mask in the tag
-codeword of (set, way) when TARGET_TAG is 1 (bits 45:0), or in the codeword of data word WORD
-when it is 0 (bits 38:0). A START while BUSY answers PSLVERR and changes nothing. A write of
-INJ_CMD without START, or without PSTRB[0], is accepted and does nothing.
+copy of the three registers, so the registers can be rewritten at once, and BUSY reads 1 until
+the injection has been applied. The op flips the bits set in the mask in the tag codeword of
+(set, way) when TARGET_TAG is 1 (bits 45:0), or in the codeword of data word WORD when it is 0
+(bits 38:0). A START while BUSY answers PSLVERR and changes nothing. A write of INJ_CMD without
+START, or without PSTRB[0], is accepted and does nothing.
+
+A data injection whose row is pending for a fill when the op reaches B2 writes nothing. The bank
+reports the drop at the latest six cycles after the arbiter accepted the op, and the error unit
+then offers the same injection again, ahead of the queued requests, until one attempt is not
+dropped. An attempt accepted in cycle g without a drop clears BUSY at the end of cycle g + 7,
+so a read of INJ_CMD whose setup phase is in cycle g + 8 or later reads 0. Tag injections are
+never dropped and clear BUSY in the same way.
 
 Correction counters and retirement
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every TAG_CE or DATA_CE event adds one to CORR_COUNT of its (bank, way). When a count reaches
-RETIRE_THRESH (not 0) and the way is not retired, the error unit asks the register unit to retire
-it, once per (bank, way) until that CORR_COUNT is cleared. The register unit starts a RETIRE
+Every kept TAG_CE or DATA_CE event (see Events and counters) adds one to CORR_COUNT of its
+(bank, way). When a count reaches RETIRE_THRESH (not 0) and the way is not retired, the error
+unit asks the register unit to retire it, once per (bank, way) until that CORR_COUNT is cleared. The register unit starts a RETIRE
 command for that one bank and way in a cycle in which the maintenance engine is idle, no
 firmware command or commit starts, and no transfer to MAINT_CMD, COMMIT, the shadow table,
 POOL_ID or a maintenance operand is in its setup phase (a setup phase checked against an idle

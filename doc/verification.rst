@@ -222,6 +222,10 @@ Cover points
    * - ``write_hold_release_refused``
      - a release finds the bank's exact records full and is refused
      - test_cover_hold_refused, test_wr_err_isolation
+   * - ``lost_record_new``
+     - a bank's lost-line table shows a masked or exact record or an overflow it did not show the
+       cycle before
+     - test_cover_hold_refused, test_lost_dirty_retire
    * - ``regulator_throttle``
      - a partition's downstream request waits with room on the master, held by its token buckets
      - test_cover_regulator

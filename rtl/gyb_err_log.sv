@@ -15,6 +15,7 @@ module gyb_err_log
     input  logic                                i_clear_ue,
     // STATE
     output err_log_entry_t                      o_head,
+    output logic                                o_head_part_unknown,
     output logic           [   LOG_COUNT_W-1:0] o_count,
     output logic           [LOG_OVERFLOW_W-1:0] o_overflow,
     output logic           [   ERR_COUNT_W-1:0] o_ce_count,
@@ -35,6 +36,7 @@ module gyb_err_log
   logic           [SOURCES-1:0] src_valid;
   logic           [SOURCES-1:0] src_ce;
   err_log_entry_t [SOURCES-1:0] src_entry;
+  logic           [SOURCES-1:0] src_part_unknown;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic err_log_entry_t dram_entry(dram_err_evt_t evt);
@@ -60,13 +62,16 @@ module gyb_err_log
       src_entry[b].addr     = i_bank_evt[b].addr;
       src_entry[b].syndrome = i_bank_evt[b].syndrome;
       src_entry[b].part     = i_bank_evt[b].part;
+      src_part_unknown[b]   = i_bank_evt[b].part_unknown;
     end
-    src_valid[NUM_BANKS]   = i_mshr_evt.valid && (i_mshr_evt.kind != ERR_NONE);
-    src_ce[NUM_BANKS]      = 1'b0;
-    src_entry[NUM_BANKS]   = dram_entry(i_mshr_evt);
-    src_valid[NUM_BANKS+1] = i_wbuf_evt.valid && (i_wbuf_evt.kind != ERR_NONE);
-    src_ce[NUM_BANKS+1]    = 1'b0;
-    src_entry[NUM_BANKS+1] = dram_entry(i_wbuf_evt);
+    src_valid[NUM_BANKS]          = i_mshr_evt.valid && (i_mshr_evt.kind != ERR_NONE);
+    src_ce[NUM_BANKS]             = 1'b0;
+    src_entry[NUM_BANKS]          = dram_entry(i_mshr_evt);
+    src_part_unknown[NUM_BANKS]   = 1'b0;
+    src_valid[NUM_BANKS+1]        = i_wbuf_evt.valid && (i_wbuf_evt.kind != ERR_NONE);
+    src_ce[NUM_BANKS+1]           = 1'b0;
+    src_entry[NUM_BANKS+1]        = dram_entry(i_wbuf_evt);
+    src_part_unknown[NUM_BANKS+1] = 1'b0;
   end
 
   // COUNTS OF THIS CYCLE
@@ -88,6 +93,7 @@ module gyb_err_log
 
   // FIFO
   err_log_entry_t [ERR_LOG_DEPTH-1:0] entry_r;
+  logic           [ERR_LOG_DEPTH-1:0] part_unknown_r;
   ptr_t                               head_r;
   logic           [  LOG_COUNT_W-1:0] count_r;
   logic                               pop;
@@ -121,13 +127,17 @@ module gyb_err_log
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < ERR_LOG_DEPTH; s++) begin
       for (int i = 0; i < SOURCES; i++) begin
-        if (accept[i] && (tail + ptr_t'(rank[i])) == ptr_t'(s)) entry_r[s] <= src_entry[i];
+        if (accept[i] && (tail + ptr_t'(rank[i])) == ptr_t'(s)) begin
+          entry_r[s]        <= src_entry[i];
+          part_unknown_r[s] <= src_part_unknown[i];
+        end
       end
     end
   end
 
-  assign o_head  = (count_r != '0) ? entry_r[head_r] : '0;
-  assign o_count = count_r;
+  assign o_head              = (count_r != '0) ? entry_r[head_r] : '0;
+  assign o_head_part_unknown = (count_r != '0) && part_unknown_r[head_r];
+  assign o_count             = count_r;
 
   // COUNTERS
   // A clearing write zeroes a counter and the events of the same cycle are added after it.
@@ -189,6 +199,14 @@ module gyb_err_log
     a_bank_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         src_valid[b] |-> i_bank_evt[b].kind inside {[ERR_TAG_CE : ERR_WB_POISON]});
+
+    // Only an unreadable tag can leave the partition unknown, and then it and the address above
+    // the index read 0
+    a_part_unknown_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        src_valid[b] && i_bank_evt[b].part_unknown |->
+        i_bank_evt[b].kind inside {ERR_TAG_UE, ERR_TAG_LOST} && (i_bank_evt[b].part == '0) &&
+        (i_bank_evt[b].addr[LINE_ADDR_W-1:BANK_W+SET_W] == '0));
   end
 `endif
 

@@ -17,7 +17,8 @@ module gyb_err_lost
     input  logic                        i_rel_valid,
     input  line_addr_t                  i_rel_addr,
     output logic                        o_rel_accept,
-    output lost_tab_t                   o_tab
+    output lost_tab_t                   o_tab,
+    output logic                        o_new           // o_tab shows a record new this cycle
 );
 
   typedef logic [REGION_SIZE_W-1:0] size_t;
@@ -91,11 +92,14 @@ module gyb_err_lost
   // A clear in the cycle of a new record empties the table before the record goes in.
   lost_tab_t tab_r;
   lost_tab_t tab_nxt;
+  logic      new_nxt;
 
   always_comb begin
     logic dup;
     logic placed;
+    logic seen;
     tab_nxt = tab_r;
+    new_nxt = 1'b0;
     placed  = 1'b0;
     if (i_clear) begin
       tab_nxt.overflow = 1'b0;
@@ -116,6 +120,14 @@ module gyb_err_lost
       if (!placed) tab_nxt.overflow = 1'b1;
     end
 
+    // A record that a clear of this cycle removed and puts back is not new
+    seen = 1'b0;
+    for (int r = 0; r < LOST_RECS; r++) begin
+      if (tab_r.rec[r].valid && tab_r.rec[r].mask == rec.mask && tab_r.rec[r].idx == rec.idx)
+        seen = 1'b1;
+    end
+    if (a_valid_r && !dup) new_nxt = placed ? !seen : !tab_r.overflow;
+
     // Exact records never overflow into the bank: a full table refuses the release
     for (int r = 0; r < LOST_EXACT; r++) begin
       if (i_exact_clear[r]) tab_nxt.exact[r] = '0;
@@ -135,14 +147,30 @@ module gyb_err_lost
       end
     end
     o_rel_accept = placed;
+
+    seen = 1'b0;
+    for (int r = 0; r < LOST_EXACT; r++) begin
+      if (tab_r.exact[r].valid && (tab_r.exact[r].addr == i_rel_addr)) seen = 1'b1;
+    end
+    if (i_rel_valid && !dup && placed && !seen) new_nxt = 1'b1;
   end
 
+  // NEW RECORD FLAG
+  // Registered beside the table, so it is high exactly in the first cycle o_tab shows a record.
+  logic new_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tab_r <= '0;
-    else tab_r <= tab_nxt;
+    if (!i_rst_n) begin
+      tab_r <= '0;
+      new_r <= 1'b0;
+    end else begin
+      tab_r <= tab_nxt;
+      new_r <= new_nxt;
+    end
   end
 
   assign o_tab = tab_r;
+  assign o_new = new_r;
 
 `ifndef SYNTHESIS
   a_idx_in_mask :
@@ -195,6 +223,39 @@ module gyb_err_lost
 
   a_exact_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !exact_dup);
+
+  // The flag against the table itself: a record or overflow absent one cycle and shown the next
+  lost_tab_t prev_r;
+  logic      shows_new;
+
+  always_ff @(posedge i_clk) begin
+    prev_r <= tab_r;
+  end
+
+  always_comb begin
+    shows_new = tab_r.overflow && !prev_r.overflow;
+    for (int r = 0; r < LOST_RECS; r++) begin
+      logic known;
+      known = 1'b0;
+      for (int q = 0; q < LOST_RECS; q++) begin
+        if (prev_r.rec[q].valid && prev_r.rec[q].mask == tab_r.rec[r].mask &&
+            prev_r.rec[q].idx == tab_r.rec[r].idx)
+          known = 1'b1;
+      end
+      if (tab_r.rec[r].valid && !known) shows_new = 1'b1;
+    end
+    for (int r = 0; r < LOST_EXACT; r++) begin
+      logic known;
+      known = 1'b0;
+      for (int q = 0; q < LOST_EXACT; q++) begin
+        if (prev_r.exact[q].valid && prev_r.exact[q].addr == tab_r.exact[r].addr) known = 1'b1;
+      end
+      if (tab_r.exact[r].valid && !known) shows_new = 1'b1;
+    end
+  end
+
+  a_new_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_new == shows_new);
 `endif
 
 endmodule

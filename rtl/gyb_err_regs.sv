@@ -12,6 +12,7 @@ module gyb_err_regs
     output logic [RETIRE_THRESH_W-1:0] o_retire_thresh,
     // LOG AND COUNTERS
     input err_log_entry_t i_log_head,
+    input logic i_log_head_part_unknown,
     input logic [LOG_COUNT_W-1:0] i_log_count,
     input logic [LOG_OVERFLOW_W-1:0] i_log_overflow,
     input logic [ERR_COUNT_W-1:0] i_ce_count,
@@ -37,8 +38,15 @@ module gyb_err_regs
     output bank_t o_inj_bank,
     output iop_t o_inj,
     input logic i_inj_take,
-    input logic i_inj_granted
+    input logic i_inj_granted,
+    input logic i_inj_drop
 );
+
+  localparam int unsigned LOG_HEAD_PART_UNKNOWN = 19;
+  // A data injection's write is dropped at the latest in the op's B5, RSP_DELAY cycles after
+  // the grant, and the drop reaches here a cycle later.
+  localparam int unsigned INJ_DROP_WAIT = RSP_DELAY + 1;
+  localparam int unsigned INJ_WAIT_W = $clog2(INJ_DROP_WAIT + 1);
 
   typedef enum logic [4:0] {
     ESEL_NONE,
@@ -88,6 +96,7 @@ module gyb_err_regs
   logic      [   INJ_FLIP_HI_W-1:0] inj_flip_hi_r;
   logic                             inj_busy_r;
   logic                             inj_pend_r;
+  logic      [      INJ_WAIT_W-1:0] inj_wait_r;
   bank_t                            inj_bank_r;
   iop_t                             inj_r;
 
@@ -184,6 +193,7 @@ module gyb_err_regs
         rdata[LOG_HEAD_WAY+:WAY_W]       = i_log_head.way;
         rdata[LOG_HEAD_WORD+:WORD_IDX_W] = i_log_head.word;
         rdata[LOG_HEAD_PART+:PART_W]     = i_log_head.part;
+        rdata[LOG_HEAD_PART_UNKNOWN]     = i_log_head_part_unknown;
         rdata[LOG_HEAD_SET+:SET_W]       = i_log_head.set;
       end
       ESEL_LOG_ADDR_LO:    rdata = {i_log_head.addr[APB_DATA_W-OFFSET_W-1:0], OFFSET_W'(0)};
@@ -300,8 +310,9 @@ module gyb_err_regs
   assign o_corr_clear_way  = word_addr[2+:WAY_W];
 
   // INJECTION
-  // The op is taken from the location and flip registers when INJ_CMD starts it, and busy
-  // stays set until the bank arbiter has accepted it.
+  // The op is taken from the location and flip registers when INJ_CMD starts it. Busy stays set
+  // until the bank arbiter has accepted it and no drop of its write can come any more. A drop
+  // offers the op again.
   iop_t inj_op;
 
   always_comb begin
@@ -319,13 +330,22 @@ module gyb_err_regs
     if (!i_rst_n) begin
       inj_busy_r <= 1'b0;
       inj_pend_r <= 1'b0;
+      inj_wait_r <= '0;
     end else begin
       if (write && sel_r == ESEL_INJ_CMD && start) begin
         inj_busy_r <= 1'b1;
         inj_pend_r <= 1'b1;
       end else begin
         if (i_inj_take) inj_pend_r <= 1'b0;
-        if (i_inj_granted) inj_busy_r <= 1'b0;
+        if (i_inj_granted) begin
+          inj_wait_r <= INJ_WAIT_W'(INJ_DROP_WAIT);
+        end else if (i_inj_drop && (inj_wait_r != '0)) begin
+          inj_pend_r <= 1'b1;
+          inj_wait_r <= '0;
+        end else if (inj_wait_r != '0) begin
+          inj_wait_r <= inj_wait_r - INJ_WAIT_W'(1);
+          if (inj_wait_r == INJ_WAIT_W'(1)) inj_busy_r <= 1'b0;
+        end
       end
     end
   end
@@ -350,7 +370,14 @@ module gyb_err_regs
 
   a_grant_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_inj_granted |-> inj_busy_r && !inj_pend_r);
+      i_inj_granted |-> inj_busy_r && !inj_pend_r && (inj_wait_r == '0));
+
+  a_drop_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inj_drop |-> (inj_wait_r != '0) && !inj_pend_r);
+
+  a_wait_means_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_wait_r != '0) |-> inj_busy_r);
 
   a_no_read_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ereg.write |-> !o_ereg.slverr);

@@ -30,6 +30,16 @@ module tb_err;
   localparam int RECS = 4;
   localparam int EXACTS = 4;
   localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int FIX_PLACES = 1;
+  // Register manual: an op accepted in cycle g reports from g + 6, up to two cycles later, and
+  // keeps its tag fix place until the unit has taken that event (nine cycles)
+  localparam int FIX_REPORT_FIRST = RSP_DELAY;
+  localparam int FIX_REPORT_SLACK = 2;
+  localparam int FIX_LIFE = RSP_DELAY + FIX_REPORT_SLACK + 1;
+  // Register manual: a dropped data injection is known at the latest six cycles after the
+  // grant, and BUSY waits seven cycles after the grant
+  localparam int INJ_DROP_LATEST = RSP_DELAY;
+  localparam int INJ_WAIT = RSP_DELAY + 1;
 
   // DUT
   logic                          clk;
@@ -40,6 +50,8 @@ module tb_err;
   dram_err_evt_t                 mshr_err;
   dram_err_evt_t                 wbuf_err;
   lost_tab_t     [NUM_BANKS-1:0] lost;
+  logic          [NUM_BANKS-1:0] lost_new;
+  logic          [NUM_BANKS-1:0] inj_drop;
   logic          [NUM_BANKS-1:0] iop_valid;
   iop_t          [NUM_BANKS-1:0] iop;
   logic          [NUM_BANKS-1:0] iop_ready;
@@ -68,12 +80,14 @@ module tb_err;
       .i_mshr_err    (mshr_err),
       .i_wbuf_err    (wbuf_err),
       .o_lost        (lost),
+      .o_lost_new    (lost_new),
       .i_hold_rel    (hold_rel),
       .o_hold_rel_ans(hold_rel_ans),
       .i_hold_status (hold_status),
       .o_iop_valid   (iop_valid),
       .o_iop         (iop),
       .i_iop_ready   (iop_ready),
+      .i_inj_drop    (inj_drop),
       .i_ereg        (ereg),
       .o_ereg        (ereg_rsp),
       .o_ce_evt      (ce_evt),
@@ -116,12 +130,24 @@ module tb_err;
   // MODEL TYPES
   typedef struct {
     bit         recheck;
+    bit         tag;
+    bit         counted;  // tag fix: a TAG_CE of it has been counted
     int         set;
     int         way;
     int         word;
     line_addr_t addr;
     int         part;
   } fix_m_t;
+
+  // Tag fix place: taken when the fix is chosen for the offer, held until its report
+  typedef struct {
+    bit valid;
+    bit granted;
+    bit counted;
+    int set;
+    int way;
+    int left;  // cycles it stays after this one, once granted
+  } place_m_t;
 
   typedef struct {
     int         kind;
@@ -132,6 +158,7 @@ module tb_err;
     line_addr_t addr;
     int         syndrome;
     int         part;
+    bit         part_unknown;
   } log_m_t;
 
   typedef struct {
@@ -148,12 +175,23 @@ module tb_err;
   logic   [13:0] inj_flip_hi_m;
   bit            inj_busy_m;
   bit            inj_pend_m;
+  int            inj_wait_m;
+  bit            inj_drop_d1   [NUM_BANKS];
   iop_t          inj_op_m;
   int            inj_bank_m;
 
   bit            slot_v_m      [NUM_BANKS];
   iop_t          slot_m        [NUM_BANKS];
   fix_m_t        queue_m       [NUM_BANKS] [   $];
+  place_m_t      place_m       [NUM_BANKS] [FIX_PLACES];
+  int            offer_place_m [NUM_BANKS];
+  bit            keep_m        [NUM_BANKS];
+  bit            rec_prev_v    [NUM_BANKS] [RECS];
+  rec_m_t        rec_prev      [NUM_BANKS] [RECS];
+  bit            exact_prev_v  [NUM_BANKS] [EXACTS];
+  line_addr_t    exact_prev    [NUM_BANKS] [EXACTS];
+  bit            overflow_prev [NUM_BANKS];
+  lost_tab_t     lost_prev_dut [NUM_BANKS];
   int            elapsed_m     [NUM_BANKS];
   bit            waiting_m     [NUM_BANKS];
   int            scrub_set_m   [NUM_BANKS];
@@ -205,6 +243,15 @@ module tb_err;
   int            n_retire;
   int            n_lost_rec;
   int            n_overflow;
+  int            n_tagfix;
+  int            n_tag_found;  // lookup TAG_CE counted
+  int            n_tag_fixed;  // fix op TAG_CE counted
+  int            n_tag_dropped;  // TAG_CE dropped as counted already
+  int            n_tag_upgrade;  // lookup TAG_CE counted on a request not yet counted
+  int            n_place_wait;  // tag fix at the head waiting for a place
+  int            n_fix_report;
+  int            n_inj_drop;
+  int            n_lost_new;
   int            last_scrub_grant[NUM_BANKS];
   int            min_scrub_gap   [NUM_BANKS];
 
@@ -216,6 +263,7 @@ module tb_err;
     inj_flip_hi_m = '0;
     inj_busy_m    = 0;
     inj_pend_m    = 0;
+    inj_wait_m    = 0;
     inj_op_m      = '0;
     inj_bank_m    = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -229,6 +277,14 @@ module tb_err;
       overflow_m[b]  = 0;
       stash_v_m[b]   = 0;
       bank_d1[b]     = '0;
+      inj_drop_d1[b] = 0;
+      offer_place_m[b] = 0;
+      keep_m[b]      = 1;
+      overflow_prev[b] = 0;
+      lost_prev_dut[b] = '0;
+      for (int s = 0; s < FIX_PLACES; s++) place_m[b][s] = '{0, 0, 0, 0, 0, 0};
+      for (int r = 0; r < RECS; r++) rec_prev_v[b][r] = 0;
+      for (int r = 0; r < EXACTS; r++) exact_prev_v[b][r] = 0;
       for (int r = 0; r < RECS; r++) rec_m[b][r] = '{0, 0, 0};
       for (int r = 0; r < EXACTS; r++) begin
         exact_v_m[b][r] = 0;
@@ -271,19 +327,42 @@ module tb_err;
   endfunction
 
   // MODEL HELPERS
+  // A record, exact record or overflow of cur that prev does not hold
+  function automatic bit shows_new(lost_tab_t cur, lost_tab_t prev);
+    bit n;
+    n = cur.overflow && !prev.overflow;
+    for (int r = 0; r < RECS; r++) begin
+      bit known;
+      known = 0;
+      for (int q = 0; q < RECS; q++)
+      if (prev.rec[q].valid && prev.rec[q].mask == cur.rec[r].mask &&
+          prev.rec[q].idx == cur.rec[r].idx)
+        known = 1;
+      if (cur.rec[r].valid && !known) n = 1;
+    end
+    for (int r = 0; r < EXACTS; r++) begin
+      bit known;
+      known = 0;
+      for (int q = 0; q < EXACTS; q++)
+      if (prev.exact[q].valid && prev.exact[q].addr == cur.exact[r].addr) known = 1;
+      if (cur.exact[r].valid && !known) n = 1;
+    end
+    return n;
+  endfunction
+
   function automatic bit is_ce(int kind);
     return kind == ERR_TAG_CE || kind == ERR_DATA_CE;
   endfunction
 
   function automatic bit same_req(fix_m_t a, fix_m_t b);
-    return a.recheck == b.recheck && a.set == b.set && a.way == b.way &&
-        (a.recheck || a.word == b.word);
+    return a.tag == b.tag && a.recheck == b.recheck && a.set == b.set && a.way == b.way &&
+        (a.recheck || a.tag || a.word == b.word);
   endfunction
 
   function automatic iop_t fix_op(fix_m_t f);
     iop_t op;
     op      = '0;
-    op.op   = f.recheck ? OP_RECHECK : OP_CORRECT;
+    op.op   = f.tag ? OP_TAGFIX : (f.recheck ? OP_RECHECK : OP_CORRECT);
     op.set  = set_t'(f.set);
     op.way  = way_t'(f.way);
     op.word = f.recheck ? '0 : 4'(f.word);
@@ -295,6 +374,8 @@ module tb_err;
   function automatic fix_m_t slot_req(iop_t op);
     fix_m_t f;
     f.recheck = op.op == OP_RECHECK;
+    f.tag     = 0;
+    f.counted = 0;
     f.set     = op.set;
     f.way     = op.way;
     f.word    = op.word;
@@ -346,6 +427,7 @@ module tb_err;
     l.addr     = e.addr;
     l.syndrome = e.syndrome;
     l.part     = e.part;
+    l.part_unknown = e.part_unknown;
     return l;
   endfunction
 
@@ -359,6 +441,7 @@ module tb_err;
     l.addr     = e.addr;
     l.syndrome = 0;
     l.part     = e.part;
+    l.part_unknown = 0;
     return l;
   endfunction
 
@@ -388,7 +471,8 @@ module tb_err;
     else if (a == A_LOG_HEAD0 && log_m.size() > 0)
       d = {
         8'(log_m[0].set),
-        5'h0,
+        4'h0,
+        log_m[0].part_unknown,
         3'(log_m[0].part),
         4'(log_m[0].word),
         4'(log_m[0].way),
@@ -553,6 +637,44 @@ module tb_err;
     if (ce_evt !== ce_d1 || ue_evt !== ue_d1)
       fail($sformatf("event pulses ce %0b ue %0b, expected %0b %0b", ce_evt, ue_evt, ce_d1, ue_d1));
 
+    // New-record flag: a record, exact record or overflow of this cycle's model table that the
+    // table of the cycle before did not hold
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bit exp_new;
+      exp_new = overflow_m[b] && !overflow_prev[b];
+      for (int r = 0; r < RECS; r++) begin
+        bit known;
+        known = 0;
+        for (int q = 0; q < RECS; q++)
+        if (rec_prev_v[b][q] && rec_prev[b][q].mask == rec_m[b][r].mask &&
+            rec_prev[b][q].idx == rec_m[b][r].idx)
+          known = 1;
+        if (rec_m[b][r].valid && !known) exp_new = 1;
+      end
+      for (int r = 0; r < EXACTS; r++) begin
+        bit known;
+        known = 0;
+        for (int q = 0; q < EXACTS; q++)
+        if (exact_prev_v[b][q] && exact_prev[b][q] == exact_m[b][r]) known = 1;
+        if (exact_v_m[b][r] && !known) exp_new = 1;
+      end
+      if (lost_new[b] !== exp_new)
+        fail($sformatf("bank %0d lost_new %0b, expected %0b", b, lost_new[b], exp_new));
+      if (!lost_new[b] && shows_new(lost[b], lost_prev_dut[b]))
+        fail($sformatf("bank %0d o_lost shows a new record without o_lost_new", b));
+      lost_prev_dut[b] = lost[b];
+      if (exp_new) n_lost_new++;
+      overflow_prev[b] = overflow_m[b];
+      for (int r = 0; r < RECS; r++) begin
+        rec_prev_v[b][r] = rec_m[b][r].valid;
+        rec_prev[b][r]   = rec_m[b][r];
+      end
+      for (int r = 0; r < EXACTS; r++) begin
+        exact_prev_v[b][r] = exact_v_m[b][r];
+        exact_prev[b][r]   = exact_m[b][r];
+      end
+    end
+
     begin
       bit exp_v;
       exp_v = pres_v_m && !cfg.retired[pres_b_m][pres_w_m];
@@ -623,6 +745,64 @@ module tb_err;
       end
     end
 
+    // Which TAG_CE events count: a lookup's when its fix request is queued as new or meets a
+    // request nothing was counted for, a fix op's when nothing was counted for its request
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      err_evt_t e;
+      bit found, fixed, data_push, tag_push, tag_dup, tag_counted, fix_counted, fix_seen;
+      e = bank_d1[b];
+      found = e.valid && e.kind == ERR_TAG_CE && !e.from_fix && e.tag_fix_req &&
+          e.tag_fix_set == e.set && e.tag_fix_way == e.way;
+      fixed = e.valid && e.kind == ERR_TAG_CE && e.from_fix;
+      if (e.valid && e.kind == ERR_TAG_CE && !e.from_fix && !found)
+        fail($sformatf("bank %0d stimulus: lookup TAG_CE without its fix request", b));
+      tag_dup = 0;
+      tag_counted = 0;
+      foreach (queue_m[b][i]) begin
+        if (queue_m[b][i].tag && queue_m[b][i].set == e.tag_fix_set &&
+            queue_m[b][i].way == e.tag_fix_way) begin
+          tag_dup = 1;
+          if (queue_m[b][i].counted) tag_counted = 1;
+        end
+      end
+      fix_counted = 0;
+      fix_seen = 0;
+      for (int s = 0; s < FIX_PLACES; s++) begin
+        if (place_m[b][s].valid && place_m[b][s].set == e.tag_fix_set &&
+            place_m[b][s].way == e.tag_fix_way) begin
+          tag_dup = 1;
+          if (place_m[b][s].counted) tag_counted = 1;
+        end
+        if (fixed && place_m[b][s].valid && place_m[b][s].granted && place_m[b][s].set == e.set &&
+            place_m[b][s].way == e.way) begin
+          fix_seen = 1;
+          fix_counted = place_m[b][s].counted;
+        end
+      end
+      if (fixed && !fix_seen) fail($sformatf("bank %0d stimulus: fix report without a place", b));
+      tag_dup = tag_dup && e.tag_fix_req;
+      data_push = e.valid && (e.fix_req || e.recheck_req) && queue_m[b].size() < QUEUE_DEPTH;
+      if (data_push) begin
+        fix_m_t d;
+        d.recheck = !e.fix_req;
+        d.tag = 0;
+        d.set = e.set;
+        d.way = e.way;
+        d.word = e.fix_req ? int'(e.word) : 0;
+        if (slot_v_m[b] && slot_m[b].op inside {OP_CORRECT, OP_RECHECK} &&
+            same_req(slot_req(slot_m[b]), d))
+          data_push = 0;
+        foreach (queue_m[b][i]) if (same_req(queue_m[b][i], d)) data_push = 0;
+      end
+      tag_push = e.tag_fix_req && !tag_dup && queue_m[b].size() + int'(data_push) < QUEUE_DEPTH;
+      keep_m[b] = !(e.valid && e.kind == ERR_TAG_CE) ||
+          (found && (tag_push || (tag_dup && !tag_counted))) || (fixed && !fix_counted);
+      if (found && tag_push) n_tag_found++;
+      if (found && !tag_push && tag_dup && !tag_counted) n_tag_upgrade++;
+      if (fixed && !fix_counted) n_tag_fixed++;
+      if (e.valid && e.kind == ERR_TAG_CE && !keep_m[b]) n_tag_dropped++;
+    end
+
     // Log and counters take the events of the previous cycle
     begin
       log_m_t src  [$];
@@ -630,7 +810,8 @@ module tb_err;
       int     n_ue;
       if (pop && log_m.size() > 0) void'(log_m.pop_front());
       for (int b = 0; b < NUM_BANKS; b++)
-      if (bank_d1[b].valid && bank_d1[b].kind != ERR_NONE) src.push_back(bank_entry(b, bank_d1[b]));
+      if (bank_d1[b].valid && keep_m[b] && bank_d1[b].kind != ERR_NONE)
+        src.push_back(bank_entry(b, bank_d1[b]));
       if (mshr_d1.valid && mshr_d1.kind != ERR_NONE) src.push_back(dram_entry(mshr_d1));
       if (wbuf_d1.valid && wbuf_d1.kind != ERR_NONE) src.push_back(dram_entry(wbuf_d1));
       if (clear_ov) log_lost_m = 0;
@@ -659,7 +840,7 @@ module tb_err;
       bit acked;
       foreach (fire[b, w]) fire[b][w] = 0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (bank_d1[b].valid && is_ce(bank_d1[b].kind)) begin
+        if (bank_d1[b].valid && keep_m[b] && is_ce(bank_d1[b].kind)) begin
           int w;
           bit cleared;
           w = bank_d1[b].way;
@@ -673,7 +854,7 @@ module tb_err;
             fire[b][w] = 1;
         end
       end
-      if (corr_clear && !(bank_d1[cc_b].valid && is_ce(
+      if (corr_clear && !(bank_d1[cc_b].valid && keep_m[cc_b] && is_ce(
               bank_d1[cc_b].kind
           ) && bank_d1[cc_b].way == cc_w)) begin
         corr_m[cc_b][cc_w]  = 0;
@@ -721,6 +902,9 @@ module tb_err;
         fix_m_t req;
         bit     req_v;
         int     queued;
+        fix_m_t tag_req;
+        bit     tag_v;
+        int     free_place;
 
         granted = slot_v_m[b] && iop_ready[b];
         load = !slot_v_m[b] || iop_ready[b];
@@ -749,6 +933,8 @@ module tb_err;
         req.word = bank_d1[b].fix_req ? int'(bank_d1[b].word) : 0;
         req.addr = bank_d1[b].addr;
         req.part = bank_d1[b].part;
+        req.tag = 0;
+        req.counted = 0;
 
         if (granted) begin
           case (slot_m[b].op)
@@ -764,8 +950,73 @@ module tb_err;
               n_inject++;
               inj_granted = 1;
             end
+            OP_TAGFIX: n_tagfix++;
             default: ;
           endcase
+        end
+
+        // Tag fix request of the previous cycle, checked against the queue and the places as
+        // the cycle starts
+        tag_v = bank_d1[b].tag_fix_req;
+        tag_req.recheck = 0;
+        tag_req.tag = 1;
+        tag_req.counted = bank_d1[b].valid && bank_d1[b].kind == ERR_TAG_CE &&
+            !bank_d1[b].from_fix && bank_d1[b].tag_fix_set == bank_d1[b].set &&
+            bank_d1[b].tag_fix_way == bank_d1[b].way;
+        tag_req.set = bank_d1[b].tag_fix_set;
+        tag_req.way = bank_d1[b].tag_fix_way;
+        tag_req.word = 0;
+        tag_req.addr = '0;
+        tag_req.part = 0;
+        if (tag_v) begin
+          bit dup;
+          dup = 0;
+          foreach (queue_m[b][i]) if (same_req(queue_m[b][i], tag_req)) dup = 1;
+          for (int s = 0; s < FIX_PLACES; s++)
+          if (place_m[b][s].valid && place_m[b][s].set == tag_req.set &&
+              place_m[b][s].way == tag_req.way)
+            dup = 1;
+          if (dup) begin
+            n_dup++;
+            tag_v = 0;
+          end
+        end
+
+        // Tag fix places: free ones as the cycle starts, marks of a counted lookup TAG_CE, the
+        // fix op's report or the end of its wait, then the grant of the offered fix
+        begin
+          err_evt_t e;
+          bit       found;
+          e = bank_d1[b];
+          found = e.valid && e.kind == ERR_TAG_CE && !e.from_fix && e.tag_fix_req &&
+              e.tag_fix_set == e.set && e.tag_fix_way == e.way;
+          free_place = -1;
+          for (int s = 0; s < FIX_PLACES; s++) if (!place_m[b][s].valid && free_place < 0) free_place = s;
+          foreach (queue_m[b][i]) begin
+            if (found && queue_m[b][i].tag && queue_m[b][i].set == e.set &&
+                queue_m[b][i].way == e.way)
+              queue_m[b][i].counted = 1;
+          end
+          for (int s = 0; s < FIX_PLACES; s++) begin
+            if (!place_m[b][s].valid) continue;
+            if (found && place_m[b][s].set == e.set && place_m[b][s].way == e.way)
+              place_m[b][s].counted = 1;
+            if (place_m[b][s].granted) begin
+              if (e.valid && e.kind == ERR_TAG_CE && e.from_fix && place_m[b][s].set == e.set &&
+                  place_m[b][s].way == e.way) begin
+                place_m[b][s].valid = 0;
+                n_fix_report++;
+              end else if (place_m[b][s].left == 0) begin
+                place_m[b][s].valid = 0;
+              end else begin
+                place_m[b][s].left--;
+              end
+            end
+          end
+          if (granted && slot_m[b].op == OP_TAGFIX) begin
+            place_m[b][offer_place_m[b]].granted = 1;
+            place_m[b][offer_place_m[b]].left    = FIX_LIFE - 1;
+          end
         end
 
         // Duplicate check against the queue and the offer of this cycle
@@ -792,9 +1043,18 @@ module tb_err;
             slot_v_m[b] = 1;
             slot_m[b] = inj_op_m;
             inj_take = 1;
+          end else if (queue_m[b].size() > 0 && queue_m[b][0].tag && free_place < 0) begin
+            slot_v_m[b] = 0;
+            n_place_wait++;
           end else if (queue_m[b].size() > 0) begin
+            fix_m_t head;
+            head        = queue_m[b].pop_front();
             slot_v_m[b] = 1;
-            slot_m[b]   = fix_op(queue_m[b].pop_front());
+            slot_m[b]   = fix_op(head);
+            if (head.tag) begin
+              place_m[b][free_place] = '{1, 0, head.counted, head.set, head.way, 0};
+              offer_place_m[b] = free_place;
+            end
           end else if (due) begin
             slot_v_m[b] = 1;
             slot_m[b] = '0;
@@ -809,9 +1069,27 @@ module tb_err;
           end
         end
         if (req_v) queue_m[b].push_back(req);
+        if (tag_v) begin
+          if (queued + int'(req_v) < QUEUE_DEPTH) queue_m[b].push_back(tag_req);
+          else n_full_drop++;
+        end
       end
-      if (inj_take) inj_pend_m = 0;
-      if (inj_granted) inj_busy_m = 0;
+      // BUSY stays until the wait after the grant passes with no drop, and a drop offers the
+      // injection again
+      if (!inj_start) begin
+        if (inj_take) inj_pend_m = 0;
+        if (inj_granted) begin
+          inj_wait_m = INJ_WAIT;
+        end else if (inj_drop_d1[inj_bank_m] && inj_wait_m > 0) begin
+          inj_pend_m = 1;
+          inj_wait_m = 0;
+          n_inj_drop++;
+        end else if (inj_wait_m > 0) begin
+          if (inj_wait_m == 1) inj_busy_m = 0;
+          inj_wait_m--;
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) inj_drop_d1[b] = inj_drop[b];
       if (inj_start) begin
         inj_busy_m = 1;
         inj_pend_m = 1;
@@ -947,6 +1225,38 @@ module tb_err;
     e.part        = part_t'($urandom());
     e.fix_req     = kind == ERR_DATA_CE;
     e.recheck_req = kind == ERR_DATA_UE;
+    // A lookup reports TAG_CE with the fix request of its own way
+    if (kind == ERR_TAG_CE) begin
+      e.tag_fix_req = 1'b1;
+      e.tag_fix_set = e.set;
+      e.tag_fix_way = e.way;
+    end
+    // An unreadable entry outside the lookup's domain: partition and upper address unknown
+    if (kind inside {ERR_TAG_UE, ERR_TAG_LOST} && $urandom_range(0, 1) == 0) begin
+      e.part_unknown = 1'b1;
+      e.part         = '0;
+      e.addr         = line_addr_t'(e.addr[BANK_W+SET_W-1:0]);
+    end
+    return e;
+  endfunction
+
+  // A fix request for another way rides on any event, valid or not
+  function automatic err_evt_t with_fix(err_evt_t e, int set, int way);
+    err_evt_t r;
+    r             = e;
+    r.tag_fix_req = 1'b1;
+    r.tag_fix_set = set_t'(set);
+    r.tag_fix_way = way_t'(way);
+    return r;
+  endfunction
+
+  // TAG_CE of a tag fix op
+  function automatic err_evt_t fix_report(int b, int set, int way);
+    err_evt_t e;
+    e          = make_evt(ERR_TAG_CE, set, way, 0);
+    e.tag_fix_req = 1'b0;
+    e.from_fix = 1'b1;
+    e.addr[1:0] = 2'(b);
     return e;
   endfunction
 
@@ -984,8 +1294,102 @@ module tb_err;
     hold_status  = '0;
     ack_enable   = 1'b0;
     ready_enable = '0;
+    inj_drop     = '0;
     idle(3);
     rst_n = 1'b1;
+  endtask
+
+  // BANK RESPONSES
+  // A granted tag fix reports its TAG_CE FIX_REPORT_FIRST to FIX_REPORT_FIRST + FIX_REPORT_SLACK
+  // cycles later in grant order, or nothing when the entry was rewritten first. A granted data
+  // injection is dropped, found pending, at a random point up to INJ_DROP_LATEST. The reports
+  // take the place of what the test drives in that cycle.
+  typedef struct {
+    int       at;
+    err_evt_t evt;
+  } sched_evt_t;
+
+  int         fix_report_pct = 0;
+  int         inj_drop_pct = 0;
+  sched_evt_t sched_evt    [NUM_BANKS][$];
+  int         sched_drop   [NUM_BANKS][$];
+  int         last_report  [NUM_BANKS];
+  bit         resp_drove   [NUM_BANKS];
+  err_evt_t   resp_evt     [NUM_BANKS];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      foreach (sched_evt[b]) begin
+        sched_evt[b]   = {};
+        sched_drop[b]  = {};
+        last_report[b] = 0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (iop_valid[b] && iop_ready[b] && iop[b].op == OP_TAGFIX &&
+            $urandom_range(1, 100) <= fix_report_pct) begin
+          int at;
+          at = int'(cycle) + FIX_REPORT_FIRST + $urandom_range(0, FIX_REPORT_SLACK);
+          if (at <= last_report[b]) at = last_report[b] + 1;
+          if (at <= int'(cycle) + FIX_REPORT_FIRST + FIX_REPORT_SLACK) begin
+            sched_evt[b].push_back('{at, fix_report(b, iop[b].set, iop[b].way)});
+            last_report[b] = at;
+          end
+        end
+        if (iop_valid[b] && iop_ready[b] && iop[b].op == OP_INJECT && !iop[b].target_tag &&
+            $urandom_range(1, 100) <= inj_drop_pct)
+          sched_drop[b].push_back(int'(cycle) + $urandom_range(3, INJ_DROP_LATEST));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #2;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      inj_drop[b] = 1'b0;
+      if (resp_drove[b] && bank_err[b] === resp_evt[b]) bank_err[b] = '0;
+      resp_drove[b] = 0;
+      if (!rst_n) continue;
+      while (sched_evt[b].size() > 0 && sched_evt[b][0].at < int'(cycle)) begin
+        fail($sformatf("bank %0d report scheduled in the past", b));
+        void'(sched_evt[b].pop_front());
+      end
+      if (sched_evt[b].size() > 0 && sched_evt[b][0].at == int'(cycle)) begin
+        resp_evt[b]   = sched_evt[b].pop_front().evt;
+        bank_err[b]   = resp_evt[b];
+        resp_drove[b] = 1;
+      end
+      foreach (sched_drop[b][i]) if (sched_drop[b][i] == int'(cycle)) inj_drop[b] = 1'b1;
+      for (int i = sched_drop[b].size() - 1; i >= 0; i--)
+      if (sched_drop[b][i] <= int'(cycle)) sched_drop[b].delete(i);
+    end
+  end
+
+  // Directed reports and drops, counted from the grant cycle
+  task automatic report_fix(int b, int grant, int delay, int set, int way);
+    sched_evt[b].push_back('{grant + delay, fix_report(b, set, way)});
+  endtask
+
+  task automatic drop_injection(int b, int grant, int delay);
+    sched_drop[b].push_back(grant + delay);
+  endtask
+
+  // Lets bank b's offer be taken in one cycle and returns that cycle
+  task automatic grant_op(int b, op_e op, output int grant);
+    int waited;
+    waited = 0;
+    while (!(iop_valid[b] && iop[b].op == op)) begin
+      next_cycle();
+      if (++waited > 50) begin
+        fail($sformatf("bank %0d: no %s offered", b, op.name()));
+        grant = int'(cycle);
+        return;
+      end
+    end
+    ready_enable[b] = 1'b1;
+    grant = int'(cycle);
+    next_cycle();
+    ready_enable[b] = 1'b0;
   endtask
 
   task automatic reset_cfg();
@@ -1291,6 +1695,7 @@ module tb_err;
     ready_enable = 4'b1111;
     idle(2);
     ready_enable = 4'b1011;
+    idle(INJ_WAIT);
     expect_read(A_INJ_CMD, 32'h0, "not busy after grant");
     if (n_inject != 1) fail("injection not granted");
     // Data target on bank 1 with a two-bit flip
@@ -1302,6 +1707,7 @@ module tb_err;
     reg_write(A_INJ_CMD, 32'h1);
     idle(10);
     if (n_inject != 2) fail("second injection not granted");
+    expect_read(A_INJ_CMD, 32'h0, "second injection applied");
     // Random injections racing queued requests and scrubs
     for (int i = 0; i < 1500; i++) begin
       ready_enable = 4'($urandom());
@@ -1327,6 +1733,7 @@ module tb_err;
 
   task automatic test_retire();
     init_done = 1'b1;
+    ready_enable = '1;
     reg_write(A_SCRUB_INTERVAL, 32'd0);
     reg_write(A_RETIRE_THRESH, 32'd3);
     pulse_bank(1, make_evt(ERR_DATA_CE, 1, 5, 0));
@@ -1351,7 +1758,8 @@ module tb_err;
     if (retire_valid) fail("second request without a clear");
     reg_write(A_CORR_COUNT + 12'(4 * (16 + 5)), 32'h0, 4'h0);
     expect_read(A_CORR_COUNT + 12'(4 * (16 + 5)), 32'd0, "cleared");
-    for (int i = 0; i < 3; i++) pulse_bank(1, make_evt(ERR_TAG_CE, 3, 5, 0));
+    // Three tag errors of way 5, each counted once
+    for (int i = 0; i < 3; i++) pulse_bank(1, make_evt(ERR_TAG_CE, 3 + i, 5, 0));
     idle(3);
     if (!retire_valid) fail("request after the clear");
     // A retired way's request is withdrawn
@@ -1399,12 +1807,17 @@ module tb_err;
     init_done = 1'b1;
     reg_write(A_SCRUB_INTERVAL, 32'd7);
     reg_write(A_RETIRE_THRESH, 32'd4);
+    fix_report_pct = 60;
+    inj_drop_pct   = 40;
     for (int i = 0; i < 20000; i++) begin
       ready_enable = 4'($urandom());
       ack_enable   = $urandom_range(0, 4) == 0;
-      for (int b = 0; b < NUM_BANKS; b++)
-      bank_err[b] = ($urandom_range(0, 9) == 0) ? make_evt(random_bank_kind(
-          ), $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, 1)) : '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_err[b] = ($urandom_range(0, 9) == 0) ? make_evt(random_bank_kind(
+            ), $urandom_range(0, 3), $urandom_range(0, 3), $urandom_range(0, 1)) : '0;
+        if (bank_err[b].kind != ERR_TAG_CE && $urandom_range(0, 24) == 0)
+          bank_err[b] = with_fix(bank_err[b], $urandom_range(0, 3), $urandom_range(0, 3));
+      end
       mshr_err = ($urandom_range(0, 30) == 0) ? make_dram(err_kind_e'($urandom_range(9, 11))) : '0;
       wbuf_err = ($urandom_range(0, 30) == 0) ? make_dram(err_kind_e'($urandom_range(12, 13))) : '0;
       hold_rel = ($urandom_range(0, 15) == 0) ?
@@ -1445,6 +1858,19 @@ module tb_err;
     ack_enable   = 1'b1;
     idle(50);
     if (n_exact == 0 || n_refused == 0) fail("random releases reached no record or no refusal");
+    if (n_tag_found == 0 || n_tag_fixed == 0 || n_tag_dropped == 0 || n_tag_upgrade == 0 ||
+        n_fix_report == 0 || n_place_wait == 0 || n_inj_drop == 0 || n_lost_new == 0)
+      fail($sformatf(
+           "random tag or injection case unreached: found %0d fixed %0d dropped %0d upgrade %0d report %0d wait %0d drop %0d new %0d",
+           n_tag_found,
+           n_tag_fixed,
+           n_tag_dropped,
+           n_tag_upgrade,
+           n_fix_report,
+           n_place_wait,
+           n_inj_drop,
+           n_lost_new
+           ));
     if (n_correct == 0 || n_recheck == 0 || n_inject == 0 || n_retire == 0 || n_dup == 0 ||
         n_lost_rec == 0 || n_log_drop == 0 || n_scrub[0] == 0)
       fail($sformatf(
@@ -1676,6 +2102,345 @@ module tb_err;
     expect_read(A_UE_COUNT, 32'd2, "UE counts again after its clear");
   endtask
 
+  // TAG SINGLE-BIT ERRORS COUNTED ONCE
+  // Each case states its own expected counts, which the model also reaches.
+  function automatic logic [31:0] corr_addr(int b, int w);
+    return A_CORR_COUNT + 12'(4 * (16 * b + w));
+  endfunction
+
+  task automatic expect_head(int kind, int b, int set, int way, string what);
+    logic [31:0] d;
+    reg_read(A_LOG_HEAD0, d);
+    if (d[3:0] != 4'(kind) || d[5:4] != 2'(b) || d[31:24] != 8'(set) || d[11:8] != 4'(way))
+      fail($sformatf("%s: head 0x%08h, expected kind %0d bank %0d set %02h way %0d", what, d, kind,
+                     b, set, way));
+  endtask
+
+  task automatic test_tag_count();
+    int       g;
+    err_evt_t e;
+    init_done = 1'b1;
+    reg_write(A_SCRUB_INTERVAL, 32'd0);
+
+    // Found, then rewritten by another op before the fix runs: the fix reports nothing
+    pulse_bank(0, make_evt(ERR_TAG_CE, 8'h10, 3, 0));
+    idle(2);
+    expect_read(A_CE_COUNT, 32'd1, "found: counted at once");
+    expect_read(A_LOG_STATUS, 32'd1, "found: logged");
+    expect_head(ERR_TAG_CE, 0, 8'h10, 3, "found");
+    expect_read(corr_addr(0, 3), 32'd1, "found: CORR_COUNT");
+    grant_op(0, OP_TAGFIX, g);
+    idle(FIX_LIFE + 2);
+    expect_read(A_CE_COUNT, 32'd1, "rewritten before the fix: still one");
+    reg_write(A_LOG_POP, 32'h0);
+    // The place is free again, so a new error of that entry is a new request and counts
+    pulse_bank(0, make_evt(ERR_TAG_CE, 8'h10, 3, 0));
+    idle(2);
+    expect_read(A_CE_COUNT, 32'd2, "a later error of the same entry counts");
+    grant_op(0, OP_TAGFIX, g);
+    idle(FIX_LIFE + 2);
+    reg_write(A_LOG_POP, 32'h0);
+
+    // Found twice while queued, on offer and in flight, then fixed: one count
+    pulse_bank(1, make_evt(ERR_TAG_CE, 8'h20, 5, 0));
+    pulse_bank(1, make_evt(ERR_TAG_CE, 8'h20, 5, 0));
+    idle(2);
+    pulse_bank(1, make_evt(ERR_TAG_CE, 8'h20, 5, 0));
+    grant_op(1, OP_TAGFIX, g);
+    pulse_bank(1, make_evt(ERR_TAG_CE, 8'h20, 5, 0));
+    report_fix(1, g, FIX_REPORT_FIRST + 1, 8'h20, 5);
+    idle(FIX_LIFE + 2);
+    expect_read(A_CE_COUNT, 32'd3, "found four times and fixed: one more");
+    expect_read(A_LOG_STATUS, 32'd1, "one entry for the twice-found error");
+    expect_head(ERR_TAG_CE, 1, 8'h20, 5, "found twice");
+    expect_read(corr_addr(1, 5), 32'd1, "found twice: CORR_COUNT");
+    reg_write(A_LOG_POP, 32'h0);
+
+    // Found in an op that reports a double-bit error: counted by the fix
+    e = with_fix(make_evt(ERR_TAG_UE, 8'h30, 1, 0), 8'h30, 7);
+    pulse_bank(2, e);
+    idle(2);
+    expect_read(A_CE_COUNT, 32'd3, "double-bit op: CE not counted yet");
+    expect_read(A_UE_COUNT, 32'd1, "double-bit op: UE");
+    grant_op(2, OP_TAGFIX, g);
+    report_fix(2, g, FIX_REPORT_FIRST + FIX_REPORT_SLACK, 8'h30, 7);
+    idle(FIX_LIFE + 2);
+    expect_read(A_CE_COUNT, 32'd4, "counted by the fix");
+    expect_read(A_LOG_STATUS, 32'd2, "UE then CE logged");
+    expect_head(ERR_TAG_UE, 2, 8'h30, 1, "double-bit first");
+    reg_write(A_LOG_POP, 32'h0);
+    expect_head(ERR_TAG_CE, 2, 8'h30, 7, "then the fix's CE");
+    reg_write(A_LOG_POP, 32'h0);
+    expect_read(corr_addr(2, 7), 32'd1, "fix: CORR_COUNT of its way");
+    expect_read(corr_addr(2, 1), 32'd0, "double-bit way not a correction");
+
+    // The same, then a lookup that reports the error: it counts and the fix does not
+    pulse_bank(3, with_fix(make_evt(ERR_TAG_LOST, 8'h40, 2, 0), 8'h40, 9));
+    pulse_bank(3, make_evt(ERR_TAG_CE, 8'h40, 9, 0));
+    grant_op(3, OP_TAGFIX, g);
+    report_fix(3, g, FIX_REPORT_FIRST, 8'h40, 9);
+    idle(FIX_LIFE + 2);
+    expect_read(A_CE_COUNT, 32'd5, "lookup counted on the waiting request, fix not");
+    expect_read(corr_addr(3, 9), 32'd1, "one correction of (3, 9)");
+    reg_write(A_LOG_POP, 32'h0);
+    reg_write(A_LOG_POP, 32'h0);
+    expect_read(A_LOG_STATUS, 32'd0, "two entries for the loss and the error");
+
+    // A request that finds the queue full counts nothing, and the error counts when found again
+    for (int i = 0; i < QUEUE_DEPTH + 1; i++) pulse_bank(0, make_evt(ERR_DATA_CE, i, 1, 0));
+    pulse_bank(0, make_evt(ERR_TAG_CE, 8'h50, 1, 0));
+    idle(2);
+    expect_read(A_CE_COUNT, 32'd10, "five data corrections, the tag error dropped");
+    ready_enable[0] = 1'b1;
+    idle(QUEUE_DEPTH + 4);
+    ready_enable[0] = 1'b0;
+    pulse_bank(0, make_evt(ERR_TAG_CE, 8'h50, 1, 0));
+    idle(2);
+    expect_read(A_CE_COUNT, 32'd11, "found again and counted");
+    grant_op(0, OP_TAGFIX, g);
+    idle(FIX_LIFE + 2);
+
+    // One place: a second tag fix at the head waits for it, and nothing else is offered
+    for (int i = 0; i < 2; i++) pulse_bank(2, make_evt(ERR_TAG_CE, 8'h60 + i, 4, 0));
+    pulse_bank(2, make_evt(ERR_DATA_CE, 8'h70, 4, 1));
+    grant_op(2, OP_TAGFIX, g);
+    idle(3);
+    if (iop_valid[2]) fail("an op offered while the head tag fix waits for the place");
+    report_fix(2, g, FIX_REPORT_FIRST, 8'h60, 4);
+    idle(FIX_REPORT_FIRST + 1);
+    if (!iop_valid[2] || iop[2].op != OP_TAGFIX || iop[2].set != 8'h61)
+      fail("the waiting tag fix not offered once the place is free");
+    ready_enable[2] = 1'b1;
+    idle(FIX_LIFE + 4);
+    expect_read(A_CE_COUNT, 32'd14, "two tag errors and a data error");
+    if (n_tag_fixed != 1 || n_tag_upgrade != 1 || n_place_wait == 0)
+      fail($sformatf("tag cases: fixed %0d upgrade %0d wait %0d", n_tag_fixed, n_tag_upgrade,
+                     n_place_wait));
+
+    // Random reports, fix requests and grants on a few places
+    ready_enable   = '0;
+    fix_report_pct = 70;
+    reg_write(A_RETIRE_THRESH, 32'd6);
+    for (int i = 0; i < 6000; i++) begin
+      ready_enable = 4'($urandom()) & 4'($urandom());
+      ack_enable   = $urandom_range(0, 3) == 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        case ($urandom_range(0, 11))
+          0, 1: bank_err[b] = make_evt(ERR_TAG_CE, $urandom_range(0, 2), $urandom_range(0, 2), 0);
+          2: bank_err[b] = with_fix(make_evt(ERR_TAG_UE, 0, 3, 0), $urandom_range(0, 2),
+                                    $urandom_range(0, 2));
+          3: bank_err[b] = with_fix('0, $urandom_range(0, 2), $urandom_range(0, 2));
+          4: bank_err[b] = make_evt(ERR_DATA_CE, $urandom_range(0, 2), 1, 0);
+          default: bank_err[b] = '0;
+        endcase
+      end
+      if ($urandom_range(0, 60) == 0) reg_write(A_LOG_POP, 32'h8000_0000);
+      else next_cycle();
+    end
+    bank_err     = '0;
+    ready_enable = '1;
+    ack_enable   = 1'b1;
+    idle(FIX_LIFE + 20);
+    if (n_tag_found < 50 || n_tag_fixed < 20 || n_tag_dropped < 100 || n_tag_upgrade < 5 ||
+        n_fix_report < 50)
+      fail($sformatf("random tag cases: found %0d fixed %0d dropped %0d upgrade %0d reports %0d",
+                     n_tag_found, n_tag_fixed, n_tag_dropped, n_tag_upgrade, n_fix_report));
+  endtask
+
+  // INJECTION RE-ISSUE
+  task automatic test_inject_drop();
+    int g;
+    int start_count;
+    init_done = 1'b1;
+    reg_write(A_SCRUB_INTERVAL, 32'd0);
+    reg_write(A_INJ_LOC, 32'h0033_7402);  // bank 2, way 4, word 7, set 0x33, data
+    reg_write(A_INJ_FLIP_LO, 32'h0000_0021);
+    reg_write(A_INJ_CMD, 32'h1);
+    // Dropped at the earliest and at the latest point, then applied
+    grant_op(2, OP_INJECT, g);
+    drop_injection(2, g, 3);
+    reg_write(A_INJ_LOC, 32'h0);
+    reg_write(A_INJ_FLIP_LO, 32'h0);
+    expect_read(A_INJ_CMD, 32'h1, "busy while dropped");
+    grant_op(2, OP_INJECT, g);
+    if (iop[2].set != 8'h33 || iop[2].way != 4'd4 || iop[2].word != 4'd7 || iop[2].flip != 46'h21)
+      fail("re-issued injection fields");
+    drop_injection(2, g, INJ_DROP_LATEST);
+    grant_op(2, OP_INJECT, g);
+    if (iop[2].flip != 46'h21) fail("second re-issue mask");
+    // Busy in a setup phase at g + 7, free from g + 8
+    while (int'(cycle) < g + INJ_WAIT) next_cycle();
+    expect_read(A_INJ_CMD, 32'h1, "busy through the last cycle a drop can come");
+    expect_read(A_INJ_CMD, 32'h0, "applied");
+    if (n_inject != 3 || n_inj_drop != 2)
+      fail($sformatf("%0d grants, %0d drops", n_inject, n_inj_drop));
+
+    // A correction queued meanwhile goes between the attempts
+    reg_write(A_INJ_LOC, 32'h0011_2300);  // bank 0, way 3, word 2, set 0x11, data
+    reg_write(A_INJ_FLIP_LO, 32'h0000_0003);
+    reg_write(A_INJ_CMD, 32'h1);
+    grant_op(0, OP_INJECT, g);
+    drop_injection(0, g, INJ_DROP_LATEST);
+    pulse_bank(0, make_evt(ERR_DATA_CE, 8'h12, 6, 5));
+    grant_op(0, OP_CORRECT, g);
+    grant_op(0, OP_INJECT, g);
+    while (int'(cycle) < g + INJ_WAIT + 1) next_cycle();
+    expect_read(A_INJ_CMD, 32'h0, "applied after the correction, setup phase at g + 8");
+
+    // A tag injection waits the same and is not dropped
+    reg_write(A_INJ_LOC, 32'h0100_0001);
+    reg_write(A_INJ_CMD, 32'h1);
+    start_count = n_inject;
+    grant_op(1, OP_INJECT, g);
+    idle(INJ_WAIT + 1);
+    expect_read(A_INJ_CMD, 32'h0, "tag injection applied");
+    if (n_inject != start_count + 1) fail("tag injection offered again");
+
+    // Random drops under random ready
+    inj_drop_pct = 50;
+    start_count = n_inj_drop;
+    for (int i = 0; i < 3000; i++) begin
+      ready_enable = 4'($urandom());
+      case ($urandom_range(0, 5))
+        0: reg_write(A_INJ_LOC, $urandom() & 32'hFEFF_FFFF);
+        1: reg_write(A_INJ_CMD, 32'h1);
+        2: reg_read(A_INJ_CMD, g);
+        default: next_cycle();
+      endcase
+    end
+    ready_enable = '1;
+    inj_drop_pct = 0;
+    idle(20);
+    expect_read(A_INJ_CMD, 32'h0, "random injections applied");
+    if (n_inj_drop - start_count < 20) fail($sformatf("only %0d random drops", n_inj_drop - start_count));
+  endtask
+
+  // NEW LOST-LINE RECORDS
+  // The model check of every cycle compares o_lost_new with the model's table and with the
+  // unit's own o_lost; here each case also counts its flags.
+  int n_new_flags[NUM_BANKS];
+
+  always @(negedge clk) begin
+    if (rst_n) for (int b = 0; b < NUM_BANKS; b++) if (lost_new[b]) n_new_flags[b]++;
+  end
+
+  task automatic expect_new(int b, int n, string what);
+    if (n_new_flags[b] != n) fail($sformatf("%s: %0d new flags, expected %0d", what, n_new_flags[b], n));
+    n_new_flags[b] = 0;
+  endtask
+
+  // An event or release in the setup phase of a register write, so that all act in one cycle
+  task automatic write_with(logic [11:0] a, logic [31:0] d, int b, err_evt_t e,
+                            line_addr_t rel = '0, bit do_rel = 0);
+    bank_err[b] = e;
+    if (do_rel) hold_rel = '{valid: 1'b1, addr: rel};
+    ereg.write = 1'b1;
+    ereg.addr  = a;
+    ereg.wdata = d;
+    ereg.strb  = 4'hF;
+    ereg_setup = 1'b1;
+    next_cycle();
+    bank_err[b] = '0;
+    hold_rel    = '0;
+    ereg_setup  = 1'b0;
+    ereg.valid  = 1'b1;
+    next_cycle();
+    ereg = '0;
+  endtask
+
+  task automatic test_lost_new();
+    bit acc;
+    init_done = 1'b1;
+    reg_write(A_SCRUB_INTERVAL, 32'd0);
+    foreach (n_new_flags[b]) n_new_flags[b] = 0;
+
+    // First record, the same again, three more, overflow, overflow again
+    pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h11, 1, 0));
+    idle(3);
+    expect_new(0, 1, "first record");
+    pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h11, 1, 0));
+    idle(3);
+    expect_new(0, 0, "same record again");
+    for (int i = 0; i < 3; i++) pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h12 + i, 1, 0));
+    idle(3);
+    expect_new(0, 3, "three records in consecutive cycles");
+    pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h20, 1, 0));
+    idle(3);
+    expect_new(0, 1, "overflow");
+    pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h21, 1, 0));
+    idle(3);
+    expect_new(0, 0, "overflow again");
+
+    // A clear in the cycle of a record: the same record back is not new, another one is
+    reg_write(A_LOST_CLEAR, 32'h1);
+    pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h30, 1, 0));
+    idle(3);
+    expect_new(0, 1, "record after a clear");
+    write_with(A_LOST_CLEAR, 32'h1, 0, make_evt(ERR_TAG_LOST, 8'h30, 1, 0));
+    idle(3);
+    expect_new(0, 0, "cleared and put back in one cycle");
+    write_with(A_LOST_CLEAR, 32'h1, 0, make_evt(ERR_TAG_LOST, 8'h31, 1, 0));
+    idle(3);
+    expect_new(0, 1, "cleared and another record");
+    // Three records fill the table beside 0x31, the fourth sets the overflow
+    for (int i = 0; i < RECS; i++) pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h40 + i, 1, 0));
+    idle(3);
+    expect_new(0, 4, "three records and the overflow");
+    // Overflow cleared and set again in one cycle is not new
+    for (int i = 0; i < RECS; i++) pulse_bank(0, make_evt(ERR_TAG_LOST, 8'h48 + i, 1, 0));
+    write_with(A_LOST_CLEAR, 32'h1, 0, make_evt(ERR_TAG_LOST, 8'h31, 1, 0));
+    idle(3);
+    expect_new(0, 0, "records and overflow cleared, one record put back");
+
+    // Exact records: new, the same again, cleared and put back, cleared and another
+    release_line(held_line(1, 0), acc);
+    idle(1);
+    expect_new(1, 1, "exact record");
+    release_line(held_line(1, 0), acc);
+    idle(1);
+    expect_new(1, 0, "same exact record");
+    write_with(A_LOST_EXACT_STATUS, 32'h0000_0010, 1, '0, held_line(1, 0), 1);
+    idle(3);
+    expect_new(1, 0, "exact record cleared and put back in one cycle");
+    write_with(A_LOST_EXACT_STATUS, 32'h0000_0010, 1, '0, held_line(1, 1), 1);
+    idle(3);
+    expect_new(1, 1, "exact record cleared and another");
+    // A masked and an exact record of one bank in one cycle
+    bank_err[1] = make_evt(ERR_TAG_LOST, 8'h50, 2, 0);
+    hold_rel    = '{valid: 1'b1, addr: held_line(1, 2)};
+    next_cycle();
+    bank_err[1] = '0;
+    hold_rel    = '0;
+    idle(3);
+    expect_new(1, 1, "masked and exact together");
+    // A new masked record beside an exact one already held
+    bank_err[1] = make_evt(ERR_TAG_LOST, 8'h51, 2, 0);
+    hold_rel    = '{valid: 1'b1, addr: held_line(1, 2)};
+    next_cycle();
+    bank_err[1] = '0;
+    hold_rel    = '0;
+    idle(3);
+    expect_new(1, 1, "new masked record beside a held exact one");
+
+    // Random events, releases and clears on every bank
+    for (int i = 0; i < 8000; i++) begin
+      for (int b = 0; b < NUM_BANKS; b++)
+      bank_err[b] = ($urandom_range(0, 7) == 0) ?
+          make_evt(ERR_TAG_LOST, $urandom_range(0, 7), $urandom_range(0, 1), 0) : '0;
+      hold_rel = ($urandom_range(0, 5) == 0) ?
+          '{valid: 1'b1, addr: held_line($urandom_range(0, 3), $urandom_range(0, 5))} : '0;
+      case ($urandom_range(0, 30))
+        0: reg_write(A_LOST_CLEAR, 32'($urandom()));
+        1: reg_write(A_LOST_EXACT_STATUS, 32'($urandom()));
+        default: next_cycle();
+      endcase
+    end
+    bank_err = '0;
+    hold_rel = '0;
+    idle(4);
+    if (n_lost_new < 300) fail($sformatf("only %0d new records", n_lost_new));
+  endtask
+
   // MAIN
   initial begin
     string test;
@@ -1696,6 +2461,15 @@ module tb_err;
     n_refused = 0;
     n_exact_dup = 0;
     n_match_checks = 0;
+    n_tagfix = 0;
+    n_tag_found = 0;
+    n_tag_fixed = 0;
+    n_tag_dropped = 0;
+    n_tag_upgrade = 0;
+    n_place_wait = 0;
+    n_fix_report = 0;
+    n_inj_drop = 0;
+    n_lost_new = 0;
     foreach (n_scrub[b]) n_scrub[b] = 0;
     foreach (min_scrub_gap[b]) min_scrub_gap[b] = 1 << 30;
     reset_cfg();
@@ -1712,6 +2486,9 @@ module tb_err;
       "err_random": test_random();
       "err_hold_release": test_hold_release();
       "err_saturate": test_saturate();
+      "err_tag_count": test_tag_count();
+      "err_inject_drop": test_inject_drop();
+      "err_lost_new": test_lost_new();
       default: fail({"unknown test ", test});
     endcase
     idle(5);
