@@ -215,13 +215,35 @@ Cover points
      - test_wr_err_hold_bypass
    * - ``write_hold_end_full_write``
      - a hold ends with no release running, so a full-line write of the line ended it
-     - none (no test writes a whole line over a held one)
+     - wbuf unit tests
    * - ``write_hold_release``
      - a firmware release moves a held line into an exact lost-line record
      - test_wr_err_hold_bypass
    * - ``write_hold_release_refused``
      - a release finds the bank's exact records full and is refused
      - test_cover_hold_refused, test_wr_err_isolation
+   * - ``fwd_query_write_done``
+     - a forwarding query (a bank's DRAM-read request or a re-query) in the cycle its line's
+       write gets B OKAY
+     - wbuf unit tests
+   * - ``fwd_query_write_error``
+     - a forwarding query in the cycle its line's write gets SLVERR or DECERR
+     - wbuf unit tests
+   * - ``fwd_query_write_timeout``
+     - a forwarding query in the cycle its line's write times out
+     - wbuf unit tests
+   * - ``fwd_query_hold_release``
+     - a forwarding query in the cycle a firmware release of its line is accepted
+     - wbuf unit tests
+   * - ``fwd_query_open``
+     - a forwarding query in the cycle an entry for its line opens
+     - wbuf unit tests
+   * - ``fwd_data_refused``
+     - a DATA answer to a request that the MSHR unit did not grant
+     - wbuf unit tests
+   * - ``fwd_read_rvalid_held``
+     - a forwarded line goes out while RVALID is high and RREADY is held low
+     - wbuf unit tests
    * - ``lost_record_new``
      - a bank's lost-line table shows a masked or exact record or an overflow it did not show the
        cycle before

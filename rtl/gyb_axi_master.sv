@@ -28,6 +28,7 @@ module gyb_axi_master
     output logic    o_w_taken,
 
     // RESPONSES
+    input  logic                     i_r_block,      // a forwarded line takes the next cycle
     output logic                     o_b_valid,
     output logic        [M_ID_W-1:0] o_b_id,
     output axi_resp_e                o_b_resp,
@@ -236,23 +237,31 @@ module gyb_axi_master
     end
   end
 
-  assign o_m_wvalid     = run && lb_full_r;
-  assign o_m_wdata      = lb_data_r[beat_r*M_DATA_W+:M_DATA_W];
-  assign o_m_wstrb      = lb_strb_r[beat_r*M_STRB_W+:M_STRB_W];
-  assign o_m_wlast      = (beat_r == '1);
-  assign o_m_wuser      = lb_poison_r;
+  assign o_m_wvalid = run && lb_full_r;
+  assign o_m_wdata  = lb_data_r[beat_r*M_DATA_W+:M_DATA_W];
+  assign o_m_wstrb  = lb_strb_r[beat_r*M_STRB_W+:M_STRB_W];
+  assign o_m_wlast  = (beat_r == '1);
+  assign o_m_wuser  = lb_poison_r;
 
   // B CHANNEL
-  assign o_m_bready     = run;
-  assign o_b_valid      = i_m_bvalid && run;
-  assign o_b_id         = i_m_bid;
-  assign o_b_resp       = axi_resp_e'(i_m_bresp);
+  assign o_m_bready = run;
+  assign o_b_valid  = i_m_bvalid && run;
+  assign o_b_id     = i_m_bid;
+  assign o_b_resp   = axi_resp_e'(i_m_bresp);
 
   // R CHANNEL
-  // The MSHR unit takes every beat in the cycle it arrives, so R is always ready and the beat
-  // passes straight through.
-  assign o_m_rready     = run;
-  assign o_rbeat_valid  = i_m_rvalid && run;
+  // The MSHR unit takes every beat in the cycle it arrives, except in a cycle in which a
+  // forwarded line takes its fill buffer's write port. The ready comes from a register, so no
+  // path leads from RVALID back to RREADY, and the reset gates it at once.
+  logic rready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rready_r <= 1'b0;
+    else rready_r <= !i_r_block;
+  end
+
+  assign o_m_rready     = run && rready_r;
+  assign o_rbeat_valid  = i_m_rvalid && o_m_rready;
   assign o_rbeat.id     = i_m_rid;
   assign o_rbeat.data   = i_m_rdata;
   assign o_rbeat.resp   = axi_resp_e'(i_m_rresp);

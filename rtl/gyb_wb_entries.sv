@@ -1,4 +1,4 @@
-// Writeback entry table: line order, forwarding answers, write timeout and write holds.
+// Writeback entry table: line order, write timeout and write holds.
 module gyb_wb_entries
   import gyb_pkg::*;
 #(
@@ -29,16 +29,19 @@ module gyb_wb_entries
     input logic    i_stage_poison,
     input logic    i_stage_full,
 
-    // FORWARDING QUERIES
-    input  logic       [WB_QUERY_PORTS-1:0] i_fwdq_valid,
-    input  fwd_query_t [WB_QUERY_PORTS-1:0] i_fwdq,
-    output fwd_ans_e   [WB_QUERY_PORTS-1:0] o_fwd_ans,
-    output logic       [WB_QUERY_PORTS-1:0] o_fwd_take,
-    output wb_idx_t    [WB_QUERY_PORTS-1:0] o_fwd_entry,
-    input  logic       [        NUM_WB-1:0] i_fwd_busy,
-    output logic       [        NUM_WB-1:0] o_data_valid,
-    output logic       [        NUM_WB-1:0] o_poison,
-    output logic       [        NUM_WB-1:0] o_partial,
+    // FORWARDING VIEW
+    output line_addr_t [NUM_WB-1:0] o_addr,
+    output logic       [NUM_WB-1:0] o_tail,
+    output logic       [NUM_WB-1:0] o_tail_full,
+    output logic       [NUM_WB-1:0] o_pending,
+    output logic       [NUM_WB-1:0] o_holding,
+    output logic       [NUM_WB-1:0] o_b_ok,
+    output logic       [NUM_WB-1:0] o_fail_now,
+    output logic       [NUM_WB-1:0] o_fail_reach,
+    input  logic       [NUM_WB-1:0] i_fwd_busy,
+    output logic       [NUM_WB-1:0] o_data_valid,
+    output logic       [NUM_WB-1:0] o_poison,
+    output logic       [NUM_WB-1:0] o_partial,
 
     // WRITE ISSUE
     output logic     [NUM_PARTS-1:0] o_wr_req_nxt,
@@ -128,136 +131,28 @@ module gyb_wb_entries
     end
   end
 
-  // FORWARDING ANSWERS
-  // The youngest entry of the line decides: a full line is forwarded, a hold answers an error
-  // and a partial write makes the miss wait for its B. An entry opened in this same cycle is
-  // younger than every stored one.
-  logic    [WB_QUERY_PORTS-1:0][NUM_WB-1:0] fwd_hit_mask;
-  logic    [        NUM_WB-1:0]             fwd_new_hit;
-  wb_idx_t [WB_QUERY_PORTS-1:0]             q_wait_idx;
-  logic    [WB_QUERY_PORTS-1:0]             q_wait_fail;
-  logic    [        NUM_WB-1:0]             fail_now;
-  logic    [        NUM_WB-1:0]             fail_reach;  // entries whose waiting MSHRs fail
-
-  // WAITING MISSES
-  // A failed or timed-out write fails every MSHR waiting on it or on a younger write of its
-  // line, hold or no hold: a line of all 64 bytes that arrived after the wait began is newer
-  // than the miss.
-  logic    [      NUM_MSHR-1:0]             wait_r;  // answered WAIT, write not yet finished
-  logic    [      NUM_MSHR-1:0]             wait_fail_r;  // that write or an older one failed
-  wb_idx_t [      NUM_MSHR-1:0]             wait_idx_r;
-
-  // Registered flags of each entry, so a query only compares addresses and ORs the hits.
-  // At most one live tail and one open exist per line, so no hit needs a priority.
-  logic    [        NUM_WB-1:0]             tail_live;
-  logic    [        NUM_WB-1:0]             tail_full;
-  logic    [        NUM_WB-1:0]             tail_pending;
+  // FORWARDING VIEW
+  // Flags of the youngest entry of each line, from registers. At most one live tail exists per
+  // line. A full line is forwarded only while its write has not completed, so the buffer never
+  // has to keep a finished entry for a query.
+  logic [NUM_WB-1:0] fail_now;
+  logic [NUM_WB-1:0] fail_reach;  // entries whose waiting MSHRs fail
+  logic [NUM_WB-1:0] b_ok;
 
   always_comb begin
     for (int e = 0; e < NUM_WB; e++) begin
-      tail_live[e]    = live[e] && tail_r[e];
-      tail_full[e]    = tail_live[e] && !partial_r[e] && !held[e] && !hold_r[e];
-      tail_pending[e] = tail_live[e] && wr_pending[e];
+      o_tail[e] = live[e] && tail_r[e];
+      o_tail_full[e] = o_tail[e] && !partial_r[e] &&
+                       ((state_r[e] == ST_OPEN) || (state_r[e] == ST_ISSUED));
     end
   end
 
-  typedef struct packed {
-    logic open_any;
-    logic open_partial;
-    logic full_hit;
-    logic held_any;
-    logic pending_hit;
-    logic rec_fail;
-    logic rec_wait;
-  } q_hits_t;
-
-  logic    [WB_QUERY_PORTS-1:0] q_wait;  // answered WAIT
-  q_hits_t [WB_QUERY_PORTS-1:0] q_hits;
-
-  always_comb begin
-    fwd_new_hit = '0;
-    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      logic    [NUM_WB-1:0] in_bank;
-      logic    [NUM_WB-1:0] same;
-      logic    [NUM_WB-1:0] match;
-      logic                 tail_any;
-      logic                 full_hit;
-      logic                 pending_hit;
-      wb_idx_t              tail_idx;
-      logic                 held_any;
-      logic                 open_any;
-      logic                 open_partial;
-      wb_idx_t              open_idx;
-      logic                 rec_fail;
-      logic                 rec_wait;
-      logic                 base_bit0;
-      logic                 base_bit1;
-      logic                 base_data;
-      logic                 base_held;
-      logic                 ans_held;
-      logic                 ans_data;
-
-      // Query port q asks for lines of bank q, so the bank bits are compared from registers
-      tail_idx = '0;
-      for (int e = 0; e < NUM_WB; e++) begin
-        in_bank[e] = (line_bank(addr_r[e]) == bank_t'(q));
-        same[e]    = in_bank[e] &&
-                     (addr_r[e][LINE_ADDR_W-1:BANK_W] == i_fwdq[q].addr[LINE_ADDR_W-1:BANK_W]);
-        tail_idx = tail_idx | ((same[e] && tail_live[e]) ? wb_idx_t'(e) : '0);
-      end
-      match = same & live;
-      tail_any = |(same & tail_live);
-      full_hit = |(same & tail_full);
-      pending_hit = |(same & tail_pending);
-      held_any = |(same & holding);
-
-      // Only the open of bank q can hold the line
-      open_any = i_open_valid[q] && (i_open[q].addr == i_fwdq[q].addr);
-      open_partial = i_open[q].partial;
-      open_idx = i_open[q].idx;
-
-      // The youngest write decides: an open of this cycle, then the tail entry
-      base_bit0 = open_any ? (!open_partial || held_any) : (full_hit || held_any);
-      base_bit1 = open_any ? open_partial : (!full_hit && (held_any || pending_hit));
-      base_data = base_bit0 && !base_bit1;
-      base_held = base_bit0 && base_bit1;
-
-      // An MSHR answered WAIT asks again for the same line. The write it waited for decides,
-      // whatever younger line arrived since.
-      rec_fail = wait_fail_r[i_fwdq[q].idx];
-      rec_wait = wait_r[i_fwdq[q].idx];
-      ans_held = rec_fail || base_held;
-      ans_data = !rec_fail && !rec_wait && base_data;
-      q_wait[q] = !ans_held && (rec_wait || base_bit1);
-      q_hits[q] = '{open_any, open_partial, full_hit, held_any, pending_hit, rec_fail, rec_wait};
-
-      q_wait_idx[q] = open_any ? open_idx : tail_idx;
-      q_wait_fail[q] = open_any ? ((match & fail_now) != '0) : (tail_any && fail_reach[tail_idx]);
-      if (rec_wait && !ans_held) begin
-        q_wait_idx[q]  = wait_idx_r[i_fwdq[q].idx];
-        q_wait_fail[q] = fail_reach[wait_idx_r[i_fwdq[q].idx]];
-      end
-
-      o_fwd_take[q] = i_fwdq_valid[q] && ans_data;
-      o_fwd_entry[q] = open_any ? open_idx : tail_idx;
-      fwd_hit_mask[q] = o_fwd_take[q] ? (NUM_WB'(1) << o_fwd_entry[q]) : '0;
-      fwd_new_hit = fwd_new_hit | fwd_hit_mask[q];
-    end
-  end
-
-  // OUTPUT ANSWERS
-  for (genvar q = 0; q < WB_QUERY_PORTS; q++) begin : g_ans
-    gyb_wb_fwd_ans u_ans (
-        .i_open_any    (q_hits[q].open_any),
-        .i_open_partial(q_hits[q].open_partial),
-        .i_full_hit    (q_hits[q].full_hit),
-        .i_held_any    (q_hits[q].held_any),
-        .i_pending_hit (q_hits[q].pending_hit),
-        .i_rec_fail    (q_hits[q].rec_fail),
-        .i_rec_wait    (q_hits[q].rec_wait),
-        .o_ans         (o_fwd_ans[q])
-    );
-  end
+  assign o_addr       = addr_r;
+  assign o_pending    = wr_pending;
+  assign o_holding    = holding;
+  assign o_b_ok       = b_ok;
+  assign o_fail_now   = fail_now;
+  assign o_fail_reach = fail_reach;
 
   assign o_data_valid = data_valid_r;
   assign o_poison     = poison_r;
@@ -398,42 +293,19 @@ module gyb_wb_entries
     for (int e = 0; e < NUM_WB; e++) begin
       if (state_r[e] == ST_DONE) done_now[e] = 1'b1;
     end
-    free_now = done_now & ~i_fwd_busy & ~fwd_new_hit & ~(w_pend_r & ~w_read_now);
+    free_now = done_now & ~i_fwd_busy & ~(w_pend_r & ~w_read_now);
     hold_nxt = hold_nxt & ~free_now;
   end
 
-  // WAIT RECORDS
-  logic [NUM_WB-1:0] b_ok;
-  logic [NUM_MSHR-1:0] wait_nxt;
-  logic [NUM_MSHR-1:0] wait_fail_nxt;
-  wb_idx_t [NUM_MSHR-1:0] wait_idx_nxt;
-
+  // FAILURES REACHING WAITING MISSES
+  // A failed or timed-out write fails every MSHR waiting on it or on a younger write of its
+  // line, hold or no hold: a line of all 64 bytes that arrived after the wait began is newer
+  // than the miss.
   always_comb begin
     fail_now = timeout_now | b_fail;
     b_ok     = b_ontime & ~b_fail;
     for (int x = 0; x < NUM_WB; x++) begin
       fail_reach[x] = fail_now[x] || ((older_r[x] & fail_now) != '0);
-    end
-  end
-
-  always_comb begin
-    wait_idx_nxt  = wait_idx_r;
-    wait_fail_nxt = wait_fail_r;
-    wait_nxt      = wait_r;
-    for (int m = 0; m < NUM_MSHR; m++) begin
-      if (wait_r[m] && fail_reach[wait_idx_r[m]]) wait_fail_nxt[m] = 1'b1;
-      if (wait_r[m] && (fail_reach[wait_idx_r[m]] || b_ok[wait_idx_r[m]])) wait_nxt[m] = 1'b0;
-    end
-    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (i_fwdq_valid[q]) begin
-        wait_nxt[i_fwdq[q].idx]      = 1'b0;
-        wait_fail_nxt[i_fwdq[q].idx] = 1'b0;
-        if (q_wait[q]) begin
-          wait_idx_nxt[i_fwdq[q].idx]  = q_wait_idx[q];
-          wait_fail_nxt[i_fwdq[q].idx] = q_wait_fail[q];
-          wait_nxt[i_fwdq[q].idx]      = !q_wait_fail[q] && !b_ok[q_wait_idx[q]];
-        end
-      end
     end
   end
 
@@ -530,25 +402,19 @@ module gyb_wb_entries
       covered_r     <= '0;
       cover_r       <= 1'b0;
       cover_idx_r   <= '0;
-      wait_r        <= '0;
-      wait_fail_r   <= '0;
-      wait_idx_r    <= '0;
       wr_ptr_r      <= '0;
       wb_free_r     <= '0;
       wb_done_r     <= 1'b0;
       timeout_evt_r <= 1'b0;
       error_evt_r   <= 1'b0;
     end else begin
-      state_r     <= state_nxt;
-      tail_r      <= tail_nxt;
-      hold_r      <= hold_nxt & ~open_now;
-      orphan_r    <= orphan_nxt & ~open_now;
-      older_r     <= older_nxt;
-      covered_r   <= covered & ~open_now;
-      wait_r      <= wait_nxt;
-      wait_fail_r <= wait_fail_nxt;
-      wait_idx_r  <= wait_idx_nxt;
-      cover_r     <= i_stage_we && (!partial_r[i_stage_idx] || i_stage_full);
+      state_r   <= state_nxt;
+      tail_r    <= tail_nxt;
+      hold_r    <= hold_nxt & ~open_now;
+      orphan_r  <= orphan_nxt & ~open_now;
+      older_r   <= older_nxt;
+      covered_r <= covered & ~open_now;
+      cover_r   <= i_stage_we && (!partial_r[i_stage_idx] || i_stage_full);
       if (i_stage_we) cover_idx_r <= i_stage_idx;
       wb_free_r <= free_now;
       wb_done_r <= (|b_ontime) || (|b_late) || timeout_any;
@@ -723,12 +589,6 @@ module gyb_wb_entries
 
   a_forward_busy_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fwd_busy & ~live) == '0);
-
-  // A waiting MSHR's write is still in the buffer until its B or its failure
-  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_wait_assert
-    a_wait_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[m] |-> wr_pending[wait_idx_r[m]]);
-  end
 
   a_err_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

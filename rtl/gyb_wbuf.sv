@@ -18,12 +18,17 @@ module gyb_wbuf
     output logic        [NUM_BANKS-1:0] o_stage_ready,
 
     // FORWARDING
-    input  logic       [WB_QUERY_PORTS-1:0] i_fwdq_valid,
-    input  fwd_query_t [WB_QUERY_PORTS-1:0] i_fwdq,
-    output fwd_ans_e   [WB_QUERY_PORTS-1:0] o_fwd_ans,
-    output logic                            o_fwd_valid,
-    output fwd_line_t                       o_fwd,
-    output logic                            o_wb_done,
+    input  logic       [NUM_BANKS-1:0] i_alloc_valid,
+    input  alloc_req_t [NUM_BANKS-1:0] i_alloc,
+    input  logic       [NUM_BANKS-1:0] i_ans_valid,
+    input  alloc_ans_t [NUM_BANKS-1:0] i_ans,
+    output fwd_ans_e   [NUM_BANKS-1:0] o_fwd_ans,
+    input  logic                       i_fwdq_valid,
+    input  fwd_query_t                 i_fwdq,
+    output fwd_ans_e                   o_fwdq_ans,
+    output logic                       o_fwd_valid,
+    output fwd_line_t                  o_fwd,
+    output logic                       o_wb_done,
 
     // DOWNSTREAM READS
     input  logic        [NUM_PARTS-1:0] i_rd_valid,
@@ -113,29 +118,36 @@ module gyb_wbuf
   end
 
   // ENTRY TABLE
-  logic      [WB_QUERY_PORTS-1:0] fwd_take;
-  wb_idx_t   [WB_QUERY_PORTS-1:0] fwd_entry;
-  logic      [        NUM_WB-1:0] fwd_busy;
-  logic      [        NUM_WB-1:0] data_valid;
-  logic      [        NUM_WB-1:0] entry_poison;
-  logic      [     NUM_PARTS-1:0] wr_req_nxt;
-  logic                           wr_grant;
-  logic                           rd_fire;
-  part_t                          grant_part;
-  dram_rd_t                       aw_req;
-  wb_idx_t                        aw_entry;
-  logic                           aw_fire;
-  wb_idx_t                        aw_fire_entry;
-  logic                           w_ram_req;
-  logic                           w_ram_wait;
-  wb_idx_t                        w_ram_entry;
-  logic                           w_ram_gnt;
-  logic                           w_taken;
-  logic                           w_poison;
-  logic      [        NUM_WB-1:0] entry_partial;
-  logic                           b_valid;
-  logic      [        M_ID_W-1:0] b_id;
-  axi_resp_e                      b_resp;
+  line_addr_t [   NUM_WB-1:0] entry_addr;
+  logic       [   NUM_WB-1:0] entry_tail;
+  logic       [   NUM_WB-1:0] entry_tail_full;
+  logic       [   NUM_WB-1:0] entry_pending;
+  logic       [   NUM_WB-1:0] entry_holding;
+  logic       [   NUM_WB-1:0] entry_b_ok;
+  logic       [   NUM_WB-1:0] entry_fail_now;
+  logic       [   NUM_WB-1:0] entry_fail_reach;
+  logic       [   NUM_WB-1:0] fwd_busy;
+  logic       [   NUM_WB-1:0] fwd_pin;
+  logic       [   NUM_WB-1:0] data_valid;
+  logic       [   NUM_WB-1:0] entry_poison;
+  logic       [NUM_PARTS-1:0] wr_req_nxt;
+  logic                       wr_grant;
+  logic                       rd_fire;
+  part_t                      grant_part;
+  dram_rd_t                   aw_req;
+  wb_idx_t                    aw_entry;
+  logic                       aw_fire;
+  wb_idx_t                    aw_fire_entry;
+  logic                       w_ram_req;
+  logic                       w_ram_wait;
+  wb_idx_t                    w_ram_entry;
+  logic                       w_ram_gnt;
+  logic                       w_taken;
+  logic                       w_poison;
+  logic       [   NUM_WB-1:0] entry_partial;
+  logic                       b_valid;
+  logic       [   M_ID_W-1:0] b_id;
+  axi_resp_e                  b_resp;
 
   gyb_wb_entries u_entries (
       .i_clk           (i_clk),
@@ -150,12 +162,15 @@ module gyb_wbuf
       .i_stage_poison  (stage_line.poison),
       .i_stage_full    (stage_line.strb == '1),
       .o_partial       (entry_partial),
-      .i_fwdq_valid    (i_fwdq_valid),
-      .i_fwdq          (i_fwdq),
-      .o_fwd_ans       (o_fwd_ans),
-      .o_fwd_take      (fwd_take),
-      .o_fwd_entry     (fwd_entry),
-      .i_fwd_busy      (fwd_busy),
+      .o_addr          (entry_addr),
+      .o_tail          (entry_tail),
+      .o_tail_full     (entry_tail_full),
+      .o_pending       (entry_pending),
+      .o_holding       (entry_holding),
+      .o_b_ok          (entry_b_ok),
+      .o_fail_now      (entry_fail_now),
+      .o_fail_reach    (entry_fail_reach),
+      .i_fwd_busy      (fwd_busy | fwd_pin),
       .o_data_valid    (data_valid),
       .o_poison        (entry_poison),
       .o_wr_req_nxt    (wr_req_nxt),
@@ -178,6 +193,36 @@ module gyb_wbuf
       .o_wr_timeout_evt(o_wr_timeout_evt),
       .o_wr_error_evt  (o_wr_error_evt),
       .o_err           (o_err)
+  );
+
+  // FORWARDING ANSWERS
+  logic      [NUM_WB-1:0] fwd_new;
+  mshr_idx_t [NUM_WB-1:0] fwd_new_mshr;
+
+  gyb_wb_fwd_ans u_fwd_ans (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addr       (entry_addr),
+      .i_tail       (entry_tail),
+      .i_tail_full  (entry_tail_full),
+      .i_pending    (entry_pending),
+      .i_holding    (entry_holding),
+      .i_b_ok       (entry_b_ok),
+      .i_fail_now   (entry_fail_now),
+      .i_fail_reach (entry_fail_reach),
+      .i_open_valid (i_wb_open_valid),
+      .i_open       (i_wb_open),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc      (i_alloc),
+      .i_ans_valid  (i_ans_valid),
+      .i_ans        (i_ans),
+      .o_fwd_ans    (o_fwd_ans),
+      .i_fwdq_valid (i_fwdq_valid),
+      .i_fwdq       (i_fwdq),
+      .o_fwdq_ans   (o_fwdq_ans),
+      .o_fwd_new    (fwd_new),
+      .o_fwd_mshr   (fwd_new_mshr),
+      .o_pin        (fwd_pin)
   );
 
   // REGULATOR
@@ -251,12 +296,13 @@ module gyb_wbuf
   );
 
   // FORWARDING
+  logic fwd_next;
+
   gyb_wb_fwd u_fwd (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_take      (fwd_take),
-      .i_query     (i_fwdq),
-      .i_entry     (fwd_entry),
+      .i_new       (fwd_new),
+      .i_new_mshr  (fwd_new_mshr),
       .i_data_valid(data_valid),
       .i_poison    (entry_poison),
       .o_busy      (fwd_busy),
@@ -264,6 +310,7 @@ module gyb_wbuf
       .o_rd_entry  (fwd_ram_entry),
       .i_rd_gnt    (fwd_ram_gnt),
       .i_rd_data   (ram_rdata.data),
+      .o_fwd_next  (fwd_next),
       .o_fwd_valid (o_fwd_valid),
       .o_fwd       (o_fwd)
   );
@@ -293,6 +340,7 @@ module gyb_wbuf
       .o_b_valid      (b_valid),
       .o_b_id         (b_id),
       .o_b_resp       (b_resp),
+      .i_r_block      (fwd_next),
       .o_rbeat_valid  (o_rbeat_valid),
       .o_rbeat        (o_rbeat),
       .o_m_awvalid    (o_m_awvalid),
@@ -354,18 +402,17 @@ module gyb_wbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid[p] |-> i_rd[p].part == part_t'(p));
   end
 
-  // Opens and queries of port b carry lines of bank b, which the entry table relies on
+  // Opens of port b carry lines of bank b, which the entry table relies on
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_assert
     a_open_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_open_valid[b] |-> line_bank(
         i_wb_open[b].addr
     ) == bank_t'(b));
-
-    a_query_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwdq_valid[b] |-> line_bank(
-        i_fwdq[b].addr
-    ) == bank_t'(b));
   end
+
+  // The forwarded line takes the fill buffer's write port, so no R beat is taken with it
+  a_no_beat_with_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwd_valid |-> !o_m_rready);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stage_assert
     a_stage_request_stable :

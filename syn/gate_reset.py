@@ -19,6 +19,8 @@ QUALIFIER = {
     "o_ctx": lambda width: "o_iop_valid",
     # valid, the top bit of an error record
     "o_err": lambda width: f"o_err[{width - 1}]",
+    # valid, the top bit of a hold release
+    "o_hold_rel": lambda width: f"o_hold_rel[{width - 1}]",
     # active flag, the top bit of each bank's record
     "o_restrict": lambda width: "{" + ", ".join(
         f"o_restrict[{width * (bank + 1) // NUM_BANKS - 1}]" for bank in range(NUM_BANKS)) + "}",

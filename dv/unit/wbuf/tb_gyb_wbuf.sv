@@ -13,64 +13,69 @@ module tb_gyb_wbuf;
   always #1 clk = !clk;
 
   // DUT SIGNALS
-  cfg_t                               i_cfg;
-  cfg_cmd_t                           i_cmd;
-  logic          [     NUM_BANKS-1:0] wb_open_valid;
-  wb_open_t      [     NUM_BANKS-1:0] wb_open;
-  logic          [        NUM_WB-1:0] wb_free;
-  logic          [     NUM_BANKS-1:0] stage_valid;
-  stage_line_t   [     NUM_BANKS-1:0] stage;
-  logic          [     NUM_BANKS-1:0] stage_ready;
-  logic          [WB_QUERY_PORTS-1:0] fwdq_valid;
-  fwd_query_t    [WB_QUERY_PORTS-1:0] fwdq;
-  fwd_ans_e      [WB_QUERY_PORTS-1:0] fwd_ans;
-  logic                               fwd_valid;
-  fwd_line_t                          fwd;
-  logic                               wb_done;
-  logic          [     NUM_PARTS-1:0] rd_valid;
-  dram_rd_t      [     NUM_PARTS-1:0] rd;
-  logic          [     NUM_PARTS-1:0] rd_ready;
-  logic                               rbeat_valid;
-  dram_rbeat_t                        rbeat;
-  logic                               wr_timeout_evt;
-  logic                               wr_error_evt;
-  dram_err_evt_t                      err_rec;
-  hold_rel_t                          hold_rel;
-  hold_rel_ans_t                      hold_rel_ans;
-  hold_status_t                       hold_status;
-  logic                               m_awvalid;
-  logic                               m_awready;
-  logic          [        M_ID_W-1:0] m_awid;
-  logic          [        ADDR_W-1:0] m_awaddr;
-  logic          [               7:0] m_awlen;
-  logic          [               2:0] m_awsize;
-  logic          [               1:0] m_awburst;
-  logic          [        USER_W-1:0] m_awuser;
-  logic                               m_wvalid;
-  logic                               m_wready;
-  logic          [      M_DATA_W-1:0] m_wdata;
-  logic          [      M_STRB_W-1:0] m_wstrb;
-  logic                               m_wlast;
-  logic                               m_wuser;
-  logic                               m_bvalid;
-  logic                               m_bready;
-  logic          [        M_ID_W-1:0] m_bid;
-  logic          [               1:0] m_bresp;
-  logic                               m_arvalid;
-  logic                               m_arready;
-  logic          [        M_ID_W-1:0] m_arid;
-  logic          [        ADDR_W-1:0] m_araddr;
-  logic          [               7:0] m_arlen;
-  logic          [               2:0] m_arsize;
-  logic          [               1:0] m_arburst;
-  logic          [        USER_W-1:0] m_aruser;
-  logic                               m_rvalid;
-  logic                               m_rready;
-  logic          [        M_ID_W-1:0] m_rid;
-  logic          [      M_DATA_W-1:0] m_rdata;
-  logic          [               1:0] m_rresp;
-  logic                               m_rlast;
-  logic                               m_ruser;
+  cfg_t                          i_cfg;
+  cfg_cmd_t                      i_cmd;
+  logic          [NUM_BANKS-1:0] wb_open_valid;
+  wb_open_t      [NUM_BANKS-1:0] wb_open;
+  logic          [   NUM_WB-1:0] wb_free;
+  logic          [NUM_BANKS-1:0] stage_valid;
+  stage_line_t   [NUM_BANKS-1:0] stage;
+  logic          [NUM_BANKS-1:0] stage_ready;
+  logic          [NUM_BANKS-1:0] alloc_valid;
+  alloc_req_t    [NUM_BANKS-1:0] alloc;
+  logic          [NUM_BANKS-1:0] ans_valid;
+  alloc_ans_t    [NUM_BANKS-1:0] ans;
+  fwd_ans_e      [NUM_BANKS-1:0] fwd_ans;
+  logic                          fwdq_valid;
+  fwd_query_t                    fwdq;
+  fwd_ans_e                      fwdq_ans;
+  logic                          fwd_valid;
+  fwd_line_t                     fwd;
+  logic                          wb_done;
+  logic          [NUM_PARTS-1:0] rd_valid;
+  dram_rd_t      [NUM_PARTS-1:0] rd;
+  logic          [NUM_PARTS-1:0] rd_ready;
+  logic                          rbeat_valid;
+  dram_rbeat_t                   rbeat;
+  logic                          wr_timeout_evt;
+  logic                          wr_error_evt;
+  dram_err_evt_t                 err_rec;
+  hold_rel_t                     hold_rel;
+  hold_rel_ans_t                 hold_rel_ans;
+  hold_status_t                  hold_status;
+  logic                          m_awvalid;
+  logic                          m_awready;
+  logic          [   M_ID_W-1:0] m_awid;
+  logic          [   ADDR_W-1:0] m_awaddr;
+  logic          [          7:0] m_awlen;
+  logic          [          2:0] m_awsize;
+  logic          [          1:0] m_awburst;
+  logic          [   USER_W-1:0] m_awuser;
+  logic                          m_wvalid;
+  logic                          m_wready;
+  logic          [ M_DATA_W-1:0] m_wdata;
+  logic          [ M_STRB_W-1:0] m_wstrb;
+  logic                          m_wlast;
+  logic                          m_wuser;
+  logic                          m_bvalid;
+  logic                          m_bready;
+  logic          [   M_ID_W-1:0] m_bid;
+  logic          [          1:0] m_bresp;
+  logic                          m_arvalid;
+  logic                          m_arready;
+  logic          [   M_ID_W-1:0] m_arid;
+  logic          [   ADDR_W-1:0] m_araddr;
+  logic          [          7:0] m_arlen;
+  logic          [          2:0] m_arsize;
+  logic          [          1:0] m_arburst;
+  logic          [   USER_W-1:0] m_aruser;
+  logic                          m_rvalid;
+  logic                          m_rready;
+  logic          [   M_ID_W-1:0] m_rid;
+  logic          [ M_DATA_W-1:0] m_rdata;
+  logic          [          1:0] m_rresp;
+  logic                          m_rlast;
+  logic                          m_ruser;
 
   gyb_wbuf u_dut (
       .i_clk           (clk),
@@ -83,9 +88,14 @@ module tb_gyb_wbuf;
       .i_stage_valid   (stage_valid),
       .i_stage         (stage),
       .o_stage_ready   (stage_ready),
+      .i_alloc_valid   (alloc_valid),
+      .i_alloc         (alloc),
+      .i_ans_valid     (ans_valid),
+      .i_ans           (ans),
+      .o_fwd_ans       (fwd_ans),
       .i_fwdq_valid    (fwdq_valid),
       .i_fwdq          (fwdq),
-      .o_fwd_ans       (fwd_ans),
+      .o_fwdq_ans      (fwdq_ans),
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
       .o_wb_done       (wb_done),
@@ -176,8 +186,22 @@ module tb_gyb_wbuf;
   int unsigned n_rec_timeout = 0;
   int unsigned n_rec_collision = 0;
   int unsigned n_poison_beat[2] = '{0, 0};
-  fwd_ans_e [WB_QUERY_PORTS-1:0] last_ans;
   longint unsigned cycle = 0;
+  bit first_after_reset = 0;
+
+  // Forwarding races, counted where the model sees them
+  int unsigned n_race_open_prev = 0;  // line opened in the cycle before the query
+  int unsigned n_race_ok = 0;  // the write the answer depends on gets B OKAY in the query cycle
+  int unsigned n_race_fail = 0;  // ... an error response
+  int unsigned n_race_timeout = 0;  // ... a timeout
+  int unsigned n_race_data_fail = 0;  // a full line named in a DATA answer fails in the cycle
+  int unsigned n_race_release = 0;  // the line's hold is released in the query cycle
+  int unsigned n_race_cover = 0;  // a full line ends the line's hold in the query cycle
+  int unsigned n_data_refused = 0;  // DATA answer to a request the MSHR unit refused
+  int unsigned n_b4_wait = 0;  // WAIT answer to a granted request
+  int unsigned n_requery = 0;
+  int unsigned n_fwd_rblock = 0;  // forwarded line while a read beat waited
+  int unsigned n_fwd_expected = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -218,26 +242,30 @@ module tb_gyb_wbuf;
     int         fwd_waiting;  // DATA answers not yet delivered
     fate_e      fate;
     longint     free_cycle;
+    longint     open_cycle;
+    longint     ok_cycle;     // cycle of the B OKAY in time
+    longint     fail_cycle;   // cycle of the error response or the timeout
+    longint     pin_cycle;    // no free may be seen up to this cycle
   } ent_t;
 
-  ent_t   ent           [     NUM_WB];
-  longint seq_next = 0;
-  int     young_entry   [line_addr_t];  // youngest entry ever opened for the line
-  longint young_seq     [line_addr_t];
+  ent_t       ent           [     NUM_WB];
+  longint     seq_next = 0;
+  int         young_entry   [line_addr_t];  // youngest entry ever opened for the line
+  longint     young_seq     [line_addr_t];
 
   // Forwards expected per MSHR
-  bit     fwd_exp       [   NUM_MSHR];
-  int     fwd_exp_entry [   NUM_MSHR];
-  line_t  fwd_exp_data  [   NUM_MSHR];
-  bit     fwd_exp_poison[   NUM_MSHR];
-  longint fwd_exp_cycle [   NUM_MSHR];
+  bit         fwd_exp       [   NUM_MSHR];
+  int         fwd_exp_entry [   NUM_MSHR];
+  line_t      fwd_exp_data  [   NUM_MSHR];
+  bit         fwd_exp_poison[   NUM_MSHR];
+  longint     fwd_exp_cycle [   NUM_MSHR];
 
   // MSHRs answered WAIT: the write they wait for, and whether it or an older write of the line
   // failed. Such an MSHR asks again for the same line only.
-  bit         wrec_valid[NUM_MSHR];
-  bit         wrec_fail [NUM_MSHR];
-  int         wrec_entry[NUM_MSHR];
-  line_addr_t wrec_addr [NUM_MSHR];
+  bit         wrec_valid    [   NUM_MSHR];
+  bit         wrec_fail     [   NUM_MSHR];
+  int         wrec_entry    [   NUM_MSHR];
+  line_addr_t wrec_addr     [   NUM_MSHR];
 
   function automatic bit wrec_any(int m);
     return wrec_valid[m] || wrec_fail[m];
@@ -254,12 +282,69 @@ module tb_gyb_wbuf;
     end
   endfunction
 
+  // MSHR MODEL
+  // What the MSHR unit does with its answers: a DATA answer waits for its forward, a WAIT answer
+  // asks again after a done event seen in a later cycle than the answer, anything else ends.
+  // At most one MSHR is busy with a line, as the MSHR unit's CAM keeps it.
+  typedef enum int {
+    MS_IDLE,
+    MS_PEND,  // granted or asking, answer not yet seen
+    MS_FWD,
+    MS_WAIT
+  } mshr_st_e;
+
+  mshr_st_e   mshr_st       [NUM_MSHR];
+  line_addr_t mshr_line     [NUM_MSHR];
+  bit         mshr_done_seen[NUM_MSHR];
+
+  function automatic bit line_free(line_addr_t a);
+    for (int m = 0; m < NUM_MSHR; m++) if (mshr_st[m] != MS_IDLE && mshr_line[m] == a) return 0;
+    return 1;
+  endfunction
+
+  function automatic int idle_mshr();
+    int k;
+    k = rnd() % NUM_MSHR;
+    for (int j = 0; j < NUM_MSHR; j++)
+    if (mshr_st[(k+j)%NUM_MSHR] == MS_IDLE) return (k + j) % NUM_MSHR;
+    return -1;
+  endfunction
+
+  // QUERIES IN FLIGHT
+  // The base answer of a query is worked out in its own cycle. The B, error response or timeout
+  // of that cycle is applied in the next one, when the answer is out and the model has seen them.
+  typedef struct {
+    bit         valid;
+    bit         requery;
+    bit         read;           // bank request that may get a DRAM-read MSHR
+    int         m;              // asking MSHR of a re-query
+    line_addr_t addr;
+    fwd_ans_e   base;
+    int         entry;          // forwarded or awaited entry
+    bit         entry_open;     // opened in the query cycle
+    int         n_reach;
+    int         reach[NUM_WB];  // entries whose failure in the query cycle fails a WAIT
+    line_t      data;
+    bit         poison;
+    bit         rec_fail;
+    bit         rec_wait;
+    longint     qcycle;
+  } query_t;
+
+  query_t   q_bank          [  NUM_BANKS];
+  query_t   q_re;
+  fwd_ans_e bank_result     [  NUM_BANKS];
+  int       bank_mshr       [  NUM_BANKS];  // MSHR granted to the last request, or -1
+  int       bank_seq        [  NUM_BANKS];
+  fwd_ans_e requery_result;
+  int       requery_seq = 0;
+
   // Victim staging queues per bank
-  int     stage_q       [  NUM_BANKS]                                             [$];
+  int       stage_q         [  NUM_BANKS]                                             [$];
 
   // Expected DRAM contents after every write lands, and the DRAM itself
-  line_t  mem_exp       [line_addr_t];
-  line_t  mem           [line_addr_t];
+  line_t    mem_exp         [line_addr_t];
+  line_t    mem             [line_addr_t];
 
   function automatic line_t mem_read(line_addr_t a);
     if (mem.exists(a)) return mem[a];
@@ -284,15 +369,16 @@ module tb_gyb_wbuf;
     return young_seq[a];
   endfunction
 
-  // Expected answer from the youngest entry of the line. A released hold still answers until
-  // its entry is free.
-  function automatic fwd_ans_e model_answer(line_addr_t a, output int data_entry);
+  // Base answer from the youngest entry of the line, opens of this cycle included: a full line
+  // whose write has not completed is forwarded, a hold answers HELD, and a partial write not
+  // yet answered makes the miss wait. A released hold still answers until its entry is free.
+  function automatic fwd_ans_e model_answer(line_addr_t a, output int entry);
     int     young;
     longint seq;
     bit     any_held;
-    young      = -1;
-    any_held   = 0;
-    data_entry = -1;
+    young    = -1;
+    any_held = 0;
+    entry    = -1;
     for (int e = 0; e < NUM_WB; e++) begin
       if (ent[e].busy && ent[e].addr == a && ent[e].hold) any_held = 1;
     end
@@ -302,14 +388,87 @@ module tb_gyb_wbuf;
       seq   = this_young_seq(a);
       if (!ent[young].busy || ent[young].seq != seq) young = -1;
     end
-    if (young < 0) return any_held ? FWD_HELD : FWD_NONE;
-    if (!ent[young].partial && !ent[young].hold) begin
-      data_entry = young;
+    if (young >= 0) entry = young;
+    if (young >= 0 && !ent[young].partial && !ent[young].hold && !ent[young].b_done)
       return FWD_DATA;
-    end
     if (any_held) return FWD_HELD;
-    if (ent[young].partial && write_open(young)) return FWD_WAIT;
+    if (young >= 0 && ent[young].partial && write_open(young)) return FWD_WAIT;
     return FWD_NONE;
+  endfunction
+
+  // Query of this cycle, its base answer and what later decides it
+  function automatic query_t make_query(bit requery, bit read, int m, line_addr_t a);
+    query_t q;
+    q.valid      = 1;
+    q.requery    = requery;
+    q.read       = read;
+    q.m          = m;
+    q.addr       = a;
+    q.qcycle     = cycle;
+    q.base       = model_answer(a, q.entry);
+    q.entry_open = (q.entry >= 0) && (ent[q.entry].open_cycle == cycle);
+    q.n_reach    = 0;
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (ent[e].busy && ent[e].addr == a) begin
+        q.reach[q.n_reach] = e;
+        q.n_reach++;
+      end
+    end
+    if (q.entry >= 0) begin
+      q.data   = ent[q.entry].data;
+      q.poison = ent[q.entry].poison;
+    end
+    q.rec_fail = requery && wrec_fail[m];
+    q.rec_wait = requery && wrec_valid[m];
+    return q;
+  endfunction
+
+  function automatic void count_fail_race(query_t q);
+    for (int i = 0; i < q.n_reach; i++) begin
+      if (ent[q.reach[i]].fail_cycle == q.qcycle) begin
+        if (ent[q.reach[i]].timed_out) n_race_timeout++;
+        else n_race_fail++;
+        return;
+      end
+    end
+  endfunction
+
+  // Answer of a query of the cycle before, with the events of its cycle applied. A waiting
+  // MSHR keeps waiting for its write until that write or an older one fails (HELD) or gets
+  // B OKAY (then it is answered as a new query). A WAIT whose write fails or gets B OKAY in
+  // the query cycle becomes HELD or NONE; a DATA line that gets B OKAY then becomes NONE.
+  function automatic fwd_ans_e final_answer(query_t q, output bit from_record);
+    from_record = 0;
+    if (q.rec_fail) begin
+      from_record = 1;
+      return FWD_HELD;
+    end
+    if (q.rec_wait && (wrec_fail[q.m] || wrec_valid[q.m])) begin
+      from_record = 1;
+      if (wrec_fail[q.m]) count_fail_race(q);
+      return wrec_fail[q.m] ? FWD_HELD : FWD_WAIT;
+    end
+    if (q.rec_wait) n_race_ok++;
+    if (q.base == FWD_DATA) begin
+      if (!q.entry_open && ent[q.entry].ok_cycle == q.qcycle) begin
+        n_race_ok++;
+        return FWD_NONE;
+      end
+      if (ent[q.entry].fail_cycle == q.qcycle) n_race_data_fail++;
+    end
+    if (q.base == FWD_WAIT) begin
+      for (int i = 0; i < q.n_reach; i++) begin
+        if (ent[q.reach[i]].fail_cycle == q.qcycle) begin
+          count_fail_race(q);
+          return FWD_HELD;
+        end
+      end
+      if (!q.entry_open && ent[q.entry].ok_cycle == q.qcycle) begin
+        n_race_ok++;
+        return FWD_NONE;
+      end
+    end
+    return q.base;
   endfunction
 
   // DRAM MODEL STATE
@@ -379,6 +538,39 @@ module tb_gyb_wbuf;
   int n_rel_refused = 0;
 
   // TRAFFIC KNOBS
+  typedef enum int {
+    GRANT_RANDOM,
+    GRANT_FORCE,
+    GRANT_REFUSE
+  } grant_e;
+
+  localparam alloc_kind_e OTHER_KINDS[4] = '{
+      ALLOC_FULLW,
+      ALLOC_SECONDARY,
+      ALLOC_VICPEND,
+      ALLOC_BYPASS_WR
+  };
+
+  int unsigned p_alloc;  // bank request per bank and cycle
+  int unsigned p_read_kind;  // share of requests that may get a DRAM-read MSHR
+  int unsigned p_grant;
+  int unsigned p_requery;  // waiting MSHR asks again after a done event
+  int unsigned p_spurious;  // waiting MSHR asks again without one
+  bit b3_valid[NUM_BANKS];
+  alloc_kind_e b3_kind[NUM_BANKS];
+  line_addr_t b3_line[NUM_BANKS];
+  grant_e b3_grant[NUM_BANKS];
+  int b3_mshr[NUM_BANKS];
+  line_addr_t prev_open_line[NUM_BANKS];
+  bit forced_alloc_valid[NUM_BANKS];
+  alloc_kind_e forced_alloc_kind[NUM_BANKS];
+  line_addr_t forced_alloc_line[NUM_BANKS];
+  grant_e forced_alloc_grant[NUM_BANKS];
+  int forced_alloc_mshr[NUM_BANKS];
+  bit forced_q_valid;
+  bit query_on_release;  // a bank request of the released line in the cycle of the answer
+  int forced_q_m;
+  line_addr_t forced_q_line;
   int unsigned p_open;
   int unsigned p_partial;
   int unsigned p_query;
@@ -404,6 +596,7 @@ module tb_gyb_wbuf;
   bit in_reset;
   bit part_lines;
   bit queries_on;
+  bit draining;
   line_addr_t withhold_line;
   bit withhold_valid;
   fate_e withhold_fate;
@@ -439,10 +632,22 @@ module tb_gyb_wbuf;
       ent[e].fwd_waiting = 0;
     end
     for (int m = 0; m < NUM_MSHR; m++) begin
-      fwd_exp[m]    = 0;
-      wrec_valid[m] = 0;
-      wrec_fail[m]  = 0;
+      fwd_exp[m]        = 0;
+      wrec_valid[m]     = 0;
+      wrec_fail[m]      = 0;
+      mshr_st[m]        = MS_IDLE;
+      mshr_done_seen[m] = 0;
     end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      q_bank[b].valid       = 0;
+      b3_valid[b]           = 0;
+      forced_alloc_valid[b] = 0;
+      prev_open_line[b]     = '1;
+    end
+    q_re.valid = 0;
+    forced_q_valid = 0;
+    query_on_release = 0;
+    first_after_reset = 1;
     for (int b = 0; b < NUM_BANKS; b++) stage_q[b].delete();
     rd_expect_q.delete();
     rd_fly.delete();
@@ -487,6 +692,140 @@ module tb_gyb_wbuf;
     return 0;
   endfunction
 
+  // Races of a query with an open in the cycle before, a hold release answered in its cycle and
+  // a full line ending its line's holds in its cycle
+  function automatic void count_races(line_addr_t a);
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (ent[e].busy && ent[e].addr == a && ent[e].open_cycle == cycle - 1) n_race_open_prev++;
+      if (ent[e].busy && ent[e].addr == a && ent[e].open_cycle == cycle) n_open_query_same_cycle++;
+    end
+    if (hold_rel_ans.valid && hold_rel_ans.accept && rel_pend && ent[rel_cur_entry].addr == a &&
+        ent[rel_cur_entry].hold)
+      n_race_release++;
+    foreach (cover_q[i]) begin
+      int f;
+      f = cover_q[i];
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (e != f && ent[e].busy && ent[e].hold && ent[e].addr == a && ent[f].addr == a &&
+            ent[e].seq < ent[f].seq)
+          n_race_cover++;
+      end
+    end
+  endfunction
+
+  // A DATA answer to a granted request or a re-query expects its line
+  function automatic void expect_forward(int m, query_t q);
+    fwd_exp[m]        = 1;
+    fwd_exp_entry[m]  = q.entry;
+    fwd_exp_data[m]   = q.data;
+    fwd_exp_poison[m] = q.poison;
+    fwd_exp_cycle[m]  = cycle;
+    ent[q.entry].fwd_waiting++;
+    mshr_st[m] = MS_FWD;
+    n_fwd_expected++;
+  endfunction
+
+  function automatic void start_wait(int m, line_addr_t a, int e);
+    wrec_valid[m]     = 1;
+    wrec_fail[m]      = 0;
+    wrec_entry[m]     = e;
+    wrec_addr[m]      = a;
+    mshr_st[m]        = MS_WAIT;
+    mshr_line[m]      = a;
+    mshr_done_seen[m] = 0;
+  endfunction
+
+  function automatic void end_mshr(int m);
+    wrec_valid[m] = 0;
+    wrec_fail[m]  = 0;
+    mshr_st[m]    = MS_IDLE;
+  endfunction
+
+  // Lines of one partition answered HELD, where each partition writes its own lines
+  function automatic void count_held(line_addr_t a, fwd_ans_e got);
+    if (part_lines && got == FWD_HELD && a[33:30] != 0) n_held_ans_part[a[33:30]-1]++;
+  endfunction
+
+  // The answers of the queries of the cycle before come out in this cycle, beside the MSHR
+  // unit's answers to the same bank requests
+  task automatic finish_queries();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (q_bank[b].valid) begin
+        fwd_ans_e exp_ans;
+        bit       rec;
+        bit       granted;
+        exp_ans = q_bank[b].read ? final_answer(q_bank[b], rec) : FWD_NONE;
+        if (fwd_ans[b] != exp_ans)
+          fail($sformatf(
+               "bank %0d request line %h: answer %s, expected %s",
+               b,
+               q_bank[b].addr,
+               fwd_ans[b].name(),
+               exp_ans.name()
+               ));
+        bank_result[b] = fwd_ans[b];
+        bank_mshr[b] = (ans_valid[b] && ans[b].ans == ANS_GRANT && q_bank[b].read) ?
+            int'(ans[b].mref.idx) : -1;
+        count_held(q_bank[b].addr, fwd_ans[b]);
+        bank_seq[b]++;
+        if (q_bank[b].read) begin
+          n_ans[exp_ans]++;
+          if (!ans_valid[b]) fail($sformatf("bank %0d request without an MSHR answer", b));
+          granted = ans_valid[b] && ans[b].ans == ANS_GRANT;
+          if (granted) begin
+            int m;
+            m = ans[b].mref.idx;
+            if (mshr_st[m] != MS_PEND || mshr_line[m] != q_bank[b].addr)
+              fail($sformatf("testbench granted MSHR %0d, which it did not reserve", m));
+            wrec_valid[m] = 0;
+            wrec_fail[m]  = 0;
+            if (exp_ans == FWD_DATA && fwd_ans[b] == FWD_DATA) expect_forward(m, q_bank[b]);
+            else if (exp_ans == FWD_WAIT) begin
+              start_wait(m, q_bank[b].addr, q_bank[b].entry);
+              n_b4_wait++;
+            end else end_mshr(m);
+          end else if (exp_ans == FWD_DATA) begin
+            // The entry stays pinned through the answer cycle
+            ent[q_bank[b].entry].pin_cycle = cycle + 1;
+            n_data_refused++;
+          end
+        end
+      end
+    end
+
+    if (q_re.valid) begin
+      fwd_ans_e exp_ans;
+      bit       rec;
+      int       m;
+      m = q_re.m;
+      exp_ans = final_answer(q_re, rec);
+      if (fwdq_ans != exp_ans)
+        fail($sformatf(
+             "re-query of MSHR %0d line %h: answer %s, expected %s",
+             m,
+             q_re.addr,
+             fwdq_ans.name(),
+             exp_ans.name()
+             ));
+      requery_result = fwdq_ans;
+      count_held(q_re.addr, fwdq_ans);
+      requery_seq++;
+      n_ans[exp_ans]++;
+      if (exp_ans == FWD_DATA && fwdq_ans == FWD_DATA) begin
+        wrec_valid[m] = 0;
+        wrec_fail[m]  = 0;
+        expect_forward(m, q_re);
+      end else if (exp_ans == FWD_WAIT) begin
+        if (rec) mshr_st[m] = MS_WAIT;
+        else start_wait(m, q_re.addr, q_re.entry);
+        mshr_done_seen[m] = 0;
+      end else begin
+        end_mshr(m);
+      end
+      q_re.valid = 0;
+    end
+  endtask
+
   // PER-CYCLE CHECKS (values of the cycle that ends at this edge)
   task automatic sample ();
     int       de;
@@ -498,6 +837,8 @@ module tb_gyb_wbuf;
         if (!ent[e].busy) fail($sformatf("free of idle entry %0d", e));
         else begin
           if (ent[e].fwd_waiting != 0) fail($sformatf("entry %0d freed with a forward pending", e));
+          if (longint'(cycle) <= ent[e].pin_cycle)
+            fail($sformatf("entry %0d freed while a DATA answer pinned it", e));
           if (!ent[e].released && (!ent[e].b_done || (ent[e].hold && !ent[e].covered)))
             fail($sformatf("entry %0d freed before its write finished or its hold ended", e));
           if (!ent[e].w_done) fail($sformatf("entry %0d freed before its W beats", e));
@@ -525,6 +866,9 @@ module tb_gyb_wbuf;
     end
     exp_done_pulse = 0;
     exp_err_pulse  = 0;
+    if (wb_done) begin
+      for (int m = 0; m < NUM_MSHR; m++) if (mshr_st[m] == MS_WAIT) mshr_done_seen[m] = 1;
+    end
 
     // Timeouts: an unanswered write past the limit is held. One timeout is served per cycle
     // and waits while an error response takes the record, so it may come a few cycles late.
@@ -546,9 +890,10 @@ module tb_gyb_wbuf;
         fail($sformatf("timeout record of line %h is no expired write", err_rec.addr));
       else begin
         if (err_rec.part != ent[cand].charge) fail("timeout record partition");
-        ent[cand].timed_out = 1;
-        ent[cand].orphan    = 1;
-        ent[cand].hold      = !ent[cand].covered;
+        ent[cand].timed_out  = 1;
+        ent[cand].orphan     = 1;
+        ent[cand].fail_cycle = cycle - 1;
+        ent[cand].hold       = !ent[cand].covered;
         wrec_failed(cand);
         n_rec_timeout++;
       end
@@ -565,6 +910,9 @@ module tb_gyb_wbuf;
     // Holds in force in this cycle and the one before
     hold_prev = hold_now;
     for (int e = 0; e < NUM_WB; e++) hold_now[e] = holding(e);
+
+    // Answers to the queries of the cycle before
+    finish_queries();
 
     // Opens driven in this cycle
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -593,58 +941,35 @@ module tb_gyb_wbuf;
         ent[e].released          = 0;
         ent[e].staged            = 0;
         ent[e].fwd_waiting       = 0;
+        ent[e].open_cycle        = cycle;
+        ent[e].ok_cycle          = -1;
+        ent[e].fail_cycle        = -1;
         rel_expect[e]            = 0;
         if (ent[e].fate == FATE_OK || ent[e].fate == FATE_LATE)
           mem_exp[ent[e].addr] = merge(mem_exp_read(ent[e].addr), ent[e].data, ent[e].strb);
       end
     end
 
-    // Forwarding queries of this cycle
-    last_ans = fwd_ans;
-    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (fwdq_valid[q]) begin
-        exp_ans = model_answer(fwdq[q].addr, de);
-        // A waiting MSHR is answered by the write it waits for
-        begin
-          int m;
-          m = fwdq[q].idx;
-          if (wrec_any(m) && wrec_addr[m] != fwdq[q].addr)
-            fail($sformatf("MSHR %0d asked for another line while waiting", m));
-          if (wrec_fail[m]) exp_ans = FWD_HELD;
-          else if (wrec_valid[m] && exp_ans != FWD_HELD) exp_ans = FWD_WAIT;
-          if (exp_ans == FWD_WAIT) begin
-            if (!wrec_valid[m]) wrec_entry[m] = young_entry[fwdq[q].addr];
-            wrec_valid[m] = 1;
-            wrec_addr[m]  = fwdq[q].addr;
-          end else begin
-            wrec_valid[m] = 0;
-          end
-          wrec_fail[m] = 0;
-        end
-        n_ans[exp_ans]++;
-        if (part_lines && fwd_ans[q] == FWD_HELD && fwdq[q].addr[33:30] != 0)
-          n_held_ans_part[fwdq[q].addr[33:30]-1]++;
-        for (int b = 0; b < NUM_BANKS; b++)
-        if (wb_open_valid[b] && wb_open[b].addr == fwdq[q].addr) n_open_query_same_cycle++;
-        if (fwd_ans[q] != exp_ans)
-          fail($sformatf(
-               "query %0d line %h: answer %s, expected %s",
-               q,
-               fwdq[q].addr,
-               fwd_ans[q].name(),
-               exp_ans.name()
-               ));
-        if (exp_ans == FWD_DATA && fwd_ans[q] == FWD_DATA) begin
-          int m;
-          m                 = fwdq[q].idx;
-          fwd_exp[m]        = 1;
-          fwd_exp_entry[m]  = de;
-          fwd_exp_data[m]   = ent[de].data;
-          fwd_exp_poison[m] = ent[de].poison;
-          fwd_exp_cycle[m]  = cycle;
-          ent[de].fwd_waiting++;
-        end
+    // Forwarding queries of this cycle. Opens of the cycle before, and releases and covers
+    // taking effect in this one, are counted as races.
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      q_bank[b].valid = 0;
+      if (alloc_valid[b]) begin
+        bit read;
+        read = (alloc[b].kind == ALLOC_MISS) || (alloc[b].kind == ALLOC_BYPASS_RD);
+        q_bank[b] = make_query(0, read, -1, alloc[b].addr);
+        if (read) count_races(alloc[b].addr);
       end
+    end
+    q_re.valid = 0;
+    if (fwdq_valid) begin
+      int m;
+      m = fwdq.idx;
+      if (wrec_any(m) && wrec_addr[m] != fwdq.addr)
+        fail($sformatf("MSHR %0d asked for another line while waiting", m));
+      q_re = make_query(1, 1, m, fwdq.addr);
+      count_races(fwdq.addr);
+      n_requery++;
     end
 
     // Held entries shown to firmware
@@ -675,7 +1000,8 @@ module tb_gyb_wbuf;
       int e;
       e = -1;
       for (int f = 0; f < NUM_WB; f++) if (hold_prev[f] && ent[f].addr == hold_rel.addr) e = f;
-      if (e < 0) fail($sformatf("release request for line %h, which no entry holds", hold_rel.addr));
+      if (e < 0)
+        fail($sformatf("release request for line %h, which no entry holds", hold_rel.addr));
       else if (!rel_expect[e]) fail($sformatf("release request for entry %0d not asked for", e));
       if (rel_pend) fail("second release request before the answer");
       if (e >= 0) begin
@@ -741,12 +1067,23 @@ module tb_gyb_wbuf;
         ent[fwd_exp_entry[m]].fwd_waiting--;
         n_fwd++;
         fwd_exp[m] = 0;
+        mshr_st[m] = MS_IDLE;
       end
     end
+
+    // The forwarded line takes the fill buffer's write port, so RREADY is low in its cycle and
+    // only then. RREADY comes from a register that is low in the first cycle after reset.
+    if (!first_after_reset && m_rready != !fwd_valid)
+      fail($sformatf("RREADY %0b with forwarded line valid %0b", m_rready, fwd_valid));
+    if (fwd_valid && m_rvalid) n_fwd_rblock++;
+    first_after_reset = 0;
     for (int m = 0; m < NUM_MSHR; m++) begin
       if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT))
         fail($sformatf("forward to MSHR %0d never came", m));
-      if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT)) fwd_exp[m] = 0;
+      if (fwd_exp[m] && (cycle - fwd_exp_cycle[m] > FWD_LIMIT)) begin
+        fwd_exp[m] = 0;
+        mshr_st[m] = MS_IDLE;
+      end
     end
 
     // Read requests, at most one taken per cycle. The ready is chosen a cycle ahead, so it
@@ -880,6 +1217,8 @@ module tb_gyb_wbuf;
         exp_err_addr   = ent[e].addr;
         exp_err_part   = ent[e].charge;
         if (exp_err_pulse) n_slverr++;
+        if (exp_err_pulse) ent[e].fail_cycle = cycle;
+        if (!ent[e].timed_out && ent[e].fate != FATE_SLVERR) ent[e].ok_cycle = cycle;
         if (exp_err_pulse && !ent[e].covered) ent[e].hold = 1;
         // Waits end on an answer in time, and fail on an error response
         if (exp_err_pulse) wrec_failed(e);
@@ -906,20 +1245,11 @@ module tb_gyb_wbuf;
     return footprint_line(bank);
   endfunction
 
-  function automatic int fwd_outstanding();
-    int n;
-    n = 0;
-    for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) n++;
-    return n;
-  endfunction
-
   // STIMULUS FOR THE NEXT CYCLE
 
   task automatic drive();
-    int                        slots_free;
-    bit         [  NUM_WB-1:0] used;
-    line_addr_t                used_line [NUM_BANKS];
-    bit         [NUM_MSHR-1:0] mshr_used;
+    bit         [NUM_WB-1:0] used;
+    line_addr_t              used_line[NUM_BANKS];
 
     // Opens, at most one per bank, on distinct free entries
     used = '0;
@@ -927,6 +1257,8 @@ module tb_gyb_wbuf;
     if (in_reset) begin
       hold_rel_ans <= '0;
       stage_valid <= '0;
+      alloc_valid <= '0;
+      ans_valid <= '0;
       fwdq_valid <= '0;
       rd_valid <= '0;
       m_bvalid <= 1'b0;
@@ -1016,28 +1348,129 @@ module tb_gyb_wbuf;
       end
     end
 
-    // Forwarding queries from idle MSHRs. As in the MSHR unit, a query needs a free slot for
-    // the line it may get.
-    fwdq_valid <= '0;
-    mshr_used = '0;
-    slots_free = WB_FWD_MAX - fwd_outstanding();
-    for (int q = 0; q < WB_QUERY_PORTS; q++) begin
-      if (queries_on && chance(p_query) && slots_free > 0) begin
+    // MSHR unit answers (B4) to the bank requests of the cycle before. A DRAM-read request is
+    // granted an MSHR only when no MSHR is busy with its line.
+    ans_valid <= '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (b3_valid[b]) begin
+        alloc_ans_t x;
+        bit read;
+        bit give;
         int m;
-        fwd_query_t x;
-        m = rnd() % NUM_MSHR;
-        // Query port q carries lines of bank q only, as in the MSHR unit
-        if (!fwd_exp[m] && !mshr_used[m] && !(wrec_any(m) && wrec_addr[m][1:0] != 2'(q))) begin
-          slots_free--;
-          mshr_used[m] = 1;
-          x.idx = mshr_idx_t'(m);
-          if (chance(40) && used_line[q] != '1) x.addr = used_line[q];
-          else if (chance(50)) x.addr = bank_entry_line(q);
-          else x.addr = footprint_line(q);
-          if (wrec_any(m)) x.addr = wrec_addr[m];
-          fwdq_valid[q] <= 1'b1;
-          fwdq[q]       <= x;
+        read = (b3_kind[b] == ALLOC_MISS) || (b3_kind[b] == ALLOC_BYPASS_RD);
+        x = '0;
+        x.mref.gen = gen_t'(rnd());
+        x.mref.idx = mshr_idx_t'(rnd());
+        x.ans = alloc_ans_e'(1 + rnd() % 3);
+        give = (b3_grant[b] == GRANT_FORCE) || (b3_grant[b] == GRANT_RANDOM && chance(p_grant));
+        m = -1;
+        if (read && give && line_free(b3_line[b])) m = (b3_mshr[b] >= 0) ? b3_mshr[b] : idle_mshr();
+        if (m >= 0 && mshr_st[m] != MS_IDLE) m = -1;
+        if (m >= 0) begin
+          x.ans        = ANS_GRANT;
+          x.mref.idx   = mshr_idx_t'(m);
+          mshr_st[m]   = MS_PEND;
+          mshr_line[m] = b3_line[b];
+        end else if (read && b3_grant[b] == GRANT_FORCE) begin
+          fail("forced grant found no MSHR for the line");
+        end else if (!read && chance(30)) begin
+          // A grant of another kind names no DRAM-read MSHR
+          x.ans = ANS_GRANT;
         end
+        ans_valid[b] <= 1'b1;
+        ans[b]       <= x;
+      end
+    end
+
+    // Bank requests (B3) of this cycle: the line opened in this cycle or the one before, a line
+    // of the buffer or any line of the footprint
+    alloc_valid <= '0;
+    if (query_on_release && rel_pend && cycle == rel_ans_cycle && rel_ans_accept) begin
+      line_addr_t a;
+      a = ent[rel_cur_entry].addr;
+      forced_alloc_valid[a[1:0]] = 1;
+      forced_alloc_kind[a[1:0]] = ALLOC_MISS;
+      forced_alloc_line[a[1:0]] = a;
+      forced_alloc_grant[a[1:0]] = GRANT_REFUSE;
+      forced_alloc_mshr[a[1:0]] = -1;
+      query_on_release = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      b3_valid[b] = 0;
+      if (forced_alloc_valid[b] || (queries_on && chance(p_alloc))) begin
+        alloc_req_t x;
+        int k;
+        x = '0;
+        x.port = port_t'(rnd());
+        x.part = part_t'(rnd());
+        if (forced_alloc_valid[b]) begin
+          x.kind = forced_alloc_kind[b];
+          x.addr = forced_alloc_line[b];
+          b3_grant[b] = forced_alloc_grant[b];
+          b3_mshr[b] = forced_alloc_mshr[b];
+          forced_alloc_valid[b] = 0;
+        end else begin
+          k = rnd() % 100;
+          if (chance(p_read_kind)) x.kind = chance(80) ? ALLOC_MISS : ALLOC_BYPASS_RD;
+          else x.kind = OTHER_KINDS[rnd()%4];
+          if (k < 35 && used_line[b] != '1) x.addr = used_line[b];
+          else if (k < 50 && prev_open_line[b] != '1) x.addr = prev_open_line[b];
+          else if (k < 90) x.addr = bank_entry_line(b);
+          else x.addr = footprint_line(b);
+          b3_grant[b] = GRANT_RANDOM;
+          b3_mshr[b]  = -1;
+        end
+        x.is_write  = (x.kind == ALLOC_MISS) && chance(30);
+        b3_valid[b] = 1;
+        b3_kind[b]  = x.kind;
+        b3_line[b]  = x.addr;
+        alloc_valid[b] <= 1'b1;
+        alloc[b]       <= x;
+      end
+      prev_open_line[b] = used_line[b];
+    end
+
+    // Re-queries: a waiting MSHR after a done event of a later cycle than its answer, now and
+    // then a waiting one without it, or an idle MSHR asking for a line no MSHR is busy with
+    fwdq_valid <= 1'b0;
+    begin
+      int m;
+      line_addr_t a;
+      m = -1;
+      if (forced_q_valid) begin
+        m = forced_q_m;
+        a = forced_q_line;
+        forced_q_valid = 0;
+      end else begin
+        int k;
+        k = rnd() % NUM_MSHR;
+        for (int j = 0; j < NUM_MSHR && m < 0; j++) begin
+          int c;
+          bit ask;
+          c   = (k + j) % NUM_MSHR;
+          ask = mshr_done_seen[c] ? chance(p_requery) : (!draining && chance(p_spurious));
+          if ((queries_on || draining) && mshr_st[c] == MS_WAIT && ask) begin
+            m = c;
+            a = mshr_line[c];
+          end
+        end
+        if (m < 0 && queries_on && chance(p_query)) begin
+          int q;
+          q = rnd() % NUM_BANKS;
+          if (chance(40) && used_line[q] != '1) a = used_line[q];
+          else if (chance(50)) a = bank_entry_line(q);
+          else a = footprint_line(q);
+          if (line_free(a)) m = idle_mshr();
+        end
+      end
+      if (m >= 0) begin
+        fwd_query_t x;
+        x.idx = mshr_idx_t'(m);
+        x.addr = a;
+        mshr_st[m] = MS_PEND;
+        mshr_line[m] = a;
+        fwdq_valid <= 1'b1;
+        fwdq       <= x;
       end
     end
 
@@ -1110,7 +1543,7 @@ module tb_gyb_wbuf;
           b_cur_entry = e;
           m_bvalid <= 1'b1;
           m_bid    <= {ent[e].gen, 4'(e)};
-          m_bresp  <= (ent[e].fate == FATE_SLVERR) ? 2'b10 : 2'b00;
+          m_bresp  <= (ent[e].fate == FATE_SLVERR) ? (chance(30) ? 2'b11 : 2'b10) : 2'b00;
           b_q.delete(i);
         end
       end
@@ -1195,15 +1628,17 @@ module tb_gyb_wbuf;
 
   function automatic bit all_idle();
     for (int e = 0; e < NUM_WB; e++) if (ent[e].busy) return 0;
-    for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m]) return 0;
+    for (int m = 0; m < NUM_MSHR; m++) if (fwd_exp[m] || mshr_st[m] != MS_IDLE) return 0;
     return (rd_outstanding == 0) && (rd_expect_q.size() == 0) && (rd_valid == '0) && !rel_pend;
   endfunction
 
   // Holds end only by firmware here, once every late B has landed
+  // Waiting MSHRs keep asking after done events, so each one must end
   task automatic drain(int limit);
     int n;
     traffic_on = 0;
     queries_on = 0;
+    draining = 1;
     n = 0;
     while (!all_idle() && n < limit) begin
       if (n % 64 == 63 && release_safe() && any_held() && !hold_status.busy)
@@ -1212,7 +1647,12 @@ module tb_gyb_wbuf;
       n++;
     end
     if (!all_idle()) fail("buffer did not drain");
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (mshr_st[m] != MS_IDLE)
+        fail($sformatf("MSHR %0d still busy with line %h", m, mshr_line[m]));
+    end
     if (hold_status != '0) fail("hold status not clear after the drain");
+    draining = 0;
     run(4);
   endtask
 
@@ -1242,7 +1682,12 @@ module tb_gyb_wbuf;
   task automatic knobs_default();
     p_open = 40;
     p_partial = 30;
-    p_query = 30;
+    p_query = 20;
+    p_alloc = 30;
+    p_read_kind = 85;
+    p_grant = 70;
+    p_requery = 50;
+    p_spurious = 2;
     p_read = 40;
     p_awready = 70;
     p_wready = 70;
@@ -1286,27 +1731,39 @@ module tb_gyb_wbuf;
     return r;
   endfunction
 
-  // Query one line, in the next cycle, from an MSHR that waits for no other line, and return
-  // the DUT's answer
+  // Query one line from an MSHR that waits for no other line, and return the DUT's answer
   task automatic query_line(line_addr_t a, output fwd_ans_e ans);
     int m;
     m = 31;
-    while (m > 0 && (fwd_exp[m] || (wrec_any(m) && wrec_addr[m] != a))) m--;
+    while (m > 0 && !(mshr_st[m] == MS_IDLE || (mshr_st[m] == MS_WAIT && mshr_line[m] == a))) m--;
     query_from(m, a, ans);
   endtask
 
-  // The query goes out on the port of the line's bank, in place of a random one there
+  // Re-query from MSHR m in the next cycle; the answer comes a cycle later
   task automatic query_from(int m, line_addr_t a, output fwd_ans_e ans);
-    fwd_query_t x;
-    int         q;
-    q = int'(a[1:0]);
-    while (fwd_outstanding() + $countones(fwdq_valid) - int'(fwdq_valid[q]) >= WB_FWD_MAX) step();
-    x.idx = mshr_idx_t'(m);
-    x.addr = a;
-    fwdq_valid[q] = 1'b1;
-    fwdq[q] = x;
-    step();
-    ans = last_ans[q];
+    int seq0;
+    seq0           = requery_seq;
+    forced_q_valid = 1;
+    forced_q_m     = m;
+    forced_q_line  = a;
+    while (requery_seq == seq0) step();
+    ans = requery_result;
+  endtask
+
+  // Bank request of line a in the next cycle, with the MSHR unit's answer chosen by grant
+  task automatic request_line(line_addr_t a, alloc_kind_e kind, grant_e grant, int m,
+                              output fwd_ans_e ans);
+    int b;
+    int seq0;
+    b                     = int'(a[1:0]);
+    seq0                  = bank_seq[b];
+    forced_alloc_valid[b] = 1;
+    forced_alloc_kind[b]  = kind;
+    forced_alloc_line[b]  = a;
+    forced_alloc_grant[b] = grant;
+    forced_alloc_mshr[b]  = m;
+    while (bank_seq[b] == seq0) step();
+    ans = bank_result[b];
   endtask
 
   // WRITE TIMEOUT WITH A LATE B (design review row 10) AND HOLD RELEASE
@@ -1647,8 +2104,8 @@ module tb_gyb_wbuf;
   task automatic expect_answer(line_addr_t a, fwd_ans_e exp, string what);
     fwd_ans_e ans;
     query_line(a, ans);
-    if (ans != exp) fail($sformatf("%s: line %h answered %s, expected %s", what, a, ans.name(),
-                                   exp.name()));
+    if (ans != exp)
+      fail($sformatf("%s: line %h answered %s, expected %s", what, a, ans.name(), exp.name()));
   endtask
 
   task automatic wait_until_b(int e, int limit);
@@ -2016,6 +2473,372 @@ module tb_gyb_wbuf;
     check_memory("hold partitions");
   endtask
 
+  // FORWARDING RACES
+  // Each query meets one event of its line in its own cycle (or in its B4 cycle). The literal
+  // answers below are the specification's; the model checks every answer on its own as well.
+  function automatic line_addr_t race_line(int k, int bank);
+    return line_addr_t'({24'h0F_0000 + 24'(k), 8'(k), 2'(bank)});
+  endfunction
+
+  function automatic int find_free_entries();
+    int n;
+    n = 0;
+    for (int e = 0; e < NUM_WB; e++) if (!ent[e].busy) n++;
+    return n;
+  endfunction
+
+  // Open a write of line a in the next cycle, without waiting
+  task automatic arm_open(line_addr_t a, bit partial, fate_e fate);
+    traffic_on            = 1;
+    withhold_valid        = 1;
+    withhold_line         = a;
+    withhold_fate         = fate;
+    forced_open_valid     = 1;
+    forced_open_line      = a;
+    forced_open_partial   = partial;
+    forced_open_full_strb = 0;
+  endtask
+
+  task automatic wait_w(int e, int limit);
+    int n;
+    n = 0;
+    while (!ent[e].w_done && n < limit) begin
+      step();
+      n++;
+    end
+    if (!ent[e].w_done) fail($sformatf("W of entry %0d not sent", e));
+  endtask
+
+  // The B of entry e comes in the next cycle
+  task automatic fire_b(int e);
+    int i;
+    i = b_index(e);
+    if (i < 0) begin
+      fail($sformatf("no B due for entry %0d", e));
+    end else begin
+      b_q[i].withheld    = 0;
+      b_q[i].ready_cycle = 0;
+    end
+  endtask
+
+  task automatic wait_forward(int m, int limit);
+    int n;
+    n = 0;
+    while (m >= 0 && fwd_exp[m] && n < limit) begin
+      step();
+      n++;
+    end
+    if (m < 0 || fwd_exp[m] || mshr_st[m] != MS_IDLE)
+      fail($sformatf("forward to MSHR %0d not delivered", m));
+  endtask
+
+  task automatic expect_request(line_addr_t a, grant_e grant, fwd_ans_e exp, string what,
+                                output int m);
+    fwd_ans_e got;
+    request_line(a, ALLOC_MISS, grant, -1, got);
+    m = bank_mshr[int'(a[1:0])];
+    if (got != exp)
+      fail($sformatf("%s: line %h answered %s, expected %s", what, a, got.name(), exp.name()));
+    if (grant == GRANT_FORCE && m < 0) fail($sformatf("%s: request not granted", what));
+  endtask
+
+  // Request of line a now and the B of entry e in its answer cycle; returns the answer
+  task automatic request_with_b4_event(line_addr_t a, grant_e grant, int e, output fwd_ans_e got,
+                                       output int m);
+    int b;
+    int seq0;
+    b                     = int'(a[1:0]);
+    seq0                  = bank_seq[b];
+    forced_alloc_valid[b] = 1;
+    forced_alloc_kind[b]  = ALLOC_MISS;
+    forced_alloc_line[b]  = a;
+    forced_alloc_grant[b] = grant;
+    forced_alloc_mshr[b]  = -1;
+    step();
+    fire_b(e);
+    while (bank_seq[b] == seq0) step();
+    got = bank_result[b];
+    m   = bank_mshr[b];
+  endtask
+
+  // Let every write of the cases finish: due B now, holds released
+  task automatic settle();
+    int n;
+    n = 0;
+    while (n < 1000) begin
+      bit busy;
+      for (int i = 0; i < b_q.size(); i++) begin
+        if (!b_q[i].withheld) b_q[i].ready_cycle = 0;
+      end
+      busy = 0;
+      for (int e = 0; e < NUM_WB; e++) if (ent[e].busy) busy = 1;
+      if (!busy && !rel_pend) break;
+      if (n % 50 == 49 && any_held() && release_safe() && !hold_status.busy)
+        i_cmd.release_wr_holds = 1'b1;
+      step();
+      n++;
+    end
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (ent[e].busy)
+        fail($sformatf(
+             "entry %0d left busy (line %h staged %0b aw %0b w %0b b %0b hold %0b fwd %0d)",
+             e,
+             ent[e].addr,
+             ent[e].staged,
+             ent[e].aw_done,
+             ent[e].w_done,
+             ent[e].b_done,
+             ent[e].hold,
+             ent[e].fwd_waiting
+             ));
+    end
+    run(4);
+  endtask
+
+  task automatic test_races();
+    line_addr_t a;
+    int         e;
+    int         f;
+    int         o;
+    int         m;
+    int         m2;
+    int         t0;
+    fwd_ans_e   got;
+
+    $display("races: forwarding queries meeting an event of their line in their own cycle");
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    // A B comes only when a case fires it
+    b_lat_min = 1_000_000;
+    b_lat_max = 1_000_000;
+    run(10);
+
+    // Opens
+    a = race_line(1, 0);
+    arm_open(a, 0, FATE_OK);
+    expect_request(a, GRANT_FORCE, FWD_DATA, "full line opening in the query cycle", m);
+    wait_forward(m, 100);
+    a = race_line(2, 1);
+    arm_open(a, 1, FATE_OK);
+    expect_request(a, GRANT_FORCE, FWD_WAIT, "partial write opening in the query cycle", m);
+    e = find_entry(a);
+    wait_w(e, 50);
+    fire_b(e);
+    run(4);
+    expect_from(m, a, FWD_NONE, "waiting miss after its write's B");
+    a = race_line(3, 2);
+    arm_open(a, 0, FATE_OK);
+    step();
+    expect_request(a, GRANT_FORCE, FWD_DATA, "full line opened the cycle before", m);
+    wait_forward(m, 100);
+    settle();
+
+    // B OKAY in the query cycle
+    a = race_line(4, 3);
+    open_write(a, 1, 0, FATE_OK);
+    e = find_entry(a);
+    wait_w(e, 50);
+    expect_request(a, GRANT_REFUSE, FWD_WAIT, "partial write in flight", m2);
+    fire_b(e);
+    expect_request(a, GRANT_FORCE, FWD_NONE, "partial write's B OKAY in the query cycle", m);
+    a = race_line(5, 0);
+    open_write(a, 0, 0, FATE_OK);
+    e = find_entry(a);
+    wait_w(e, 50);
+    fire_b(e);
+    expect_request(a, GRANT_FORCE, FWD_NONE, "full line's B OKAY in the query cycle", m);
+    a = race_line(6, 1);
+    open_write(a, 1, 0, FATE_OK);
+    e = find_entry(a);
+    wait_w(e, 50);
+    expect_request(a, GRANT_FORCE, FWD_WAIT, "partial write in flight", m);
+    fire_b(e);
+    expect_from(m, a, FWD_NONE, "awaited write's B OKAY in the re-query cycle");
+    settle();
+
+    // Error responses in the query cycle
+    a = race_line(7, 2);
+    open_write(a, 1, 0, FATE_SLVERR);
+    e = find_entry(a);
+    wait_w(e, 50);
+    fire_b(e);
+    expect_request(a, GRANT_FORCE, FWD_HELD, "partial write's error response in the query cycle",
+                   m);
+    expect_request(a, GRANT_REFUSE, FWD_HELD, "held line", m2);
+    a = race_line(8, 3);
+    open_write(a, 0, 0, FATE_SLVERR);
+    e = find_entry(a);
+    wait_w(e, 50);
+    fire_b(e);
+    expect_request(a, GRANT_FORCE, FWD_DATA, "full line failing in the query cycle", m);
+    wait_forward(m, 100);
+    run(2);
+    if (!ent[e].busy || !ent[e].hold) fail("failed full line not held after its forward");
+    expect_request(a, GRANT_REFUSE, FWD_HELD, "held full line", m2);
+    a = race_line(9, 0);
+    open_write(a, 1, 0, FATE_SLVERR);
+    e = find_entry(a);
+    wait_w(e, 50);
+    expect_request(a, GRANT_FORCE, FWD_WAIT, "partial write in flight", m);
+    fire_b(e);
+    expect_from(m, a, FWD_HELD, "awaited write's error response in the re-query cycle");
+    settle();
+
+    // An older write fails in the query cycle behind a full line: no hold starts, yet the miss
+    // that would wait behind it fails
+    a = race_line(10, 1);
+    open_write(a, 1, 0, FATE_SLVERR);
+    o = find_entry(a);
+    wait_w(o, 50);
+    open_write(a, 0, 0, FATE_OK);
+    f = find_entry(a);
+    open_write(a, 1, 0, FATE_OK);
+    e = find_entry(a);
+    run(4);
+    expect_request(a, GRANT_REFUSE, FWD_WAIT, "partial write behind a full line", m2);
+    fire_b(o);
+    expect_request(a, GRANT_FORCE, FWD_HELD, "older write failing in the query cycle", m);
+    run(2);
+    if (hold_status.held[o]) fail("hold started behind a full line");
+    expect_request(a, GRANT_REFUSE, FWD_WAIT, "next query after the failure", m2);
+    // A partial write opening in the cycle an older write of its line fails
+    a = race_line(11, 2);
+    open_write(a, 1, 0, FATE_SLVERR);
+    o = find_entry(a);
+    wait_w(o, 50);
+    arm_open(a, 1, FATE_OK);
+    fire_b(o);
+    expect_request(a, GRANT_FORCE, FWD_HELD, "partial open while an older write fails", m);
+    settle();
+
+    // Events in the answer cycle (B4). A refused DATA pins its entry through that cycle, a
+    // granted one forwards whatever the B, and a WAIT record takes the event in.
+    a = race_line(12, 3);
+    open_write(a, 0, 0, FATE_OK);
+    e = find_entry(a);
+    wait_w(e, 50);
+    request_with_b4_event(a, GRANT_REFUSE, e, got, m);
+    if (got != FWD_DATA) fail($sformatf("refused full line answered %s", got.name()));
+    run(10);
+    if (ent[e].busy) fail("refused DATA kept its entry");
+    a = race_line(13, 0);
+    open_write(a, 0, 0, FATE_OK);
+    e = find_entry(a);
+    wait_w(e, 50);
+    request_with_b4_event(a, GRANT_FORCE, e, got, m);
+    if (got != FWD_DATA) fail($sformatf("granted full line answered %s", got.name()));
+    wait_forward(m, 100);
+    a = race_line(14, 1);
+    open_write(a, 1, 0, FATE_OK);
+    e = find_entry(a);
+    wait_w(e, 50);
+    request_with_b4_event(a, GRANT_FORCE, e, got, m);
+    if (got != FWD_WAIT) fail($sformatf("partial write answered %s", got.name()));
+    run(3);
+    expect_from(m, a, FWD_NONE, "waiting miss whose write had B OKAY in the answer cycle");
+    a = race_line(15, 2);
+    open_write(a, 1, 0, FATE_SLVERR);
+    e = find_entry(a);
+    wait_w(e, 50);
+    request_with_b4_event(a, GRANT_FORCE, e, got, m);
+    if (got != FWD_WAIT) fail($sformatf("partial write answered %s", got.name()));
+    run(3);
+    expect_from(m, a, FWD_HELD, "waiting miss whose write failed in the answer cycle");
+    // An older write fails in the answer cycle behind a full line: no hold starts, the record
+    // fails the waiting miss
+    a = race_line(16, 3);
+    open_write(a, 1, 0, FATE_SLVERR);
+    o = find_entry(a);
+    wait_w(o, 50);
+    open_write(a, 0, 0, FATE_OK);
+    open_write(a, 1, 0, FATE_OK);
+    run(4);
+    request_with_b4_event(a, GRANT_FORCE, o, got, m);
+    if (got != FWD_WAIT)
+      fail($sformatf("partial write behind a full line answered %s", got.name()));
+    run(3);
+    if (hold_status.held[o]) fail("hold started behind a full line");
+    expect_from(m, a, FWD_HELD, "waiting miss whose older write failed in the answer cycle");
+    settle();
+
+    // Timeouts: queries at offsets around the deadline, bank requests and re-queries. A knob set
+    // in cycle c reaches the DUT in cycle c + 2.
+    i_cfg.wr_timeout = 16'd40;
+    t0 = n_race_timeout;
+    for (int d = -1; d <= 4; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        a = race_line(20 + 2 * (d + 1) + k, (d + 2 + k) % NUM_BANKS);
+        open_write(a, 1, 0, FATE_RELEASE);
+        e = find_entry(a);
+        wait_until_aw(e, 50);
+        m = -1;
+        if (k == 1) expect_request(a, GRANT_FORCE, FWD_WAIT, "partial write without B", m);
+        while (longint'(cycle) + 2 < ent[e].aw_cycle + longint'(i_cfg.wr_timeout) + longint'(d))
+        step();
+        if (k == 0) request_line(a, ALLOC_MISS, GRANT_REFUSE, -1, got);
+        else query_from(m, a, got);
+        run(60);
+        if (k == 1 && mshr_st[m] == MS_WAIT) expect_from(m, a, FWD_HELD, "after the timeout");
+        release_all();
+      end
+    end
+    $display("races: %0d queries met a timeout in their cycle", n_race_timeout - t0);
+    if (n_race_timeout < t0 + 2) fail("a bank request and a re-query must each meet a timeout");
+    i_cfg.wr_timeout = '0;
+    settle();
+
+    // A hold released in the query cycle still answers HELD; the next query reads DRAM
+    a = race_line(40, 3);
+    open_write(a, 0, 0, FATE_SLVERR);
+    e = find_entry(a);
+    wait_w(e, 50);
+    fire_b(e);
+    run(4);
+    t0 = n_race_release;
+    begin
+      int seq0;
+      seq0 = bank_seq[3];
+      query_on_release = 1;
+      i_cmd.release_wr_holds = 1'b1;
+      wait_release_idle(100);
+      run(2);
+      if (bank_seq[3] == seq0 || bank_result[3] != FWD_HELD)
+        fail("query in the release cycle not answered HELD");
+    end
+    if (n_race_release == t0) fail("no query met the release of its line");
+    expect_request(a, GRANT_REFUSE, FWD_NONE, "line after its release", m2);
+    settle();
+
+    // Forwarded lines while read beats wait: each one holds RREADY low for its cycle
+    t0 = n_fwd_rblock;
+    p_read = 90;
+    p_rvalid = 100;
+    r_lat_min = 1;
+    r_lat_max = 4;
+    b_lat_min = 2;
+    b_lat_max = 6;
+    for (int k = 0; k < 24; k++) begin
+      a = race_line(50 + k, k % NUM_BANKS);
+      while (find_free_entries() < 2) step();
+      arm_open(a, 0, FATE_OK);
+      expect_request(a, GRANT_FORCE, FWD_DATA, "full line opening with reads in flight", m);
+    end
+    drain(4000);
+    $display("races: %0d forwarded lines met a waiting read beat", n_fwd_rblock - t0);
+    if (n_fwd_rblock == t0) fail("no forwarded line met a waiting read beat");
+    check_memory("races");
+    $display(
+        "races: open before %0d, B OKAY %0d, error %0d, timeout %0d, release %0d, refused %0d",
+        n_race_open_prev, n_race_ok, n_race_fail, n_race_timeout, n_race_release, n_data_refused);
+  endtask
+
   task automatic test_main();
     // Random traffic, a reset in mid-traffic, then more traffic
     $display("random: opens, partial writes, queries, reads, errors");
@@ -2051,6 +2874,13 @@ module tb_gyb_wbuf;
              n_rec_timeout, n_poison_beat[0], n_poison_beat[1]);
     $display("coverage: holds ended by full writes %0d, release requests %0d, releases %0d",
              n_cover_end, n_rel_req, n_release);
+    $display(
+        "coverage: races open before %0d, B OKAY %0d, error %0d, timeout %0d, DATA line failing %0d",
+        n_race_open_prev, n_race_ok, n_race_fail, n_race_timeout, n_race_data_fail);
+    $display("coverage: races release %0d, cover %0d; DATA refused %0d, granted WAIT %0d",
+             n_race_release, n_race_cover, n_data_refused, n_b4_wait);
+    $display("coverage: re-queries %0d, forwards expected %0d, forwards with a read beat held %0d",
+             n_requery, n_fwd_expected, n_fwd_rblock);
     if (n_rec_resp != n_slverr || n_rec_timeout != timeouts_seen)
       fail("records do not match the error responses and timeouts");
     if (n_ans[FWD_DATA] < 100 || n_ans[FWD_WAIT] < 100 || n_ans[FWD_HELD] < 2 ||
@@ -2058,6 +2888,10 @@ module tb_gyb_wbuf;
         n_open_query_same_cycle < 20 || n_slverr < 10 || n_partial < 100 || n_reopen_next < 50 ||
         n_cover_end < 10 || n_release < 5)
       fail("a scenario was not exercised");
+    if (n_race_open_prev < 100 || n_race_ok < 100 || n_race_fail < 2 || n_race_data_fail < 1 ||
+        n_race_release < 1 || n_race_cover < 1 || n_data_refused < 100 || n_b4_wait < 100 ||
+        n_requery < 1000 || n_fwd_rblock < 100)
+      fail("a forwarding race was not exercised");
   endtask
 
   // MAIN
@@ -2076,8 +2910,14 @@ module tb_gyb_wbuf;
     wb_open = '0;
     stage_valid = '0;
     stage = '0;
-    fwdq_valid = '0;
+    alloc_valid = '0;
+    alloc = '0;
+    ans_valid = '0;
+    ans = '0;
+    fwdq_valid = 1'b0;
     fwdq = '0;
+    draining = 0;
+    for (int b = 0; b < NUM_BANKS; b++) bank_seq[b] = 0;
     rd_valid = '0;
     rd = '0;
     m_awready = 1'b0;
@@ -2099,6 +2939,10 @@ module tb_gyb_wbuf;
       ent[e].addr = '0;
       ent[e].seq = -1;
       ent[e].free_cycle = -10;
+      ent[e].open_cycle = -10;
+      ent[e].ok_cycle = -1;
+      ent[e].fail_cycle = -1;
+      ent[e].pin_cycle = -1;
     end
     in_reset = 0;
     knobs_default();
@@ -2115,6 +2959,7 @@ module tb_gyb_wbuf;
       "wbuf_hold_parts": test_hold_parts();
       "wbuf_hold_waits": test_hold_waits(0);
       "wbuf_hold_orphans": test_hold_waits(1);
+      "wbuf_races": test_races();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -9,4 +9,6 @@ rtl/gyb_wb_fwd.sv
 rtl/gyb_wb_hold.sv
 rtl/gyb_axi_master.sv
 rtl/gyb_wbuf.sv
+dv/tb/gyb_cover_wbuf.sv
+dv/tb/gyb_cover_regulator.sv
 dv/unit/wbuf/tb_gyb_wbuf.sv
