@@ -57,7 +57,6 @@ package gyb_pkg;
   localparam int unsigned STAGE_SLOTS = 2;  // victim staging lines per bank
   localparam int unsigned MSHR_RSV_MAX = NUM_MSHR - 1;  // reservation sum limit
   localparam int unsigned WB_RSV_MAX = NUM_WB - 1;  // one entry kept for maintenance
-  localparam int unsigned WB_FWD_MAX = 4;  // forward records of the writeback buffer
 
   // PIPELINE AND TIMING
   localparam int unsigned RETRY_FALLBACK_CYCLES = 32;
