@@ -61,7 +61,11 @@ The top-level bench contains these models:
   every response against the reference model.
 - The reference model. It keeps a shadow memory and the writes in flight per port, applies the
   ordering rules of the specification, and for isolated partitions keeps the lines present and the
-  PLRU bits of each set, so that it predicts RUSER and BUSER.
+  PLRU bits of each set, so that it predicts RUSER and BUSER. It keeps the lines in error (a DRAM
+  read or write error, a timeout, poison, a lost line) and accepts SLVERR only for a line that
+  was in error when the request was accepted or failed while it was in flight. A line leaves that
+  state once it is written whole with OKAY or read from DRAM without error, so a later SLVERR
+  fails the test.
 - The LPDDR5 controller model. It has its own memory, programmable latency, reordering across IDs,
   interleaved read beats, SLVERR, DECERR and poison on chosen beats, and dropped or late responses.
 - The APB host, with a register layer and the reallocation policy (private partitions for the
@@ -84,11 +88,18 @@ The top-level tests fall into these groups:
 - Directed cases from the design review and the protocol model's counterexamples (same line from
   four ports, same-set races, park and wake races, victim refusal, pending ways).
 - Random traffic on eight fixed seeds, ordered and unordered, on a small address footprint so that
-  requests meet on lines and sets.
+  requests meet on lines and sets. The ordered random test configures all eight partitions
+  (private regions, a partition sharing their sets in other ways, pooled ones with regulator
+  settings) and drives every partition ID.
 - The measured targets: isolation on eight seeds, hit latency, hit and miss bandwidth, the error
-  rate and the scrub rate.
+  rate and the scrub rate. The isolated partition moves with the seed (IDs 1 to 7, a high ID in
+  four seeds), and the other seven partitions make the noise, one of them in the isolated sets'
+  other ways. The repartition policy test moves its two critical partitions with the seed and
+  runs the other six as best effort.
 - Errors: injection through the registers, poison, fill beat errors, read and write timeouts, write
-  holds, tag and data single-bit and double-bit errors, lost lines.
+  holds and their end by a full-line write, tag and data single-bit and double-bit errors, a
+  correction op meeting a partial write, lost lines, the log's PART_UNKNOWN flag and the single
+  count of a tag single-bit error.
 - Maintenance: clean and invalidate by address, partition and way, repartition under traffic, way
   retirement.
 - Reset in mid-traffic with an access in the first cycle after reset.
@@ -134,16 +145,16 @@ Cover points
      - test_err_fill_poison, test_repartition_policy_s1, test_repartition_policy_s2
    * - ``part_4_used``
      - the same for partition 4
-     - none (no test uses partition 4)
+     - test_random_s1, test_isolation_s6, test_repartition_policy_s3
    * - ``part_5_used``
      - the same for partition 5
      - test_cover_regulator
    * - ``part_6_used``
      - the same for partition 6
-     - none (no test uses partition 6)
+     - test_random_s1, test_isolation_s4, test_repartition_policy_s2
    * - ``part_7_used``
      - the same for partition 7
-     - none (no test uses partition 7)
+     - test_random_s1, test_isolation_s2, test_repartition_policy_s2
    * - ``burst_wrap_read``
      - a WRAP read burst is accepted
      - test_random_s1, test_bad_bursts, test_cover_regulator
@@ -215,7 +226,7 @@ Cover points
      - test_wr_err_hold_bypass
    * - ``write_hold_end_full_write``
      - a hold ends with no release running, so a full-line write of the line ended it
-     - none (no test writes a whole line over a held one)
+     - test_hold_end_full_write
    * - ``write_hold_release``
      - a firmware release moves a held line into an exact lost-line record
      - test_wr_err_hold_bypass
@@ -253,9 +264,9 @@ Cover points
      - a scrub op and a partial write of the same set are in the bank pipeline together
      - test_scrub_partial_write, test_isolation_pending, test_isolation_s1
    * - ``correct_races_partial_write``
-     - a data correction op and a partial write of the same set are in the bank pipeline
-       together
-     - test_scrub_partial_write
+     - a data correction op and a partial write of the same set are granted back to back, the
+       later one at most seven cycles after the earlier one
+     - test_correct_partial_race, test_err_rate_s1
    * - ``auto_retire_way``
      - the error unit asks for a way's retirement after RETIRE_THRESH corrections, and the
        register unit starts it
@@ -298,5 +309,11 @@ Some points see less than their names suggest:
 - A read timeout event names the line, not the DRAM ID, so every open ID of that line counts as
   timed out for ``read_late_after_reuse``.
 - ``write_hold_end_full_write`` is inferred: a held entry stops holding while no release runs.
+  A full-line write that hits the line or installs it in the cache does not end a hold, since
+  only a full line entering the writeback buffer does, so the test writes the line back.
+- Every write and every correction op holds its set from its grant until it leaves the
+  pipeline, so a correction op and a partial write of one set are never in the pipeline
+  together. ``correct_races_partial_write`` therefore counts the closest meeting, the later op
+  granted in the first cycles after the earlier one's hold ends.
 - Points that no passing test hits are listed in dv/coverage_known.tsv with their reasons and in
   the README's known issues.

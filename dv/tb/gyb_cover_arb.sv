@@ -12,6 +12,10 @@ module gyb_cover_arb
 
   // Ops of one set within this many cycles of each other are in the pipeline together
   localparam int unsigned RACE_CYCLES = RSP_DELAY;
+  // Ops that use the data array twice hold their set until they leave the pipeline, so a
+  // correction op and a partial write of one set meet only back to back, the later one granted
+  // in the cycle after the earlier one's hold ends
+  localparam int unsigned HOLD_CYCLES = RSP_DELAY + 1;
   localparam int unsigned AGE_W = 4;
 
   // SAME LINE ACROSS PORTS
@@ -55,8 +59,8 @@ module gyb_cover_arb
     return last;
   endfunction
 
-  function automatic logic near(last_op_t last, set_t set);
-    return (last.age < AGE_W'(RACE_CYCLES)) && (last.set == set);
+  function automatic logic near(last_op_t last, set_t set, int unsigned cycles = RACE_CYCLES);
+    return (last.age < AGE_W'(cycles)) && (last.set == set);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -71,6 +75,20 @@ module gyb_cover_arb
     end
   end
 
+  // GRANT LOG
+  always @(posedge i_clk) begin
+    if (i_rst_n && o_op_valid && gyb_tb_pkg::arb_log_on)
+      gyb_tb_pkg::arb_log.push_back('{
+          cycle: gyb_tb_pkg::cycle,
+          op: o_op.op,
+          set: o_op.set,
+          way: o_op.way,
+          full: o_op.full,
+          word: int'(o_op.word),
+          addr: o_op.addr
+      });
+  end
+
   same_line_two_ports : cover property (@(posedge i_clk) disable iff (!i_rst_n) same_line);
   same_line_read_write_ports : cover property (@(posedge i_clk) disable iff (!i_rst_n) same_line_rw);
 
@@ -80,7 +98,8 @@ module gyb_cover_arb
 
   correct_races_partial_write :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      (partial_write && near(last_correct_r, o_op.set)) || (correct && near(last_write_r, o_op.set)));
+      (partial_write && near(last_correct_r, o_op.set, HOLD_CYCLES)) ||
+      (correct && near(last_write_r, o_op.set, HOLD_CYCLES)));
 
 endmodule
 

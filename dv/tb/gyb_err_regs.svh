@@ -20,6 +20,9 @@ localparam bit [APB_ADDR_W-1:0] ERR_LOST_EXACT_STATUS = 12'h44C;
 localparam bit [APB_ADDR_W-1:0] ERR_LOST_REC = 12'h480;
 localparam bit [APB_ADDR_W-1:0] ERR_CORR_COUNT = 12'h500;
 
+// LOG_HEAD0 [19]: the partition and the address bits above the index are not known
+localparam int unsigned LOG_PART_UNKNOWN = 19;
+
 localparam int unsigned IRQ_CE = 0;
 localparam int unsigned IRQ_UE = 1;
 
@@ -30,6 +33,7 @@ typedef struct {
   int unsigned way;
   int unsigned word;
   int unsigned part;
+  bit part_unknown;
   int unsigned set;
   bit [ADDR_W-1:0] addr;
   bit [TAG_CHK_W-1:0] syndrome;
@@ -50,9 +54,14 @@ function automatic string err_kind_name(int unsigned kind);
   return k.name();
 endfunction
 
+function automatic string err_unknown_text(bit part_unknown);
+  if (part_unknown) return " (unknown)";
+  return "";
+endfunction
+
 function automatic string err_entry_text(err_entry_t e);
   return $sformatf(
-      "%s bank %0d set %02h way %0d word %0d part %0d addr %010h syndrome %02h",
+      "%s bank %0d set %02h way %0d word %0d part %0d%s addr %010h syndrome %02h",
       err_kind_name(
           e.kind
       ),
@@ -61,6 +70,7 @@ function automatic string err_entry_text(err_entry_t e);
       e.way,
       e.word,
       e.part,
+      err_unknown_text(e.part_unknown),
       e.addr,
       e.syndrome
   );
@@ -107,6 +117,14 @@ task automatic err_inject(int unsigned bank, int unsigned set, int unsigned way,
   end while (data[0]);
 endtask
 
+// Address bits of an unreadable-tag event (specification, Errors, Where errors are found)
+localparam bit [ADDR_W-1:0] TAG_UE_POOL_BITS = 40'h00_0000_ffc0;
+localparam bit [ADDR_W-1:0] TAG_UE_BANK_BITS = 40'h00_0000_00c0;
+
+function automatic bit err_tag_unreadable(int unsigned kind);
+  return kind == ERR_TAG_UE || kind == ERR_TAG_LOST;
+endfunction
+
 // Pops every entry the log holds; full also reads the address high word and the syndrome
 task automatic err_drain(bit full, output int unsigned popped);
   bit [APB_DATA_W-1:0] status;
@@ -133,11 +151,17 @@ task automatic err_drain(bit full, output int unsigned popped);
     e.way = head[11:8];
     e.word = head[15:12];
     e.part = head[18:16];
+    e.part_unknown = head[LOG_PART_UNKNOWN];
     e.set = head[31:24];
     e.addr = {hi[7:0], lo};
     e.syndrome = syndrome[TAG_CHK_W-1:0];
     e.seen_at = cycle;
     if (e.kind == ERR_NONE) tb_error("LOG_HEAD0 reads kind 0 while LOG_STATUS counts entries");
+    // Only an unreadable tag leaves its partition unknown, and then PART and every address bit
+    // but the bank's read 0
+    if (e.part_unknown && (!err_tag_unreadable(e.kind) || e.part != 0 ||
+                           (e.addr & ~TAG_UE_BANK_BITS) != '0))
+      tb_error($sformatf("log entry %s has PART_UNKNOWN set", err_entry_text(e)));
     if (e.addr[OFFSET_W-1:0] != '0)
       tb_error($sformatf("log address %010h is not line aligned", e.addr));
     if (err_is_ce(e.kind)) err_ce_entries++;
@@ -165,17 +189,26 @@ function automatic int err_find_addr(int unsigned from, int unsigned kind, bit [
   return -1;
 endfunction
 
-// Address bits of an unreadable-tag event (specification, Errors, Where errors are found)
-localparam bit [ADDR_W-1:0] TAG_UE_POOL_BITS = 40'h00_0000_ffc0;
-localparam bit [ADDR_W-1:0] TAG_UE_BANK_BITS = 40'h00_0000_00c0;
-
-// Drains the log and requires exactly the listed kinds at one place, in order
+// Drains the log and requires exactly the listed kinds at one place, in order. An unreadable
+// tag found by a line request in its own domain (pool of all sets here) names the partition and
+// the bank and index bits.
 task automatic err_expect_log(string what, int unsigned kinds[$], int unsigned bank,
                               int unsigned set, int unsigned way, int word, bit [ADDR_W-1:0] addr,
                               int unsigned part, output err_entry_t got[$]);
+  err_expect_log_in(what, kinds, bank, set, way, word, addr, part, 8'hFF, 1'b0, got);
+endtask
+
+// The same, for an unreadable tag found in a domain of index mask m, or with its partition
+// unknown (found by an internal op or outside the lookup's domain)
+task automatic err_expect_log_in(string what, int unsigned kinds[$], int unsigned bank,
+                                 int unsigned set, int unsigned way, int word,
+                                 bit [ADDR_W-1:0] addr, int unsigned part, bit [SET_W-1:0] m,
+                                 bit part_unknown, output err_entry_t got[$]);
   int unsigned from;
   int unsigned popped;
   err_entry_t  e;
+  bit [ADDR_W-1:0] known_bits;
+  known_bits = part_unknown ? TAG_UE_BANK_BITS : (TAG_UE_BANK_BITS | {24'd0, m, 8'd0});
   got.delete();
   from = err_entries.size();
   err_drain(1'b1, popped);
@@ -186,18 +219,20 @@ task automatic err_expect_log(string what, int unsigned kinds[$], int unsigned b
   end
   /*verilator unroll_disable*/ for (int unsigned i = 0; i < popped && i < kinds.size(); i++) begin
     bit tag_unreadable;
+    bit unknown_want;
+    int unsigned part_want;
+    bit [ADDR_W-1:0] addr_want;
     e = err_entries[from+i];
-    // Unreadable tags: bank and index bits when a line request of the pool finds it, bank bits
-    // alone when an internal op does
-    tag_unreadable = kinds[i] == ERR_TAG_UE || kinds[i] == ERR_TAG_LOST;
+    tag_unreadable = err_tag_unreadable(kinds[i]);
+    unknown_want = tag_unreadable && part_unknown;
+    part_want = unknown_want ? 0 : part;
+    addr_want = tag_unreadable ? (addr & known_bits) : addr;
     got.push_back(e);
     if (e.kind != kinds[i] || e.bank != bank || e.set != set || e.way != way ||
-          e.part != part || (!tag_unreadable && e.addr != addr) ||
-          (tag_unreadable && e.addr != (addr & TAG_UE_POOL_BITS) &&
-           e.addr != (addr & TAG_UE_BANK_BITS)) ||
+          e.part != part_want || e.part_unknown != unknown_want || e.addr != addr_want ||
           (word >= 0 && (e.kind == ERR_DATA_CE || e.kind == ERR_DATA_UE) && e.word != word))
       tb_error($sformatf(
-               "%s: entry %0d is %s; expected %s bank %0d set %02h way %0d word %0d part %0d addr %010h",
+               "%s: entry %0d is %s; expected %s bank %0d set %02h way %0d word %0d part %0d%s addr %010h",
                what,
                i,
                err_entry_text(
@@ -210,8 +245,9 @@ task automatic err_expect_log(string what, int unsigned kinds[$], int unsigned b
                set,
                way,
                word,
-               part,
-               addr
+               part_want,
+               err_unknown_text(unknown_want),
+               addr_want
                ));
   end
 endtask

@@ -9,7 +9,7 @@ class gyb_policy;
 
   int unsigned     crit_part       [ NUM_CRIT]  = '{1, 2};
   int unsigned     level           [ NUM_CRIT]  = '{1, 1};
-  int unsigned     best_effort_part             = 3;  // pooled, beside the pool entry itself
+  int unsigned     best_effort     [         $];  // pooled, beside the pool entry itself
   longint unsigned hits_seen       [NUM_PARTS];
   longint unsigned misses_seen     [NUM_PARTS];
   real             ratio           [NUM_PARTS];
@@ -25,6 +25,21 @@ class gyb_policy;
     regs  = reg_layer;
     maint = maint_regs;
     model = ref_model_h;
+    set_critical(1, 2);
+  endfunction
+
+  // Two critical partitions; every other partition but the pool entry is best effort
+  function void set_critical(int unsigned c0, int unsigned c1);
+    crit_part[0] = c0;
+    crit_part[1] = c1;
+    best_effort.delete();
+    /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PARTS; p++)
+    if (p != c0 && p != c1) best_effort.push_back(p);
+  endfunction
+
+  // Partitions that use the pool's mapping, the pool entry included
+  function int unsigned pool_user(int unsigned k);
+    return (k == 0) ? 0 : best_effort[(k-1)%best_effort.size()];
   endfunction
 
   // LEVELS: capacity steps of a critical partition
@@ -65,7 +80,6 @@ class gyb_policy;
     longint unsigned h;
     longint unsigned m;
     /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      if (p > best_effort_part) break;
       regs.read_counter(p, 0, h);
       regs.read_counter(p, 1, m);
       period_hits[p] = h - hits_seen[p];
@@ -83,6 +97,14 @@ class gyb_policy;
     int unsigned hi;
     int unsigned next[NUM_CRIT];
     bit changed;
+    longint unsigned be_hits;
+    longint unsigned be_all;
+    be_hits = 0;
+    be_all  = 0;
+    foreach (best_effort[k]) begin
+      be_hits += period_hits[best_effort[k]];
+      be_all  += period_hits[best_effort[k]] + period_misses[best_effort[k]];
+    end
     lo = (ratio[crit_part[0]] <= ratio[crit_part[1]]) ? 0 : 1;
     hi = 1 - lo;
     next = level;
@@ -99,11 +121,11 @@ class gyb_policy;
       next[lo]--;
     end
     tb_info($sformatf(
-            "policy: hit ratios crit %0.3f %0.3f pool %0.3f %0.3f, levels %0d %0d -> %0d %0d",
+            "policy: hit ratios crit %0.3f %0.3f pool %0.3f best effort %0.3f, levels %0d %0d -> %0d %0d",
             ratio[crit_part[0]],
             ratio[crit_part[1]],
             ratio[0],
-            ratio[best_effort_part],
+            (be_all == 0) ? 1.0 : real'(be_hits) / real'(be_all),
             level[0],
             level[1],
             next[0],
@@ -122,8 +144,10 @@ class gyb_policy;
                          c, level[c]), CRIT_MSHR_RSV, CRIT_WB_RSV, ok);
       if (!ok) return;
     end
-    regs.set_partition(best_effort_part, 1'b1, 8'h00, SET_W, '1, 0, 0, ok);
-    if (!ok) return;
+    foreach (best_effort[k]) begin
+      regs.set_partition(best_effort[k], 1'b1, 8'h00, SET_W, '1, 0, 0, ok);
+      if (!ok) return;
+    end
     regs.set_pool(0, ok);
     if (!ok) return;
     maint.commit(ok, wb_count);

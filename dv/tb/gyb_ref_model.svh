@@ -17,10 +17,9 @@ class gyb_ref_model;
   bit contended[bit [ADDR_W-1:0]];  // writes of two ports overlapped in flight
   int unsigned busy_port[bit [ADDR_W+1:0]];  // {port, byte}
   int last_seq[bit [ADDR_W+1:0]];  // newest applied write of a port, in acceptance order
+  // A line leaves err_line when it is whole again, and SLVERR is accepted only from a line in
+  // error at the request's acceptance or failing while it is in flight
   bit err_line[bit [LINE_ADDR_W-1:0]];
-  // With err_heal set a line leaves err_line when it is whole again, and SLVERR is accepted
-  // only from a line in error at the request's acceptance or failing while it is in flight
-  bit err_heal;
   int unsigned err_events[bit [LINE_ADDR_W-1:0]];
   longint unsigned lines_healed;
 
@@ -88,6 +87,8 @@ class gyb_ref_model;
       end
     end
     clear_cache();
+    // Holds, records and poison in the cache are gone; DRAM poison is marked again when read
+    err_line.delete();
     line_poison.delete();
     foreach (dram_poison[k]) if (dram_poison[k]) line_poison[k[DRAM_WORD_W-1:1]] = 1'b1;
   endfunction
@@ -111,7 +112,7 @@ class gyb_ref_model;
 
   // A good refetch or a write of all 64 bytes
   function void line_whole(bit [LINE_ADDR_W-1:0] line);
-    if (!err_heal || !err_line.exists(line)) return;
+    if (!err_line.exists(line)) return;
     err_line.delete(line);
     lines_healed++;
   endfunction
@@ -130,7 +131,6 @@ class gyb_ref_model;
   function bit line_err_ok(gyb_axi_txn t, int unsigned k);
     bit [LINE_ADDR_W-1:0] line;
     line = t.lines[k];
-    if (!err_heal) return err_line.exists(line);
     if (k >= t.err_at_accept.size()) return 1'b0;
     return t.err_at_accept[k] ||
         (err_events.exists(line) && err_events[line] > t.err_events_at_accept[k]);

@@ -186,15 +186,18 @@ task automatic cx_log_find(bit [15:0] kinds, int unsigned bank, int unsigned set
   /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
     regs.read_ok(CX_LOG_HEAD0, head);
     tb_info($sformatf(
-            "%s: log kind %0d bank %0d set %02h way %0d word %0d part %0d",
+            "%s: log kind %0d bank %0d set %02h way %0d word %0d part %0d part unknown %0d",
             what,
             head[3:0],
             head[5:4],
             head[31:24],
             head[11:8],
             head[15:12],
-            head[18:16]
+            head[18:16],
+            head[LOG_PART_UNKNOWN]
             ));
+    if (head[LOG_PART_UNKNOWN] && (!err_tag_unreadable(head[3:0]) || head[18:16] != 0))
+      tb_error($sformatf("%s: LOG_HEAD0 %08h has PART_UNKNOWN set", what, head));
     if (kinds[head[3:0]] && int'(head[5:4]) == bank && int'(head[31:24]) == set_idx &&
           (way < 0 || int'(head[11:8]) == way))
       found = 1'b1;

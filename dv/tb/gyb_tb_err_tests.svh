@@ -930,6 +930,241 @@ task automatic test_err_rate();
   require_checks(100_000);
 endtask
 
+// UNREADABLE TAGS OF UNKNOWN PARTITION
+// LOG_HEAD0.PART_UNKNOWN is set when an unreadable tag is found by an internal op or in a way
+// outside the lookup's domain, and then PART reads 0 and only the bank bits of the address are
+// known. A line request that finds one in its own domain names its partition and index bits.
+// The pool holds ways 4 to 15 of every set, partition 5 ways 0 to 3 of sets 40 to 4F, and
+// partition 7 uses the pool.
+task automatic pu_scrub_until_logged(string what);
+  bit ok;
+  bit [APB_DATA_W-1:0] status;
+  int unsigned start;
+  err_write(ERR_SCRUB_INTERVAL, 32'd2, ok);
+  start = cycle;
+  do begin
+    clocks(256);
+    err_read(ERR_LOG_STATUS, status);
+  end while (status[3:0] == 0 && cycle - start < 3 * NUM_SETS * NUM_WAYS * 2);
+  err_write(ERR_SCRUB_INTERVAL, 32'd0, ok);
+  clocks(64);
+  if (status[3:0] == 0) tb_error($sformatf("%s: the scrubber logged nothing", what));
+endtask
+
+task automatic test_log_part_unknown();
+  bit ok;
+  bit [APB_DATA_W-1:0] status;
+  bit [ADDR_W-1:0] a;
+  bit [ADDR_W-1:0] q;
+  gyb_axi_txn t;
+  err_entry_t got[$];
+  int unsigned wb;
+
+  err_begin(1'b1, ok);
+  if (!ok) return;
+  regs.set_partition(0, 1'b0, 8'h00, 8, 16'hFFF0, 0, 0, ok);
+  if (ok) regs.set_partition(5, 1'b0, 8'h40, 4, 16'h000F, 2, 1, ok);
+  if (ok) regs.set_partition(7, 1'b1, 8'h00, 8, 16'hFFFF, 0, 0, ok);
+  if (ok) regs.commit(ok, status);
+  if (!ok) begin
+    tb_error("partitions could not be configured");
+    return;
+  end
+  do regs.read_ok(gyb_maint_regs::MAINT_STATUS, status); while (status[gyb_maint_regs::ST_BUSY]);
+  ref_model.clear_private();
+  ref_model.set_private(0, 8'h00, SET_W, 16'hFFF0);
+  ref_model.set_private(7, 8'h00, SET_W, 16'hFFF0);
+  ref_model.set_private(5, 8'h40, 4, 16'h000F);
+
+  // Partition 5's lookup finds the damaged entry in its own way
+  a = line_addr(6100, 8'h95, 1);
+  t = stim.line(1'b0, a, 1, 5);
+  err_issue(0, t);
+  err_check_rsp("partition 5 line", t, 2'b00, 0);
+  err_inject(1, 8'h45, 0, 0, 1'b1, err_two_bits(TAG_CW_W), ok);
+  if (!ok) return;
+  void'(ref_model.flip_tag_double(1, 8'h45, 0));
+  q = line_addr(6101, 8'h35, 1);
+  t = stim.line(1'b0, q, 2, 5);
+  err_issue(1, t);
+  err_check_rsp("partition 5 miss over an unreadable tag of its own way", t, 2'b00, 0);
+  clocks(64);
+  err_expect_log_in("own domain", '{ERR_TAG_UE}, 1, 8'h45, 0, -1, q, 5, 8'h0F, 1'b0, got);
+  t = stim.line(1'b0, a, 3, 5);
+  err_issue(0, t);
+  err_check_rsp("partition 5 line after its tag was lost", t, 2'b00, 0);
+
+  // A pool lookup finds the damaged entry in partition 5's way
+  a = line_addr(6200, 8'h46, 3);
+  t = stim.line(1'b0, a, 4, 5);
+  err_issue(0, t);
+  err_check_rsp("partition 5 line", t, 2'b00, 0);
+  err_inject(3, 8'h46, 0, 0, 1'b1, err_two_bits(TAG_CW_W), ok);
+  if (!ok) return;
+  void'(ref_model.flip_tag_double(3, 8'h46, 0));
+  q = line_addr(6201, 8'h46, 3);
+  t = stim.line(1'b0, q, 5, 0);
+  err_issue(1, t);
+  err_check_rsp("pool miss over an unreadable tag of another domain", t, 2'b00, 0);
+  clocks(64);
+  err_expect_log_in("other domain", '{ERR_TAG_UE}, 3, 8'h46, 0, -1, q, 0, 8'hFF, 1'b1, got);
+
+  // The scrubber finds a clean pool line's entry damaged
+  a = line_addr(6300, 8'h21, 2);
+  t = stim.line(1'b0, a, 6, 7);
+  err_issue(2, t);
+  err_check_rsp("pool line", t, 2'b00, 0);
+  if (err_way_of(a) != 4) tb_error($sformatf("pool line placed in way %0d", err_way_of(a)));
+  err_inject(2, 8'h21, 4, 0, 1'b1, err_two_bits(TAG_CW_W), ok);
+  if (!ok) return;
+  void'(ref_model.flip_tag_double(2, 8'h21, 4));
+  pu_scrub_until_logged("clean line");
+  err_expect_log_in("scrub of a clean line", '{ERR_TAG_UE}, 2, 8'h21, 4, -1, a, 0, 8'hFF, 1'b1,
+                    got);
+  t = stim.line(1'b0, a, 7, 7);
+  err_issue(3, t);
+  err_check_rsp("pool line after the scrub", t, 2'b00, 0);
+
+  // The scrubber finds a dirty line of partition 5 damaged: lost, its record from the table
+  a = line_addr(6400, 8'h47, 2);
+  t = stim.line(1'b1, a, 8, 5);
+  err_issue(0, t);
+  err_check_rsp("dirty partition 5 line", t, 2'b00, 0);
+  err_inject(2, 8'h47, 0, 0, 1'b1, err_two_bits(TAG_CW_W), ok);
+  if (!ok) return;
+  if (!ref_model.flip_tag_double(2, 8'h47, 0)) tb_error("model did not see a dirty line");
+  pu_scrub_until_logged("dirty line");
+  err_expect_log_in("scrub of a dirty line", '{ERR_TAG_LOST}, 2, 8'h47, 0, -1, a, 0, 8'hFF, 1'b1,
+                    got);
+  cx_lost_expect(2, 8'h0F, 8'h07, "lost line found by the scrubber");
+  t = stim.line(1'b0, a, 9, 5);
+  err_issue(1, t);
+  err_check_rsp("read of the lost line", t, 2'b10, 0);
+  t = stim.line(1'b0, line_addr(6401, 8'h17, 2), 10, 0);
+  err_issue(2, t);
+  err_check_rsp("pool miss of the lost index", t, 2'b10, 0);
+  err_write(ERR_LOST_CLEAR, 32'(1 << 2), ok);
+  ref_model.lost_clear(2);
+  ref_model.line_from_dram(a[ADDR_W-1:OFFSET_W]);
+  t = stim.line(1'b0, a, 11, 5);
+  err_issue(3, t);
+  err_check_rsp("read of the lost line after the clear", t, 2'b00, 0);
+  clocks(64);
+  err_expect_log("after the clear", '{}, 2, 8'h47, 0, -1, a, 0, got);
+  err_counts_match_log("end");
+  require_checks(5 * LINE_BYTES);
+endtask
+
+// TAG SINGLE-BIT ERROR REWRITTEN BEFORE ITS FIX OP
+// A tag single-bit error is counted and logged once, when a lookup first finds it, also when
+// another op rewrites the entry before the fix op runs. Read X misses into way 0 of an empty
+// set, the pending entry takes a single-bit flip, and read Y of the same set is swept across
+// X's fill, so that in some trials Y's lookup finds the flip, the fill rewrites the entry and
+// only then the fix op runs. The bank grants tell each trial's order.
+localparam int unsigned TC_TRIALS = 48;
+localparam int unsigned TC_LATENCY = 200;
+
+task automatic test_tag_ce_once();
+  localparam int unsigned B = 1;
+  bit ok;
+  bit [ADDR_W-1:0] xa;
+  bit [ADDR_W-1:0] ya;
+  bit [SET_W-1:0] set_idx;
+  gyb_axi_txn x;
+  gyb_axi_txn y;
+  int unsigned rd0;
+  int unsigned t0;
+  int unsigned ce0;
+  int unsigned ce1;
+  int unsigned ue;
+  int unsigned from;
+  int unsigned popped;
+  int unsigned logged;
+  int unsigned want;
+  int inject_at;
+  int fill_at;
+  int fix_at;
+  int unsigned found;
+  int unsigned rewritten;
+
+  err_begin(1'b1, ok);
+  if (!ok) return;
+  dram_lat_min = TC_LATENCY;
+  dram_lat_max = TC_LATENCY;
+  dram_reorder = 1'b0;
+  dram_interleave = 1'b0;
+  found = 0;
+  rewritten = 0;
+  /*verilator unroll_disable*/ for (int unsigned k = 0; k < TC_TRIALS; k++) begin
+    set_idx = 8'h10 + SET_W'(k);
+    xa = line_addr(7000 + 2 * k, set_idx, B);
+    ya = line_addr(7001 + 2 * k, set_idx, B);
+    err_counts(ce0, ue);
+    arb_log.delete();
+    arb_log_on = 1'b1;
+    rd0 = dram_rd_count;
+    x = stim.line(1'b0, xa, 1, 0);
+    push(0, x);
+    while (dram_rd_count == rd0) clocks(1);
+    t0 = cycle;
+    err_inject(B, set_idx, 0, 0, 1'b1, TAG_CW_W'(1) << (k % 32), ok);
+    if (!ok) return;
+    while (cycle < t0 + TC_LATENCY - 30 + k) clocks(1);
+    @(negedge i_clk);
+    y = stim.line(1'b0, ya, 2, 0);
+    push(1, y);
+    wait_idle(20_000, "reads around the fill");
+    arb_log_on = 1'b0;
+    err_check_rsp("read miss whose pending entry took a flip", x, 2'b00, 0);
+    err_check_rsp("read of the set around the fill", y, 2'b00, 0);
+
+    // Last injection, the fill and the first fix op of way 0 in this set
+    inject_at = -1;
+    fill_at = -1;
+    fix_at = -1;
+    foreach (arb_log[i]) begin
+      if (arb_log[i].set != set_idx) continue;
+      if (arb_log[i].op == OP_INJECT) inject_at = int'(arb_log[i].cycle);
+      if (arb_log[i].op == OP_FILL && arb_log[i].way == '0 && fill_at < 0)
+        fill_at = int'(arb_log[i].cycle);
+      if (arb_log[i].op == OP_TAGFIX && arb_log[i].way == '0 && fix_at < 0)
+        fix_at = int'(arb_log[i].cycle);
+    end
+    if (inject_at < 0 || fill_at < 0)
+      tb_error($sformatf("trial %0d: injection granted at %0d, fill at %0d", k, inject_at, fill_at));
+
+    // A fix op shows that a lookup found the flip; then it counts once, however it was rewritten
+    want = (fix_at >= 0) ? 1 : 0;
+    if (fix_at >= 0) found++;
+    if (fix_at >= 0 && inject_at >= 0 && inject_at < fill_at && fill_at < fix_at) rewritten++;
+    clocks(64);
+    from = err_entries.size();
+    err_drain(1'b1, popped);
+    logged = 0;
+    /*verilator unroll_disable*/ for (int unsigned i = from; i < err_entries.size(); i++) begin
+      if (err_entries[i].kind == ERR_TAG_CE && err_entries[i].bank == B &&
+          err_entries[i].set == set_idx && err_entries[i].way == 0 && err_entries[i].addr == xa &&
+          err_entries[i].part == 0)
+        logged++;
+      else tb_error($sformatf("trial %0d: log entry %s", k, err_entry_text(err_entries[i])));
+    end
+    err_counts(ce1, ue);
+    if (logged != want || ce1 - ce0 != want)
+      tb_error($sformatf(
+               "trial %0d: %0d TAG_CE entries and CE_COUNT up by %0d, expected %0d (injection at %0d, fill at %0d, fix op at %0d)",
+               k, logged, ce1 - ce0, want, inject_at, fill_at, fix_at));
+    if ($test$plusargs("ERR_TRACE"))
+      tb_info($sformatf("trial %0d: injection %0d fill %0d fix %0d, %0d logged", k, inject_at,
+                        fill_at, fix_at, logged));
+  end
+  tb_info($sformatf("%0d of %0d flips found, %0d rewritten by their fill before the fix op",
+                    found, TC_TRIALS, rewritten));
+  if (rewritten == 0) tb_error("no trial had its entry rewritten between the lookup and the fix op");
+  if (ue != 0) tb_error($sformatf("UE_COUNT %0d after single-bit flips only", ue));
+  err_counts_match_log("end");
+  require_checks(TC_TRIALS * 2 * LINE_BYTES);
+endtask
+
 task automatic run_err_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -938,6 +1173,8 @@ task automatic run_err_test(input string name, output bit found);
     "test_err_fill_poison": test_err_fill_poison();
     "test_err_rate": test_err_rate();
     "test_scrub_rate": test_scrub_rate();
+    "test_log_part_unknown": test_log_part_unknown();
+    "test_tag_ce_once": test_tag_ce_once();
     default: found = 1'b0;
   endcase
 endtask

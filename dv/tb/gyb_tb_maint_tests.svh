@@ -761,7 +761,8 @@ endtask
 function automatic gyb_axi_txn be_txn(int unsigned p, int unsigned max_delay);
   gyb_axi_txn  t;
   int unsigned part;
-  part = (p == 2) ? policy.best_effort_part : 0;
+  // Every partition of the pool's mapping, the pool entry included, shares these lines
+  part = policy.pool_user(stim.rng.below(policy.best_effort.size() + 1));
   if (stim.rng.chance(25))
     t = stim.random_in(stim.rng.chance(40), PORT_BASE - 'h8000, 'h8000, stim.rng.below(16), part);
   else t = stim.random_in(stim.rng.chance(50), port_base(p), 'h2_0000, stim.rng.below(16), part);
@@ -789,6 +790,13 @@ task automatic test_repartition_policy();
   dram_lat_max = dram_lat_min + stim.rng.below(150);
   dram_ready_pct = 70 + stim.rng.below(31);
   policy = new(regs, maint, ref_model);
+  // The critical pair moves with the seed; the other six partitions run best effort
+  case (seed % 4)
+    1: policy.set_critical(1, 2);
+    2: policy.set_critical(6, 7);
+    3: policy.set_critical(4, 5);
+    default: policy.set_critical(7, 3);
+  endcase
   policy.sample();
   policy.apply(ok, wb);
   if (!ok) begin

@@ -15,6 +15,21 @@ package gyb_tb_pkg;
   bit rst_active;
   int unsigned rst_release_cycle;
 
+  // BANK ARBITER GRANTS
+  // Every op granted by a bank arbiter while arb_log_on is set, recorded by the arbiter's cover
+  // bind, so a directed test can tell in which order ops of one set entered a bank pipeline
+  typedef struct {
+    int unsigned cycle;
+    op_e op;
+    set_t set;
+    way_t way;
+    bit full;
+    int unsigned word;
+    line_addr_t addr;
+  } arb_grant_t;
+  bit arb_log_on;
+  arb_grant_t arb_log[$];
+
   // DRAM BACKING MEMORY
   bit [M_DATA_W-1:0] dram_mem[bit [DRAM_WORD_W-1:0]];
   bit dram_poison[bit [DRAM_WORD_W-1:0]];

@@ -370,11 +370,51 @@ module gyb_tb_tests
     require_checks(16 * 48);
   endtask
 
-  // Port 0 replays its task alone, then again with the other ports saturating
+  // The seven partitions beside an isolated one at sets 80 to 8F in ways 0 to 7: the pool
+  // (entry 0) in sets 00 to 7F, one private partition in the next 16 sets, one in the whole upper
+  // half in ways 8 to 15, so it shares the isolated sets, and four pooled ones. others[0] and
+  // others[1] are the two private ones, others[2] is the pool entry.
+  task automatic isolation_neighbours(int unsigned part, output int unsigned others[7],
+                                      output bit ok);
+    int unsigned n;
+    n = 0;
+    /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PARTS; p++)
+      if (p != part) begin
+        others[(n < 2) ? n : n + 1] = p;
+        n++;
+      end
+    others[2] = 0;
+    regs.set_partition(others[0], 1'b0, 8'h90, 4, 16'h00FF, 2, 1, ok);
+    if (ok) regs.set_partition(others[1], 1'b0, 8'h80, 7, 16'hFF00, 2, 1, ok);
+    /*verilator unroll_disable*/ for (int unsigned k = 3; k < 7 && ok; k++)
+      regs.set_partition(others[k], 1'b1, 8'h00, 8, 16'hFFFF, 0, 0, ok);
+  endtask
+
+  // Noise of one port: a task of the port's first partition on its own lines, and one of the
+  // second (or of either of two pooled ones) on lines of its own further up
+  task automatic isolation_noise(int unsigned p, int unsigned count, int unsigned part_a,
+                                 int unsigned part_b, int unsigned part_c,
+                                 output gyb_axi_txn noise[$]);
+    gyb_axi_txn second[$];
+    noise.delete();
+    stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), part_a, 5 * count / 2, 0,
+                    noise);
+    stim.load_trace({cases_dir, "/task_logger.trc"}, port_base(p) + 'h80_0000, part_b,
+                    3 * count / 2, 0, second);
+    foreach (second[k]) begin
+      if (stim.rng.chance(50)) second[k].part = PART_W'(part_c);
+      noise.insert(stim.rng.below(noise.size() + 1), second[k]);
+    end
+  endtask
+
+  // Port 0 replays its task alone, then again with the other ports saturating. With all_parts
+  // the table holds every partition and the noise uses the other seven.
   task automatic isolation_runs(int unsigned part, bit [SET_W-1:0] base, int unsigned size,
-                                bit [NUM_WAYS-1:0] ways, int unsigned count, bit slow_dram);
+                                bit [NUM_WAYS-1:0] ways, int unsigned count, bit slow_dram,
+                                bit all_parts = 1'b0);
     gyb_axi_txn stream[$];
     gyb_axi_txn noise[NUM_PORTS][$];
+    int unsigned others[7];
     string first[int unsigned];
     int unsigned compared;
     int unsigned differ;
@@ -387,7 +427,9 @@ module gyb_tb_tests
       do_reset();
       model_hits0   = ref_model.predicted_hits;
       model_misses0 = ref_model.predicted_misses;
-      configure_private(part, base, size, ways, 12, 10, ok);
+      ok = 1'b1;
+      if (all_parts) isolation_neighbours(part, others, ok);
+      if (ok) configure_private(part, base, size, ways, 12, 10, ok);
       if (!ok) begin
         tb_error("private partition could not be configured");
         return;
@@ -398,8 +440,15 @@ module gyb_tb_tests
       port_log[0].delete();
       if (run == 0) begin
         stim.load_trace({cases_dir, "/task_control.trc"}, port_base(0), part, count, 3, stream);
-        /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++)
-        stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), 0, 4 * count, 0, noise[p]);
+        if (all_parts) begin
+          isolation_noise(1, count, others[0], others[3], others[3], noise[1]);
+          isolation_noise(2, count, others[1], others[4], others[4], noise[2]);
+          isolation_noise(3, count, others[2], others[5], others[6], noise[3]);
+        end else begin
+          /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PORTS; p++)
+          stim.load_trace({cases_dir, "/task_gateway.trc"}, port_base(p), 0, 4 * count, 0,
+                          noise[p]);
+        end
       end
       if (slow_dram && run == 1) begin
         dram_lat_min = 60;
@@ -457,8 +506,10 @@ module gyb_tb_tests
     measure("isolation_differences", real'(differ), 0.0, 1'b1);
   endtask
 
+  // The isolated partition moves with the seed, on a high ID in seeds 2, 4, 6 and 7
   task automatic test_isolation();
-    isolation_runs(1, 8'h80, 4, 16'h00FF, 400, 1'b0);
+    int unsigned part_of_seed[8] = '{1, 7, 2, 6, 3, 4, 5, 1};
+    isolation_runs(part_of_seed[(seed-1)%8], 8'h80, 4, 16'h00FF, 400, 1'b0, 1'b1);
   endtask
 
   task automatic test_isolation_pending();
@@ -767,6 +818,27 @@ module gyb_tb_tests
     require_checks(8 * 4 * 17 * 64);
   endtask
 
+  // Eight partitions: the pool (entry 0) holds sets 00 to 7F, partitions 1 to 4 a quarter of
+  // the upper half each in ways 0 to 7, partition 5 the whole upper half in ways 8 to 15, and
+  // partitions 6 and 7 use the pool, 6 with a guaranteed and 7 with a limited downstream rate
+  task automatic random_table(output bit ok);
+    bit [APB_DATA_W-1:0] status;
+    regs.set_partition(0, 1'b0, 8'h00, 7, 16'hFFFF, 2, 1, ok);
+    /*verilator unroll_disable*/ for (int unsigned p = 1; p <= 4 && ok; p++)
+      regs.set_partition(p, 1'b0, 8'h80 + 8'(32 * (p - 1)), 5, 16'h00FF, 3, 1, ok);
+    if (ok) regs.set_partition(5, 1'b0, 8'h80, 7, 16'hFF00, 3, 1, ok);
+    if (ok) regs.set_partition(6, 1'b1, 8'h00, 8, 16'hFFFF, 2, 1, ok);
+    if (ok) regs.set_regulator(6, 0, 0, 16, ok);
+    if (ok) regs.set_partition(7, 1'b1, 8'h00, 8, 16'hFFFF, 2, 1, ok);
+    if (ok) regs.set_regulator(7, 64, 16, 0, ok);
+    if (ok) regs.set_pool(0, ok);
+    if (ok) regs.commit(ok, status);
+    if (!ok) return;
+    do begin
+      regs.read_ok(gyb_maint_regs::MAINT_STATUS, status);
+    end while (status[gyb_maint_regs::ST_BUSY]);
+  endtask
+
   task automatic test_random();
     gyb_axi_txn t;
     string traces[4] = '{
@@ -776,28 +848,48 @@ module gyb_tb_tests
         "task_diag.trc"
     };
     gyb_axi_txn stream[$];
+    int unsigned second_part[NUM_PORTS] = '{5, 6, 7, 0};
+    int unsigned shared_part[3] = '{0, 6, 7};
+    longint unsigned hits;
+    longint unsigned misses;
+    bit ok;
     do_reset();
-    ref_model.err_heal = 1'b1;
+    random_table(ok);
+    if (!ok) begin
+      tb_error("the eight partitions could not be configured");
+      return;
+    end
     dram_lat_min   = 10 + stim.rng.below(40);
     dram_lat_max   = dram_lat_min + stim.rng.below(200);
     dram_ready_pct = 60 + stim.rng.below(41);
     dram_slverr_pm = 3;
     dram_decerr_pm = 2;
+    // Port p runs partition p + 1 on its own lines and a second partition on lines of its own
+    // further up; the shared window goes through the pool's mapping only
     /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       port_rready_pct[p] = 40 + stim.rng.below(61);
       port_bready_pct[p] = 40 + stim.rng.below(61);
       port_wvalid_pct[p] = 50 + stim.rng.below(51);
       stream.delete();
-      stim.load_trace({cases_dir, "/", traces[(p+seed)%4]}, port_base(p), 0, 300, 4, stream);
+      stim.load_trace({cases_dir, "/", traces[(p+seed)%4]}, port_base(p), p + 1, 200, 4, stream);
       foreach (stream[k]) push(p, stream[k]);
-      // Shared window touched by every port
+      stream.delete();
+      stim.load_trace({cases_dir, "/", traces[(p+seed+1)%4]}, port_base(p) + 'h80_0000,
+                      second_part[p], 100, 4, stream);
+      foreach (stream[k]) port_q[p].insert(stim.rng.below(port_q[p].size() + 1), stream[k]);
       /*verilator unroll_disable*/ for (int unsigned i = 0; i < 60; i++) begin
-        t = stim.random_in(stim.rng.chance(40), PORT_BASE - 'h4000, 'h4000, stim.rng.below(64), 0);
+        t = stim.random_in(stim.rng.chance(40), PORT_BASE - 'h4000, 'h4000, stim.rng.below(64),
+                           shared_part[stim.rng.below(3)]);
         t.delay = stim.rng.below(20);
         port_q[p].insert(stim.rng.below(port_q[p].size() + 1), t);
       end
     end
     wait_idle(1_000_000, "random traffic");
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      regs.read_counter(p, 0, hits);
+      regs.read_counter(p, 1, misses);
+      if (hits + misses == 0) tb_error($sformatf("partition %0d counted no access", p));
+    end
     dram_slverr_pm = 0;
     dram_decerr_pm = 0;
     read_back(0, PORT_BASE - 'h4000, 'h4000);
@@ -811,6 +903,7 @@ module gyb_tb_tests
   // Worked example of the victim walk from the specification
   function automatic void self_test_model();
     gyb_ref_model m;
+    gyb_axi_txn t;
     m = new();
     m.set_private(1, 8'h00, 0, 16'h000F);
     /*verilator unroll_disable*/ for (int unsigned w = 0; w < 4; w++)
@@ -821,6 +914,20 @@ module gyb_tb_tests
     if (m.plru[0][0][0] != 1'b1 || m.plru[0][0][1] != 1'b1 || m.plru[0][0][3] != 1'b1 || m.plru[0][0][7] != 1'b1)
       tb_error("model PLRU: touching way 0 does not set nodes 0, 1, 3 and 7");
     if (m.plru_victim(0, 0, 16'h000F) != 2) tb_error("model PLRU: second victim is not way 2");
+
+    // A line in error may answer SLVERR until it is whole again, and then no more
+    t = new();
+    t.lines.push_back(LINE_ADDR_W'(5));
+    m.mark_line_err(LINE_ADDR_W'(5));
+    m.capture_err(t);
+    if (!m.line_err_ok(t, 0)) tb_error("model: a line in error may not answer SLVERR");
+    m.line_whole(LINE_ADDR_W'(5));
+    if (!m.line_err_ok(t, 0))
+      tb_error("model: a request accepted while its line was in error may not answer SLVERR");
+    m.capture_err(t);
+    if (m.line_err_ok(t, 0)) tb_error("model: a line written whole may still answer SLVERR");
+    m.mark_line_err(LINE_ADDR_W'(5));
+    if (!m.line_err_ok(t, 0)) tb_error("model: a line failing in flight may not answer SLVERR");
   endfunction
 
   `include "gyb_tb_maint_tests.svh"
@@ -866,9 +973,9 @@ module gyb_tb_tests
 
   task automatic finish(bit timed_out);
     $display(
-        "STATS bytes_checked %0d bytes_skipped %0d outcomes_checked %0d dram_reads %0d dram_writes %0d",
+        "STATS bytes_checked %0d bytes_skipped %0d outcomes_checked %0d dram_reads %0d dram_writes %0d lines_in_error %0d lines_whole_again %0d",
         ref_model.bytes_checked, ref_model.bytes_skipped, ref_model.outcomes_checked,
-        dram_rd_count, dram_wr_count);
+        dram_rd_count, dram_wr_count, ref_model.err_events.size(), ref_model.lines_healed);
     if (timed_out) tb_error($sformatf("watchdog: test ran past %0d cycles", watchdog));
     if (errors == 0) begin
       $display("PASS %s seed %0d", test_name, seed);
