@@ -935,6 +935,7 @@ module gyb_tb_tests
   `include "gyb_tb_cex_tests.svh"
   `include "gyb_tb_order_tests.svh"
   `include "gyb_tb_cover_tests.svh"
+  `include "gyb_tb_fill_tests.svh"
 
   task automatic run_test();
     bit found;
@@ -966,6 +967,7 @@ module gyb_tb_tests
         if (!found) run_cex_test(test_name, found);
         if (!found) run_order_test(test_name, found);
         if (!found) run_cover_test(test_name, found);
+        if (!found) run_fill_test(test_name, found);
         if (!found) tb_error({"unknown test ", test_name});
       end
     endcase
