@@ -462,12 +462,24 @@ Budgets
 Protocol models
 ===============
 
-Two Murphi models (``make -C model``) check the miss protocol and the bank pipeline against the
-interface specification and the unit interfaces described here. They were written alongside the RTL,
-not before it, and they model the plan rather than the RTL source. Each checks ownership (one MSHR
-per line, one copy of a line per set, every pending way owned by exactly one MSHR), data (every read
-returns the value of the last write that took effect), same-port order, and deadlock (a request that
-can never be answered leaves a state with no enabled rule).
+Two Murphi models (``make model``) check the miss protocol and the bank pipeline against the
+interface specification and the unit interfaces described here. They were written alongside the RTL
+and revised for the fill issue and forwarding query change, and they model the plan rather than the
+RTL source. They check these properties.
+
+* Ownership: one MSHR per line, one copy of a line per set, every pending way owned by exactly one
+  MSHR, and a writeback entry named in a forwarding answer still holding its miss's line.
+* Data: every read and every fill returns the last value that took effect, never an older DRAM
+  copy. With nothing in flight, the last value of every line is in the set, the writeback buffer
+  or DRAM, unless its loss was recorded as a hold or an exact lost-line record. In the protocol
+  model an answer of SLVERR needs a fault behind it, and in the pipeline model a correction or
+  injection never writes a row that changed after its read.
+* Order: requests of one port to one line take effect in issue order (protocol model).
+* Deadlock: a request that can never be answered leaves a state with no enabled rule.
+
+Each model also names the collisions its rules are for as cover statements, and a run in which one
+is never reached fails. The rules under test are constants at the top of each model. Set to 0, each
+brings back the fault it fixes, and each was run that way and reported it.
 
 .. list-table::
    :header-rows: 1
@@ -478,28 +490,86 @@ can never be answered leaves a state with no enabled rule).
      - left out
    * - protocol
      - 2 ports with 2 request slots, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs with 2
-       generations, 1 writeback entry, DRAM with unordered responses; 2 line requests per run
-       from any legal start contents, and from empty ways with one orphaned ID of MSHR 0; one
-       fault per run (early timeout, lost AR, R, W or B); firmware releases; a fill in two
-       steps, its MSHR released at B2 and its results at B5, with lookups and reuse of the MSHR
-       in between
-     - pipeline timing (each bank op is atomic, and results of ops after a fill may reach a
-       port before the fill's, as from another bank), two faults in one run (cut to keep the run
-       within five minutes), partitions, bypass and aliases, victim staging (merged into the
-       writeback entry), a second writeback entry, more than two allocations of one MSHR
+       generations and a fill buffer line each, 1 writeback entry, DRAM with unordered responses.
+       A run makes 2 operations (line requests, partial bypass writes, or one clean or
+       clean+invalidate by address) from any legal start contents, and from empty ways with one
+       orphaned ID of MSHR 0. It has up to two faults (early timeout, lost AR, R, W or B, a write
+       answered with an error) and firmware releases of holds and orphaned IDs. The forwarding
+       query is matched with the allocation and its answer acts a step later, so write events can
+       fall in between. A fill frees its MSHR at B3 and answers at B5, with lookups and reuse of
+       the MSHR in between.
+     - Pipeline timing (each bank op is atomic, and results of ops after a fill may reach a port
+       before the fill's, as from another bank). Three operations in a run, which ran past five
+       minutes. Partitions, aliases and bypass reads. A second writeback entry, so no second write
+       of one line, no hold ended by a full line and no choice among entries. Victim staging (the
+       victim reaches its entry with its op). DRAM read errors (the read timeout stands for them).
+       Masked lost-line records, LOST_CLEAR and a full table. Sweeps other than one command by
+       address. More than two allocations of one MSHR.
    * - pipeline
-     - 2 ports, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs, 1 writeback entry, stages B0 to B6
-       cycle by cycle, arbitration with fill priority, set hold and second-slot check; 2 line
-       requests per run from any legal start contents; other sets take and return MSHRs and the
-       writeback entry up to twice
-     - tag and data errors, timeouts, generations, more than one bank (results reach the port at
-       B5, as in the RTL), internal ops, the 16-way tree PLRU (one bit for two ways), livelock
-       (only states with no enabled rule are reported)
+     - 2 ports, 1 set of 2 ways, 3 lines of 2 words, 2 MSHRs with a fill buffer line each, 1
+       writeback entry, stages B0 to B6 cycle by cycle. A run makes 2 operations (line requests,
+       or one correction or data injection of any row and word) from any legal start contents.
+       The model has the set hold, the second data slot, the fill announcement a cycle ahead and
+       the fill taken without condition, the forwarding query in B3 with its answer gating the AR
+       at B4, and the forward reading its entry later. Writeback entries open at B3, get their
+       line at B5 and are written and answered in any later cycle. Other sets take and return
+       MSHRs and the writeback entry up to twice.
+     - Tag and data errors (a correction re-reads and rewrites its word, and an injection does the
+       same and is issued again when dropped). Write errors, timeouts and holds. More than one
+       bank (results reach the port at B5, as in the RTL), so neither the one fill per cycle over
+       the banks nor withheld ports. Maintenance ops. The one-internal-slot-in-two rule (every slot
+       not reserved is announced, and the fill unit may leave any announced slot unused). Partial
+       writeback entries. The 16-way tree PLRU (one bit for two ways). Livelock (only states with
+       no enabled rule are reported).
 
-Three rules came out of the models. The tag forwarding window must reach B6, because the tag RAM
-read in B0 misses a same-cycle write from B4. A fill (or its timeout) may reach its primary's
-port before the port has taken the MISS, so the MISS and the fill's DONE must travel in the same
-ordered stream. An MSHR released at its fill's B2 must not be granted again under the
-generation of the fill's wake while that wake is still in the bank: with the other generation
-orphaned, the protocol model reached a live use named by a wake still to come
-(``mshr_reuse`` in the MSHR bench covers it).
+The last run, on four threads of an eight-core machine that other jobs kept at a load of 15 to 20,
+gave these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - model
+     - states
+     - rules fired
+     - seconds
+   * - protocol
+     - 3,136,660
+     - 11,390,861
+     - 126
+   * - pipeline
+     - 2,229,836
+     - 7,396,808
+     - 63
+
+These rules came out of the models.
+
+* The tag forwarding window must reach B6, because the tag RAM read in B0 misses a same-cycle
+  write from B4.
+* A fill (or its timeout) may be ready before its primary's port has taken the MISS, so the MISS
+  and the fill's DONE must travel in the same ordered stream.
+* An MSHR freed at its fill's B3 must not be granted again under the generation of the fill's wake
+  while that wake is still in the bank. With the other generation orphaned, the protocol model
+  reached a live use named by a wake still to come (``mshr_reuse`` in the MSHR bench covers it).
+* A fill of a write primary reads its row at B3 and writes the merged line in its second slot, so
+  it reserves that slot and holds its set like any other op that uses the data array twice. It is
+  exempt only from waiting for a held set. When it held nothing, a read of the line granted in the
+  cycle after the fill hit through tag forwarding and read the row before the merge.
+* A miss answered WAIT takes every write-done or write-failed event of its entry from the cycle of
+  its match on, not only once its answer has been registered. An event in between was lost and the
+  miss waited forever.
+* An entry named in a DATA answer is kept from the cycle of the match, and a B in that cycle
+  already sees it. The forward waits for a victim line still on its way to staging, and it
+  delivers the line as good data even when the entry's write has failed or timed out since. The
+  hold starts once the forward has read the line, and a firmware release leaves such an entry
+  until then.
+
+The models leave these points open, as either choice passed. Answering RETRY to every op of the set
+in B2 behind a miss whose allocation answer is not known yet, when that miss is refused, passed, and
+so did answering RETRY only to a lookup of the refused miss's victim line. A correction or injection
+that drops its write when its row is pending in the tag read of B0 passed as well as one that also
+counts the claims of older ops in B3 to B6, because a fill is issued no earlier than the cycle after
+its miss's B4, where the pending tag is written. The lost-line check when an MSHR issues its AR
+never changed an outcome in the protocol model, because with one set mapping no hold can start for a
+line after its miss's forwarding query. It is kept for masked records and aliases, which the model
+leaves out.
