@@ -522,6 +522,21 @@ line in the writeback buffer or in victim staging takes the line from there and 
 miss to a line with a bypass (partial) write in the buffer waits for that write's B and then reads
 DRAM.
 
+The buffer answers a miss from the state of the line's entries in the cycle the miss asks for an
+MSHR (its bank's B3), and every later event of those entries counts. In that cycle:
+
+* a line of all 64 bytes whose write has not completed, or that opens in that cycle, is forwarded
+  with OKAY. This holds even when the write fails in that cycle or later, because the buffered
+  line is the newest data; the hold starts once the forward has read the line;
+* a write of the line that gets B OKAY in that cycle has reached DRAM, and the miss reads DRAM;
+* a line that is held, or whose write fails or times out in that cycle without a full line to
+  forward, answers SLVERR;
+* a partial write of the line makes the miss wait for its B. The miss then asks again and is
+  answered by these rules, from the state of the cycle it asks in.
+
+o_m_rready is low in every cycle in which a forwarded line takes the fill buffer's write port. It
+comes from a register and never depends on i_m_rvalid in the same cycle.
+
 A fill installs the line clean for a read primary. For a write primary it merges the write's bytes
 over the DRAM data and installs the line dirty. A line returned with RUSER set is installed
 poisoned (see Errors).
