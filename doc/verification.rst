@@ -49,7 +49,8 @@ built once per run by ``make test``.
      - the register and statistics unit
    * - arb
      - tb_arb
-     - the bank arbiter, against a checker of its grant rules
+     - the bank arbiter with announced fill slots and withheld ports, against a checker of its grant
+       rules and bounds
    * - ram, secded
      - tb_ram, tb_secded
      - the RAM wrappers against associative arrays, SECDED against its parity equations
@@ -262,6 +263,9 @@ Cover points
    * - ``regulator_throttle``
      - a partition's downstream request waits with room on the master, held by its token buckets
      - test_cover_regulator
+   * - ``tag_single_bit_from_lookup``
+     - a lookup reports a tag single-bit error together with its fix request
+     - test_tag_ce_traffic_s1
    * - ``tag_single_bit``
      - a tag single-bit error is reported (the lookup retries, the entry is rewritten)
      - test_tag_ce_traffic_s1, test_err_inject_regs, test_err_rate_s1

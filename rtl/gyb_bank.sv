@@ -10,6 +10,7 @@ module gyb_bank
     output logic        o_init_done,
     input  logic        i_op_valid,
     input  bank_op_t    i_op,
+    input  line_t       i_fill_line,
     output logic        o_alloc_valid,
     output alloc_req_t  o_alloc,
     input  logic        i_ans_valid,
@@ -26,17 +27,17 @@ module gyb_bank
     output logic        o_maint_valid,
     output maint_rsp_t  o_maint,
     output err_evt_t    o_err,
+    output logic        o_inj_drop,
     input  lost_tab_t   i_lost
 );
 
 
   // PIPELINE REGISTERS
-  // B1 and B2 carry the whole op. From B3 on a stage keeps only what B3 and B4 read, and the
-  // tag writes of an op travel as one entry and a mask of emptied ways.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // B1 and B2 carry the whole op. B3 keeps only what B3 and B4 read, B4 only what B4 reads, and
+  // the tag writes of an op travel as one entry and a mask of emptied ways. A fill's line joins
+  // in B3 from the fill buffer and travels on in the B4 data field.
   op_late_t                            b4_op_r;
   ctl_late_t                           b4_ctl_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                b1_valid_r;
   logic                                b2_valid_r;
   logic                                b3_valid_r;
@@ -45,6 +46,8 @@ module gyb_bank
   bank_op_t                            b2_op_r;
   op_late_t                            b3_op_r;
   ctl_late_t                           b3_ctl_r;
+  logic                                b3_wr_r;  // fill line written at B3
+  flip_hi_t                            b3_flip_hi_r;
 
   // B0 TAG AND PLRU READ
   plru_t                               plru_bits;
@@ -254,7 +257,6 @@ module gyb_bank
     op2.addr          = b2_op_r.addr;
     op2.part          = b2_op_r.part;
     op2.set           = b2_op_r.set;
-    op2.way           = b2_op_r.way;
     op2.port          = b2_op_r.port;
     op2.rtag          = b2_op_r.rtag;
     op2.replay        = b2_op_r.replay;
@@ -267,7 +269,7 @@ module gyb_bank
     op2.prim_valid    = b2_op_r.prim_valid;
     op2.word          = b2_op_r.word;
     op2.target_tag    = b2_op_r.target_tag;
-    op2.flip          = b2_op_r.flip;
+    op2.flip          = b2_op_r.flip[WORD_CW_W-1:0];
     ctl2.act          = lk_ctl.act;
     ctl2.kind         = lk_ctl.kind;
     ctl2.way          = lk_ctl.way;
@@ -280,7 +282,6 @@ module gyb_bank
     ctl2.touch_cond   = lk_ctl.touch_cond;
     ctl2.claim        = lk_ctl.claim;
     ctl2.rd_b3        = lk_ctl.rd_b3;
-    ctl2.wr_b3        = lk_ctl.wr_b3;
     ctl2.merge_b5     = lk_ctl.merge_b5;
     ctl2.tag_err      = lk_ctl.tag_err;
     ctl2.tag_err.kept = lk_ctl.tag_err.valid && !lk_wmask[lk_ctl.tag_err.way];
@@ -302,22 +303,27 @@ module gyb_bank
       ctl2.touch     = 1'b0;
       ctl2.claim     = 1'b0;
       ctl2.rd_b3     = 1'b0;
-      ctl2.wr_b3     = 1'b0;
       ctl2.twr.mask  = lk_ctl.tag_kill ? way_bit(lk_ctl.tag_err.way) : '0;
       ctl2.twr.cond  = 1'b0;
       ctl2.twr.ent   = '0;
     end
   end
 
+  // Only a fill writes the data array at B3, and turn2 never turns a fill back.
   always_ff @(posedge i_clk) begin
     b1_op_r         <= i_op;
     b2_op_r         <= b1_op_r;
     b3_op_r         <= op2;
-    b4_op_r         <= b3_op_r;
     b3_ctl_r        <= ctl2;
+    b3_wr_r         <= lk_ctl.wr_b3;
+    b3_flip_hi_r    <= b2_op_r.flip[TAG_CW_W-1:WORD_CW_W];
+    b4_op_r         <= b3_op_r;
     b4_ctl_r        <= b3_ctl_r;
     o_alloc         <= lk_alloc;
     o_mshr_free_idx <= b2_op_r.mref.idx;
+    if (b3_op_r.op == OP_FILL) begin
+      b4_op_r.data <= i_fill_line;
+    end
   end
 
   // B3 FORWARDING
@@ -373,13 +379,13 @@ module gyb_bank
   always_comb begin
     inj_fwd3   = b3_inj_fwd_r;
     inj_entry3 = b3_inj_entry_r;
-    if (fwd5_r.valid && (fwd5_r.set == b3_op_r.set) && fwd5_r.mask[b3_op_r.way]) begin
+    if (fwd5_r.valid && (fwd5_r.set == b3_op_r.set) && fwd5_r.mask[b3_ctl_r.way]) begin
       inj_fwd3   = 1'b1;
-      inj_entry3 = fwd_entry(fwd5_r, b3_op_r.way);
+      inj_entry3 = fwd_entry(fwd5_r, b3_ctl_r.way);
     end
-    if (b3_inj_young_r && fwd4.valid && fwd4.mask[b3_op_r.way]) begin
+    if (b3_inj_young_r && fwd4.valid && fwd4.mask[b3_ctl_r.way]) begin
       inj_fwd3   = 1'b1;
-      inj_entry3 = fwd_entry(fwd4, b3_op_r.way);
+      inj_entry3 = fwd_entry(fwd4, b3_ctl_r.way);
     end
     inj_raw3 = b3_inj_raw_r;
     if (inj_fwd3) begin
@@ -391,7 +397,7 @@ module gyb_bank
   end
 
   always_ff @(posedge i_clk) begin
-    b4_inj_raw_r <= inj_raw3 ^ tag_entry_t'({2'b00, b3_op_r.flip});
+    b4_inj_raw_r <= inj_raw3 ^ tag_entry_t'({2'b00, b3_flip_hi_r, b3_op_r.flip});
   end
 
   // B3 DATA ACCESS AND B4 DECODE
@@ -411,9 +417,9 @@ module gyb_bank
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_rd3      (b3_valid_r && b3_ctl_r.rd_b3),
-      .i_wr3      (b3_valid_r && b3_ctl_r.wr_b3),
+      .i_wr3      (b3_valid_r && b3_wr_r),
       .i_row3     ({b3_op_r.set, b3_ctl_r.way}),
-      .i_line3    (b3_op_r.data),
+      .i_line3    (i_fill_line),
       .o_line     (dline),
       .o_single   (dsingle),
       .o_double   (ddouble),
@@ -464,8 +470,10 @@ module gyb_bank
       (!b4_ctl_r.touch_cond || ((b4_ctl_r.kind == ALLOC_SECONDARY) ? park4 : grant4));
 
   // B4 TAG AND PLRU WRITE
-  // A recheck holds its set, so its late write needs no forwarding. A refused claim leaves its
-  // way as it was, or empty when the lookup also wrote it invalid.
+  // A recheck and a tag injection hold their set, so their late writes need no forwarding. A
+  // fill may follow them unseen, as it is not held, but it writes only its own way and decides
+  // nothing from the others. A refused claim leaves its way as it was, or empty when the lookup
+  // also wrote it invalid.
   always_comb begin
     fwd4.set    = b4_op_r.set;
     fwd4.mask   = b4_ctl_r.twr.mask;
@@ -506,8 +514,8 @@ module gyb_bank
   assign expect4 = (b4_ctl_r.kind == ALLOC_SECONDARY) ? ANS_PARK : ANS_GRANT;
   assign turn2 = b2_valid_r && b2_is_port && look4 && (i_ans.ans != expect4);
 
-  // A refused write keeps the dirty bit out of the array. It holds its set, so no younger
-  // lookup has seen its B3 or B4 record.
+  // A refused write keeps the dirty bit out of the array. It holds its set, so the only younger
+  // lookup that can have seen its B3 or B4 record is a fill's, which does not use it.
   way_mask_t wr_drop4;
   way_mask_t fwd4_kept;
 
@@ -708,13 +716,14 @@ module gyb_bank
       end
 
       default: begin
-        // Correction: the re-read word is written back unless it became unreadable.
-        if (b4_valid_r && (b4_op_r.op == OP_CORRECT) && ((word_sel4 & dd4) == '0)) begin
+        // Correction: the re-read word is written back unless it became unreadable. Neither a
+        // correction nor a data injection that skipped its read writes anything.
+        if (rd4 && (b4_op_r.op == OP_CORRECT) && ((word_sel4 & dd4) == '0)) begin
           wr4      = 1'b1;
           word_we4 = word_sel4;
           wline4   = dline;
         end
-        if (b4_valid_r && (b4_op_r.op == OP_INJECT) && !b4_op_r.target_tag) begin
+        if (rd4 && (b4_op_r.op == OP_INJECT) && !b4_op_r.target_tag) begin
           wr4      = 1'b1;
           raw4     = 1'b1;
           word_we4 = word_sel4;
@@ -760,6 +769,7 @@ module gyb_bank
       b5_stat_r      <= '0;
       b5_wr_r        <= 1'b0;
       b5_raw_r       <= 1'b0;
+      o_inj_drop     <= 1'b0;
       fwd5_r.valid   <= 1'b0;
       fwd6_r.valid   <= 1'b0;
       plru5_r.valid  <= 1'b0;
@@ -773,6 +783,7 @@ module gyb_bank
       b5_stat_r.evict <= concl4 && evict4;
       b5_wr_r         <= wr4;
       b5_raw_r        <= raw4;
+      o_inj_drop      <= b4_valid_r && (b4_op_r.op == OP_INJECT) && !b4_op_r.target_tag && !rd4;
       fwd5_r.valid    <= fwd4.valid && (fwd4_kept != '0);
       fwd6_r.valid    <= fwd5_r.valid;
       plru5_r.valid   <= plru4.valid;
@@ -870,6 +881,24 @@ module gyb_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid |-> o_err.kind inside {
       ERR_TAG_CE, ERR_TAG_UE, ERR_TAG_LOST, ERR_DATA_CE, ERR_DATA_UE, ERR_DATA_INVAL,
       ERR_DATA_POISON, ERR_WB_POISON});
+  a_event_unknown_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid && o_err.part_unknown |->
+      (o_err.kind inside {ERR_TAG_UE, ERR_TAG_LOST}) && (o_err.part == '0));
+  a_event_from_fix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err.valid && o_err.from_fix |-> o_err.kind == ERR_TAG_CE);
+  // A lookup's tag CE leaves in the record of the fix request it raises
+  a_lookup_ce_with_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err.valid && (o_err.kind == ERR_TAG_CE) && !o_err.from_fix |->
+      o_err.tag_fix_req && (o_err.tag_fix_set == o_err.set) && (o_err.tag_fix_way == o_err.way));
+  a_fill_writes_b3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b3_valid_r && b3_wr_r |-> b3_op_r.op == OP_FILL);
+  a_inj_drop_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b2_valid_r && (b2_op_r.op inside {OP_CORRECT, OP_INJECT}) && !lk_ctl.rd_b3 && !(
+      b2_op_r.op == OP_INJECT && b2_op_r.target_tag) |-> lu_view[b2_op_r.way].pending);
   a_event_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!o_err.fix_req || (o_err.kind == ERR_DATA_CE)) &&

@@ -11,9 +11,10 @@ module gyb_bank_arb
     input  logic            [NUM_PORTS-1:0] i_req_valid,
     input  port_req_t       [NUM_PORTS-1:0] i_req,
     output logic            [NUM_PORTS-1:0] o_req_grant,
+    output logic                            o_fill_slot,
     input  logic                            i_fill_valid,
     input  fill_op_t                        i_fill,
-    output logic                            o_fill_ready,
+    input  logic            [NUM_PORTS-1:0] i_port_held,
     input  logic                            i_maint_valid,
     input  iop_t                            i_maint,
     output logic                            o_maint_ready,
@@ -104,7 +105,6 @@ module gyb_bank_arb
     op.port        = fill.prim_port;
     op.rtag        = fill.prim_rtag;
     op.strb        = fill.prim_strb;
-    op.data        = fill.data;
     op             = place(op, cfg, limits, 1'b0);
     op.hold_set    = fill.prim_valid && fill.prim_write;
     op.second_slot = fill.prim_valid && fill.prim_write;
@@ -150,7 +150,7 @@ module gyb_bank_arb
   // HELD SETS AND SECOND SLOTS
   logic [HOLD_STAGES-1:0] hold_valid_r;
   set_t [HOLD_STAGES-1:0] hold_set_r;
-  logic [SLOT_GAP-1:0] slot_r;
+  logic [   SLOT_GAP-1:0] slot_r;
 
   function automatic logic set_held(set_t set, logic [HOLD_STAGES-1:0] valid,
                                     set_t [HOLD_STAGES-1:0] sets);
@@ -163,93 +163,129 @@ module gyb_bank_arb
   endfunction
 
   // ELIGIBILITY
-  logic open_cycle;
+  // A fill is not checked against the held sets, as it writes only its own pending row, which
+  // no other op writes.
+  logic                 open_cycle;
+  logic [NUM_PORTS-1:0] port_free;
   logic [NUM_PORTS-1:0] port_ok;
-  logic fill_ok;
-  logic maint_ok;
-  logic err_ok;
+  logic                 maint_ok;
+  logic                 err_ok;
 
-  // Nothing is granted in the cycle in which the partition tables are swapped.
+  // No port or internal op is granted in the cycle in which the partition tables are swapped.
   assign open_cycle = i_init_done && !slot_r[SLOT_GAP-1] && !i_hold;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_ok[p] = i_req_valid[p] && !set_held(port_op[p].set, hold_valid_r, hold_set_r);
+      port_free[p] = !set_held(port_op[p].set, hold_valid_r, hold_set_r);
+      port_ok[p]   = i_req_valid[p] && port_free[p];
     end
   end
 
-  assign fill_ok  = i_fill_valid && !set_held(fill_op.set, hold_valid_r, hold_set_r);
   assign maint_ok = i_maint_valid && !set_held(maint_op.set, hold_valid_r, hold_set_r);
   assign err_ok   = i_err_valid && !set_held(err_op.set, hold_valid_r, hold_set_r);
 
+  // WITHHELD PORTS
+  // A port hides its offer in the cycle in which a fill of one of its requests is issued. An
+  // offer stays until it is granted, so a withheld port that offered here in the cycle before
+  // still has that offer, and it keeps its round-robin turn when that offer could have gone.
+  logic [NUM_PORTS-1:0] offer_r;
+  logic [NUM_PORTS-1:0] held_offer;
+  logic [NUM_PORTS-1:0] keep;
+
+  assign held_offer = i_port_held & offer_r;
+  assign keep       = held_offer & port_free;
+
   // GRANT
-  logic nonport_last_r;  // fill or internal grant while ports waited, no port grant since
-  logic [INTERNAL_WAIT_W-1:0] internal_wait_r;
-  logic [FILL_SKIPS_W-1:0] internal_skip_r;
-  logic err_turn_r;
-  logic grant_fill;
-  logic grant_internal;
-  logic grant_err;
-  logic grant_maint;
-  logic grant_port;
-  logic port_any;
-  logic [NUM_PORTS-1:0] port_grant;
-  logic [PORT_W-1:0] port_grant_idx;
-  logic grant_any;
-  bank_op_t grant_op;
+  logic                           nonport_last_r;  // non-port op last while ports wait
+  logic     [INTERNAL_WAIT_W-1:0] internal_wait_r;
+  logic     [   FILL_SKIPS_W-1:0] internal_skip_r;
+  logic                           err_turn_r;
+  logic                           fill_due_r;  // a fill slot was announced for this cycle
+  logic                           init_done_r;
+  logic                           grant_fill;
+  logic                           grant_internal;
+  logic                           grant_err;
+  logic                           grant_maint;
+  logic                           grant_port;
+  logic                           port_any;
+  logic                           port_wait;
+  logic     [      NUM_PORTS-1:0] port_grant;
+  logic     [         PORT_W-1:0] port_grant_idx;
+  logic                           grant_any;
+  bank_op_t                       grant_op;
 
   gyb_rr_arb #(
-      .N   (NUM_PORTS),
-      .HOLD(1'b0)
+      .N(NUM_PORTS)
   ) u_port_rr (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (port_ok),
+      .i_keep     (keep),
+      .i_lapse    (i_req_valid & ~port_free),
       .i_take     (grant_port),
       .o_valid    (port_any),
       .o_grant    (port_grant),
       .o_grant_idx(port_grant_idx)
   );
 
-  // While port requests wait, at most one fill or internal op goes between two port grants, so
-  // four ports round-robin are each served within 8 cycles. Fills take that slot first, and an
-  // internal op leaves it to an offered fill whose set is held, unless the op has yielded
-  // FILL_SKIPS slots to fills. A fill can thus lose a port turn, one internal op and another
-  // port turn: it is granted within 4 cycles in which its bank can take it, also while its
-  // primary port withholds its offer. Port requests go ahead of a fresh internal op, so a scrub
-  // probe adds no hit latency; an internal op goes first once it has waited INTERNAL_WAIT cycles.
+  // While port requests wait, at most one non-port op goes between two port grants, so four
+  // ports round-robin are each served within 8 cycles. A withheld port with an offer here still
+  // counts as waiting. Port requests go ahead of a fresh internal op, so a scrub probe adds no
+  // hit latency; an internal op goes first once it has waited INTERNAL_WAIT cycles.
   logic internal_ok;
   logic internal_aged;
   logic internal_due;
-  logic nonport_slot;
 
   assign internal_ok = maint_ok || err_ok;
   assign internal_aged = (internal_wait_r == INTERNAL_WAIT_W'(INTERNAL_WAIT));
   assign internal_due = (internal_skip_r == FILL_SKIPS_W'(FILL_SKIPS));
-  assign nonport_slot = !port_any || !nonport_last_r;
-  assign grant_fill = open_cycle && fill_ok && nonport_slot && !(internal_ok && internal_due);
-  assign grant_internal = open_cycle && internal_ok && nonport_slot
-      && (internal_due || (!fill_ok && !(i_fill_valid && port_any)))
-      && (!port_any || internal_aged);
-  assign grant_err = grant_internal && err_ok && (err_turn_r || !maint_ok);
-  assign grant_maint = grant_internal && !grant_err;
-  assign grant_port = open_cycle && !grant_fill && !grant_internal && port_any;
-  assign grant_any = grant_fill || grant_internal || grant_port;
+  assign port_wait = port_any || (held_offer != '0);
 
+  // FILL SLOTS
+  // A slot is announced a cycle ahead from registers, and a fill issued into it is granted
+  // without condition. So a slot is announced only after tag init, never right after another
+  // slot, never where its B3 meets the second data slot of the op granted the cycle before, not
+  // while a non-port op went last with ports waiting, and not while an internal op passed over
+  // by FILL_SKIPS fills waits. In the announcing cycle an internal op does not go ahead of
+  // waiting ports, so the fill never makes two non-port ops in a row. A fill is taken in the
+  // table swap cycle too: it translates no index, and its error fields come from the old table
+  // like those of every op granted before the swap.
+  assign o_fill_slot = init_done_r && !slot_r[0] && !fill_due_r && !nonport_last_r && !internal_due;
+
+  // The round-robin result comes last, so the grants are formed from it in two levels: an
+  // internal op goes ahead of the ports (internal_now), or only when no port can go.
+  logic     internal_base;
+  logic     internal_now;
+  logic     internal_idle;
+  logic     err_pick;
+  bank_op_t internal_op;
+
+  assign internal_base = open_cycle && !i_fill_valid && internal_ok;
+  assign internal_now = internal_base && internal_aged && !o_fill_slot && !nonport_last_r;
+  assign internal_idle = internal_base && (held_offer == '0);
+  assign err_pick = err_ok && (err_turn_r || !maint_ok);
+  assign grant_fill = i_fill_valid;
+  assign grant_internal = internal_now || (internal_idle && !port_any);
+  assign grant_err = grant_internal && err_pick;
+  assign grant_maint = grant_internal && !err_pick;
+  assign grant_port = open_cycle && !i_fill_valid && !internal_now && port_any;
+  assign grant_any = grant_fill || grant_internal || grant_port;
+  assign internal_op = err_pick ? err_op : maint_op;
+
+  // Only port ops carry data, so the line is taken from the round-robin choice whatever is
+  // granted.
   always_comb begin
     if (grant_fill) begin
       grant_op = fill_op;
-    end else if (grant_err) begin
-      grant_op = err_op;
-    end else if (grant_maint) begin
-      grant_op = maint_op;
+    end else if (grant_internal) begin
+      grant_op = internal_op;
     end else begin
       grant_op = port_op[port_grant_idx];
     end
+    grant_op.data = i_req[port_grant_idx].data;
   end
 
   assign o_req_grant   = grant_port ? port_grant : '0;
-  assign o_fill_ready  = grant_fill;
   assign o_maint_ready = grant_maint;
   assign o_err_ready   = grant_err;
 
@@ -260,13 +296,16 @@ module gyb_bank_arb
       internal_wait_r <= '0;
       internal_skip_r <= '0;
       err_turn_r      <= 1'b0;
+      fill_due_r      <= 1'b0;
+      init_done_r     <= 1'b0;
+      offer_r         <= '0;
       hold_valid_r    <= '0;
       slot_r          <= '0;
       o_op_valid      <= 1'b0;
     end else begin
-      if (grant_port) begin
+      if (grant_port || !port_wait) begin
         nonport_last_r <= 1'b0;
-      end else if ((grant_fill || grant_internal) && port_any) begin
+      end else if (grant_fill || grant_internal) begin
         nonport_last_r <= 1'b1;
       end
       if (grant_internal) begin
@@ -282,17 +321,19 @@ module gyb_bank_arb
       end else if (grant_fill && internal_ok && !internal_due) begin
         internal_skip_r <= internal_skip_r + FILL_SKIPS_W'(1);
       end
+      fill_due_r   <= o_fill_slot;
+      init_done_r  <= i_init_done;
+      offer_r      <= (i_req_valid & ~o_req_grant) | held_offer;
       hold_valid_r <= {hold_valid_r[HOLD_STAGES-2:0], grant_any && grant_op.hold_set};
       slot_r       <= {slot_r[SLOT_GAP-2:0], grant_any && grant_op.second_slot};
       o_op_valid   <= grant_any;
     end
   end
 
+  // The op register loads in every cycle, as the bank reads it only with o_op_valid.
   always_ff @(posedge i_clk) begin
     hold_set_r <= {hold_set_r[HOLD_STAGES-2:0], grant_op.set};
-    if (grant_any) begin
-      o_op <= grant_op;
-    end
+    o_op       <= grant_op;
   end
 
   // ASSERTIONS
@@ -304,8 +345,18 @@ module gyb_bank_arb
   a_port_slot_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       nonport_last_r && port_any && open_cycle |-> grant_port);
+  a_fill_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> fill_due_r);
+  a_fill_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> i_init_done && !slot_r[SLOT_GAP-1] && !nonport_last_r &&
+      !(internal_due && internal_ok));
   a_no_grant_in_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !grant_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !grant_port && !grant_internal);
+  a_held_not_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_grant & i_port_held) == '0);
+  a_one_port_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_port_held));
   a_restricted_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_port && i_restrict.active |->

@@ -109,21 +109,23 @@ module gyb_bank_event
   end
 
   // TAG ERROR
-  // An unreadable pending way that the op leaves as it is will be reported by the next lookup,
-  // so it yields to any other event.
+  // A way that the op leaves as it is, unreadable and pending or left to a tag fix, will be
+  // reported again by a later lookup or by the fix op, so its event yields to any other event.
   err_evt_t tag_err4;
   logic     tag_must4;
   logic     tag_opt4;
 
   always_comb begin
-    tag_err4          = '0;
-    tag_err4.valid    = i_valid && i_ctl.tag_err.valid;
-    tag_err4.kind     = i_ctl.tag_err.kind;
-    tag_err4.set      = i_op.set;
-    tag_err4.way      = i_ctl.tag_err.way;
-    tag_err4.addr     = i_ctl.tag_err.addr;
-    tag_err4.syndrome = i_ctl.tag_err.syndrome;
-    tag_err4.part     = i_ctl.tag_err.part;
+    tag_err4              = '0;
+    tag_err4.valid        = i_valid && i_ctl.tag_err.valid;
+    tag_err4.kind         = i_ctl.tag_err.kind;
+    tag_err4.set          = i_op.set;
+    tag_err4.way          = i_ctl.tag_err.way;
+    tag_err4.addr         = i_ctl.tag_err.addr;
+    tag_err4.syndrome     = i_ctl.tag_err.syndrome;
+    tag_err4.part         = i_ctl.tag_err.part;
+    tag_err4.part_unknown = i_ctl.tag_err.part_unknown;
+    tag_err4.from_fix     = i_ctl.tag_err.from_fix;
   end
 
   assign tag_must4 = tag_err4.valid && !i_ctl.tag_err.kept;

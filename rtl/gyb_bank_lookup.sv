@@ -117,11 +117,16 @@ module gyb_bank_lookup
     end
   end
 
+  // Entry of the op's own way as the lookup sees it
+  tag_data_t chk;
+
+  assign chk = view[i_op.way];
+
   // TAG ERROR
   // One tag event per op: a lost line first, then any double-bit way, each the lowest. Only
   // the reported unreadable way is written invalid, so that every one is reported; with several
-  // of them a port op is turned back. Single-bit ways are rewritten by OP_TAGFIX alone, which
-  // reports the error; other ops only ask for it.
+  // of them a port op is turned back. Single-bit ways are rewritten by OP_TAGFIX alone; other
+  // ops ask for it and report the way they leave to it when they have no other tag event.
   tag_err_t  terr;
   err_kind_e tkind;
   way_t      tway;
@@ -151,7 +156,7 @@ module gyb_bank_lookup
   // Domains whose regions share a set have disjoint way masks, and every line sits where its
   // owner's domain places it. A failing way inside the lookup's own domain therefore holds a line
   // of that domain, whose index bits under the domain's mask equal the set's. Otherwise, and for
-  // internal ops, only the bank is known.
+  // internal ops, only the bank is known, and the partition is reported unknown.
   assign known      = (is_port || is_fill) && i_op.alloc_mask[tway];
   assign known_mask = known ? i_op.index_mask : '0;
 
@@ -162,18 +167,31 @@ module gyb_bank_lookup
     terr.valid    = (tkind != ERR_NONE);
     terr.syndrome = i_ram_syndrome[tway];
     if (tkind == ERR_TAG_CE) begin
-      terr.addr = {i_ram_entry[tway].tag, BANK};
-      terr.part = i_ram_entry[tway].owner;
+      terr.addr     = {chk.tag, BANK};
+      terr.part     = chk.owner;
+      terr.from_fix = 1'b1;
     end else begin
       terr.addr[BANK_W+:SET_W] = i_op.set & known_mask;
       terr.addr[BANK_W-1:0]    = BANK;
       terr.part                = known ? i_op.domain : '0;
+      terr.part_unknown        = !known;
     end
     rep_kill = (tkind != ERR_TAG_CE) ? (kill & way_bit(tway)) : '0;
   end
 
   assign tag_kill = (rep_kill != '0);
   assign multi    = several(dbl);
+
+  // FIX REQUEST
+  // The lowest single-bit way that the op does not rewrite is left to a tag fix. Only a fill
+  // and a tag fix op rewrite such a way, their own.
+  way_mask_t fix_left;
+  logic      fix_any;
+  way_t      fix_way;
+
+  assign fix_left = fix & ~((is_fill || is_tagfix) ? way_bit(i_op.way) : '0);
+  assign fix_any  = (fix_left != '0);
+  assign fix_way  = lowest_way(fix_left);
 
   // MATCH
   way_mask_t valid_w;
@@ -248,7 +266,9 @@ module gyb_bank_lookup
   logic      claim_hit;
 
   assign free_w = i_op.alloc_mask & ~valid_w & ~pending_w;
-  assign vic_way = (|free_w) ? lowest_way(free_w) : plru_way;
+  // A lookup that leaves a way to a tag fix is no miss, as a port op is then turned back, so
+  // the victim's entry select reads the way to report instead.
+  assign vic_way = fix_any ? fix_way : ((|free_w) ? lowest_way(free_w) : plru_way);
   assign vic = view[vic_way];
   assign need_wb = vic.valid && vic.dirty;
 
@@ -264,11 +284,8 @@ module gyb_bank_lookup
   // DECISION
   // An op writes one entry into its way and empties every other way of its mask, so only that
   // entry leaves the lookup. A written way other than those below is an unreadable one emptied.
-  tag_data_t chk;
-  way_mask_t fix_left;
-  ctl_t      base_ctl;  // tag error fields only, shared by every outcome
+  ctl_t base_ctl;  // tag error fields only, shared by every outcome
 
-  assign chk = view[i_op.way];
 
   always_comb begin
     base_ctl           = '0;
@@ -398,7 +415,10 @@ module gyb_bank_lookup
       // tag single-bit error to the next read.
       o_ctl.chk_line    = chk.valid && !tag_kill &&
           (is_scrub || (is_recheck && (chk.tag == tag) && !fix[i_op.way]));
-      o_ctl.rd_b3 = is_correct || (is_inject && !i_op.target_tag) || o_ctl.chk_line;
+      // A correction or data injection of a pending row drops its write, as the row's fill may
+      // write it before the second slot. Without its B3 read the op writes nothing at B5.
+      o_ctl.rd_b3 = ((is_correct || (is_inject && !i_op.target_tag)) && !chk.pending) ||
+          o_ctl.chk_line;
       // The recheck's tag write is enabled in B4 once the data decode is known.
       if (is_recheck && o_ctl.chk_line) begin
         if (chk.dirty) begin
@@ -408,10 +428,19 @@ module gyb_bank_lookup
       end
     end
 
-    // The lowest single-bit way the op does not rewrite is left to a tag fix.
-    fix_left          = fix & ~o_wmask;
-    o_ctl.tag_fix_req = (fix_left != '0);
-    o_ctl.tag_fix_way = lowest_way(fix_left);
+    // The way left to a tag fix is reported with its corrected entry when the op has no other
+    // tag event.
+    o_ctl.tag_fix_req = fix_any;
+    o_ctl.tag_fix_way = fix_way;
+    if (fix_any && !o_ctl.tag_err.valid) begin
+      o_ctl.tag_err          = '0;
+      o_ctl.tag_err.valid    = 1'b1;
+      o_ctl.tag_err.kind     = ERR_TAG_CE;
+      o_ctl.tag_err.way      = fix_way;
+      o_ctl.tag_err.syndrome = i_ram_syndrome[fix_way];
+      o_ctl.tag_err.addr     = {vic.tag, BANK};
+      o_ctl.tag_err.part     = vic.owner;
+    end
 
     if (!i_valid) begin
       o_ctl.act         = ACT_NONE;
@@ -489,6 +518,8 @@ module gyb_bank_lookup
   a_fix_left_to_tagfix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && !is_tagfix && !is_fill |-> (o_wmask & fix) == '0);
+  a_fix_left_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (o_wmask & fix_left) == '0);
   a_tagfix_own_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && is_tagfix |-> (o_wmask & ~way_bit(

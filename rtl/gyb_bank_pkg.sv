@@ -15,6 +15,7 @@ package gyb_bank_pkg;
   typedef logic [NUM_WAYS-1:0][TAG_CHK_W-1:0] syndrome_set_t;
   typedef logic [WORDS_PER_LINE-1:0][WORD_CHK_W-1:0] word_syndrome_t;
   typedef logic [WORDS_PER_LINE-1:0][WORD_CW_W-1:0] raw_row_t;
+  typedef logic [TAG_CW_W-WORD_CW_W-1:0] flip_hi_t;  // tag injection bits above a data word
 
   // What an op does after its lookup
   typedef enum logic [2:0] {
@@ -35,6 +36,8 @@ package gyb_bank_pkg;
     logic [TAG_CHK_W-1:0] syndrome;
     line_addr_t addr;
     part_t part;
+    logic part_unknown;  // unreadable entry outside the lookup's domain
+    logic from_fix;  // the tag fix op's own way
     logic kept;  // the way is not rewritten, so the next lookup reports it again
   } tag_err_t;
 
@@ -79,8 +82,8 @@ package gyb_bank_pkg;
     tag_data_t ent;
   } tag_wr_t;
 
-  // Decision fields read in B3 and B4. The victim, the written-back line and the checked line
-  // share the line fields, as an op reads at most one of them.
+  // Decision fields read in B4, and in B3 before it. The victim, the written-back line and the
+  // checked line share the line fields, as an op reads at most one of them.
   typedef struct packed {
     act_e act;
     alloc_kind_e kind;
@@ -94,7 +97,6 @@ package gyb_bank_pkg;
     logic touch_cond;
     logic claim;
     logic rd_b3;
-    logic wr_b3;
     logic merge_b5;
     tag_err_t tag_err;
     logic tag_fix_req;
@@ -107,13 +109,12 @@ package gyb_bank_pkg;
     tag_wr_t twr;
   } ctl_late_t;
 
-  // Op fields read in B3 and B4
+  // Op fields read in B4, and in B3 before it. A data injection flips only the word's bits.
   typedef struct packed {
     op_e op;
     line_addr_t addr;
     part_t part;
     set_t set;
-    way_t way;
     port_t port;
     req_tag_t rtag;
     logic replay;
@@ -126,7 +127,7 @@ package gyb_bank_pkg;
     logic prim_valid;
     logic [WORD_IDX_W-1:0] word;
     logic target_tag;
-    logic [TAG_CW_W-1:0] flip;
+    logic [WORD_CW_W-1:0] flip;
   } op_late_t;
 
   // Tag writes of one op, for forwarding

@@ -7,6 +7,7 @@ module tb_bank;
   localparam int RECORD_STAGE = 5;
   localparam int ALLOC_STAGE = 3;
   localparam int FREE_STAGE = 3;
+  localparam int FILL_STAGE = FILL_LINE_DELAY - 1;  // B3, counted from B0 where ops are issued
   localparam int MAX_ERRORS = 20;
 
   // CLOCK AND RESET
@@ -43,6 +44,8 @@ module tb_bank;
   maint_ctx_t  mctx;
   logic        maint_valid;
   maint_rsp_t  maint;
+  line_t       fill_line;
+  logic        inj_drop;
 
   gyb_bank #(
       .BANK_INDEX(0)
@@ -52,6 +55,7 @@ module tb_bank;
       .o_init_done      (init_done),
       .i_op_valid       (op_valid),
       .i_op             (op),
+      .i_fill_line      (fill_line),
       .o_alloc_valid    (alloc_valid),
       .o_alloc          (alloc),
       .i_ans_valid      (ans_valid),
@@ -68,8 +72,30 @@ module tb_bank;
       .o_maint_valid    (maint_valid),
       .o_maint          (maint),
       .o_err            (err),
+      .o_inj_drop       (inj_drop),
       .i_lost           (lost)
   );
+
+  // DATA UPSETS
+  // No op writes a pending row, so a flip in the bytes that a write primary left there is made
+  // in the data RAM model directly, as a particle would.
+  localparam int UPSET_TILE_ROWS = 2048;
+
+  int                   upset_row;
+  int                   upset_word;
+  logic [WORD_CW_W-1:0] upset_flip;
+  bit                   upset_now;
+
+  for (genvar r = 0; r < NUM_SETS * NUM_WAYS / UPSET_TILE_ROWS; r++) begin : g_upset_row
+    for (genvar c = 0; c < WORDS_PER_LINE; c++) begin : g_upset_col
+      always @(negedge clk) begin
+        if (upset_now && upset_row / UPSET_TILE_ROWS == r && upset_word == c) begin
+          u_dut.u_data.u_ram.g_macros.g_row[r].g_col[c].u_tile.mem[upset_row%UPSET_TILE_ROWS] ^=
+              upset_flip;
+        end
+      end
+    end
+  end
 
   // RANDOM NUMBERS
   bit [63:0] rng_state;
@@ -253,9 +279,19 @@ module tb_bank;
 
   // Internal ops waiting for the bank, as the error unit would queue them
   bank_op_t iop_q[$];
+  bit fix_open[int];  // tag fix accepted and not done, by set and way: its error already counted
+  int n_ce_counted;
+  bit inj_redo;  // a dropped injection to issue again
+  bank_op_t inj_redo_op;
+  int n_inj_redo;
+  int n_fill_held_set;
   bit eu_on;
   bit iop_last;
   bit iop_skip_hold;  // the next internal op ignores the set hold, as a test asks
+  bit iop_hold;  // internal ops wait, as a test asks
+  int fill_after_iop;  // at 0 or more, fills wait for the next internal op and this many cycles
+  int fill_not_before;
+  int gate_iop_cycle;  // the internal op that fills waited for
   int last_iop_cycle;
   maint_rsp_t maint_log[$];
 
@@ -373,6 +409,7 @@ module tb_bank;
   class IssuedOp;
     int         cycle;
     bank_op_t   op;
+    line_t      fill_line;  // read from the fill buffer into the fill's B3
     Req         req;
     int         mshr_idx;
     bit         alloc_seen;
@@ -475,7 +512,8 @@ module tb_bank;
     o.port = mshr[m].port;
     o.rtag = mshr[m].rtag;
     o.strb = mshr[m].strb;
-    o.data = (o.resp == RESP_OKAY) ? dram_get(mshr[m].line) : rnd_line();
+    // The line comes from the fill buffer at B3, so the op's own data field is left as garbage.
+    o.data = rnd_line();
     o.cmo = CMO_NONE;
     o.hold_set = mshr[m].prim_write;
     o.second_slot = mshr[m].prim_write;
@@ -543,30 +581,39 @@ module tb_bank;
     Req best;
     op_valid = 1'b0;
     if (!init_done || slot_blocked()) return;
+    // Fills are not held back by held sets: a fill writes only its own pending row.
     best_m = -1;
     for (int m = 0; m < NUM_MSHR; m++) begin
       if (mshr[m].busy && !mshr[m].issued && !mshr[m].held && mshr[m].fill_at <= cyc &&
           !wb_open_for(
               mshr[m].line
-          ) && !set_held(
-              mshr[m].set
-          )) begin
+          ) && fill_after_iop < 0 && cyc >= fill_not_before) begin
         if (best_m < 0 || mshr[m].fill_at < mshr[best_m].fill_at) best_m = m;
       end
     end
     if (best_m >= 0) begin
+      bank_op_t o;
+      o = fill_op(best_m);
       mshr[best_m].issued = 1'b1;
       fill_issue_cycle[best_m] = cyc;
-      issue_op(fill_op(best_m), null, best_m);
+      if (set_held(mshr[best_m].set)) n_fill_held_set++;
+      issue_op(o, null, best_m);
+      inflight[inflight.size()-1].fill_line = (o.resp == RESP_OKAY) ? dram_get(mshr[best_m].line) :
+          rnd_line();
       return;
     end
     // Internal ops take every other slot while port requests wait
-    if (iop_q.size() != 0 && (!set_held(
+    if (iop_q.size() != 0 && !iop_hold && (!set_held(
             iop_q[0].set
         ) || iop_skip_hold) && (!iop_last || !ports_waiting())) begin
       iop_last       = 1'b1;
       iop_skip_hold  = 1'b0;
       last_iop_cycle = cyc;
+      if (fill_after_iop >= 0) begin
+        fill_not_before = cyc + fill_after_iop;
+        fill_after_iop  = -1;
+        gate_iop_cycle  = cyc;
+      end
       issue_op(iop_q.pop_front(), null, -1);
       return;
     end
@@ -592,6 +639,10 @@ module tb_bank;
 
   function automatic void env_step();
     IssuedOp io;
+
+    // The fill buffer's read data: the line of the fill in B3, garbage in every other cycle
+    io        = find_inflight(cyc - FILL_STAGE);
+    fill_line = (io != null && io.op.op == OP_FILL) ? io.fill_line : rnd_line();
 
     // Registered answer to last cycle's request
     ans_valid = ans_next_valid;
@@ -634,6 +685,7 @@ module tb_bank;
       if (rsp_valid) fail("result without an op");
       if (stat.valid) fail("statistics event without a result");
       if (maint_valid) fail("maintenance outcome without an op");
+      if (inj_drop) fail("injection drop without an op");
       exp_clear();
     end
     event_step();
@@ -690,24 +742,37 @@ module tb_bank;
     return o;
   endfunction
 
-  function automatic bit iop_queued(op_e kind, set_t set, way_t way);
-    foreach (iop_q[i])
-    if (iop_q[i].op == kind && iop_q[i].set == set && iop_q[i].way == way) return 1;
-    return 0;
-  endfunction
-
+  // Tag single-bit errors are counted once each: a lookup's report (from_fix 0) once per fix
+  // request accepted in the same record, the fix op's report only when its request was not
+  // counted. A fix for a (set, way) is accepted once, and again only after that fix op is done.
   function automatic void error_unit_step();
+    int key;
     if (err.valid && eu_on) begin
       if (err.fix_req)
         iop_q.push_back(mk_iop(OP_CORRECT, err.set, err.way, err.word, err.addr, 0, '0));
       if (err.recheck_req)
         iop_q.push_back(mk_iop(OP_RECHECK, err.set, err.way, 0, err.addr, 0, '0));
     end
-    // A tag fix already waiting is not queued twice
-    if (err.tag_fix_req && eu_on && !iop_queued(OP_TAGFIX, err.tag_fix_set, err.tag_fix_way)) begin
-      iop_q.push_back(mk_iop(OP_TAGFIX, err.tag_fix_set, err.tag_fix_way, 0, '0, 0, '0));
-      n_tagfix_req++;
+    if (err.valid && err.kind == ERR_TAG_CE && err.from_fix) begin
+      key = int'(err.set) * NUM_WAYS + int'(err.way);
+      if (!fix_open.exists(key)) fail("tag fix report without an open fix");
+      else if (!fix_open[key]) n_ce_counted++;
+      fix_open.delete(key);
     end
+    if (err.tag_fix_req && eu_on) begin
+      key = int'(err.tag_fix_set) * NUM_WAYS + int'(err.tag_fix_way);
+      if (!fix_open.exists(key)) begin
+        fix_open[key] = err.valid && err.kind == ERR_TAG_CE && !err.from_fix;
+        if (fix_open[key]) n_ce_counted++;
+        iop_q.push_back(mk_iop(OP_TAGFIX, err.tag_fix_set, err.tag_fix_way, 0, '0, 0, '0));
+        n_tagfix_req++;
+      end
+    end
+    if (inj_redo && eu_on) begin
+      iop_q.push_back(inj_redo_op);
+      n_inj_redo++;
+    end
+    inj_redo = 1'b0;
     while (lost_rec_due.size() != 0 && lost_rec_due[0].due <= cyc) begin
       ldue_t d;
       bit placed;
@@ -796,6 +861,15 @@ module tb_bank;
     eu_on           = 1'b1;
     iop_last        = 1'b0;
     iop_skip_hold   = 1'b0;
+    iop_hold        = 1'b0;
+    fill_after_iop  = -1;
+    fill_not_before = 0;
+    upset_now       = 1'b0;
+    fill_line       = '0;
+    n_ce_counted    = 0;
+    inj_redo        = 1'b0;
+    n_inj_redo      = 0;
+    n_fill_held_set = 0;
     mctx            = '0;
     lost_delay      = 3;
     lost_mask_cfg   = '1;
@@ -847,6 +921,11 @@ module tb_bank;
       "bank_err_tag_ce_busy": test_err_tag_ce_busy();
       "bank_err_two_events": test_err_two_events();
       "bank_maint_wb_claim": test_maint_wb_claim();
+      "bank_victim_refused_wb": test_victim_refused_wb();
+      "bank_err_tag_ce_rewrite": test_err_tag_ce_rewrite();
+      "bank_err_tag_ce_fix_report": test_err_tag_ce_fix_report();
+      "bank_err_tag_part": test_err_tag_part();
+      "bank_err_fix_refill": test_err_fix_refill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -854,6 +933,10 @@ module tb_bank;
     $display(
         "events %0d, internal ops %0d, tag fixes asked %0d, lost misses %0d, recheck actions %0d",
         n_events, n_iop, n_tagfix_req, n_lost_miss, n_recheck_act);
+    $display("tag CE counted %0d, injections dropped and issued again %0d, corrections dropped %0d",
+             n_ce_counted, n_inj_redo, n_corr_drop);
+    $display("fills into held sets %0d, fills behind an unseen tag injection %0d", n_fill_held_set,
+             n_fill_unseen);
     if (errors == 0)
       $display("PASS %s seed %0d (%0d requests, %0d cycles)", test_name, seed, req_count, cyc);
     else $display("FAIL %s seed %0d (%0d errors)", test_name, seed, errors);

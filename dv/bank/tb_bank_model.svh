@@ -83,8 +83,21 @@ bit prev_turn;  // the answer was not the one asked for
 int h_set[int];
 int h_way[int];
 bit h_claim[int];
+bit h_claim_pend[int];  // the claim shows its way pending to the op two behind
 bit h_turn[int];
 int n_turn_retry;
+
+// Tag injections write their entry at B4 without forwarding, as they hold their set. Only a fill
+// may follow one so closely that its B0 read misses that write, which it then does not see.
+localparam int INJ_UNSEEN = 4;  // issue distance up to which a fill reads the old entry
+typedef struct {
+  int cycle;
+  int set;
+  int way;
+  bit [TAG_CW_W-1:0] flip;
+} tag_inj_t;
+tag_inj_t tag_inj_recent[$];
+int n_fill_unseen;
 
 // Outcome counts
 int n_hit;
@@ -100,6 +113,8 @@ int n_stage_retry;
 int n_lost_miss;
 int n_iop;
 int n_recheck_act;
+int n_corr_drop;
+bit exp_inj_drop;  // the op being checked drops its data injection
 int n_wback;
 
 typedef enum int {
@@ -122,12 +137,16 @@ function automatic void model_reset();
     end
   end
   prev_valid = 1'b0;
-  prev_turn = 1'b0;
+  prev_turn  = 1'b0;
   h_set.delete();
   h_way.delete();
   h_claim.delete();
+  h_claim_pend.delete();
   h_turn.delete();
   n_turn_retry = 0;
+  exp_inj_drop = 1'b0;
+  tag_inj_recent.delete();
+  n_fill_unseen = 0;
   m_spill.delete();
   exp_clear();
   m_dflip.delete();
@@ -151,6 +170,7 @@ function automatic void model_reset();
   n_lost_miss   = 0;
   n_iop         = 0;
   n_recheck_act = 0;
+  n_corr_drop   = 0;
   n_wback       = 0;
 endfunction
 
@@ -265,6 +285,19 @@ function automatic bit older_claims(int issue_cycle, int s, int w);
       h_way[issue_cycle-2] == w;
 endfunction
 
+// A row is pending at an op's B2 when its way is pending after the older ops, or claimed by the
+// miss one ahead (or a maintenance writeback) or by the miss two ahead whatever their answers.
+function automatic bit row_pending(int issue_cycle, int s, int w);
+  if (m_pending[s][w]) return 1'b1;
+  if (prev_valid && prev_cycle == issue_cycle - 1 && prev_set == s && prev_claim && prev_way == w &&
+      (prev_wback || !prev_claim_full)) begin
+    return 1'b1;
+  end
+  return h_set.exists(
+      issue_cycle - 2
+  ) && h_set[issue_cycle-2] == s && h_claim_pend[issue_cycle-2] && h_way[issue_cycle-2] == w;
+endfunction
+
 // Way whose entry the bank takes from the older op's claim in B3, so its codeword is not read
 function automatic int claim_fwd_way(int issue_cycle, int s);
   if (prev_valid && prev_cycle == issue_cycle - 1 && prev_set == s && prev_claim) return prev_way;
@@ -305,7 +338,8 @@ function automatic void tag_check(int s, int skip);
   for (int w = 0; w < NUM_WAYS; w++) if (tc_fix[w]) tc_retry = 1'b1;
 endfunction
 
-// The lowest single-bit way that the op does not rewrite is left to a tag fix.
+// The lowest single-bit way that the op does not rewrite is left to a tag fix. An op without
+// another tag event reports it, with the corrected entry, when no other event leaves with it.
 function automatic void expect_fix(int s, int written);
   exp_fix_req = 1'b0;
   for (int w = NUM_WAYS - 1; w >= 0; w--) begin
@@ -314,6 +348,16 @@ function automatic void expect_fix(int s, int written);
       exp_fix_set = set_t'(s);
       exp_fix_way = way_t'(w);
     end
+  end
+  if (exp_fix_req && !exp_tag.valid) begin
+    exp_tag       = '0;
+    exp_tag.valid = 1'b1;
+    exp_tag.kind  = ERR_TAG_CE;
+    exp_tag.set   = exp_fix_set;
+    exp_tag.way   = exp_fix_way;
+    exp_tag.addr  = {m_tag[s][exp_fix_way], 2'b00};
+    exp_tag.part  = m_owner[s][exp_fix_way];
+    exp_tag_kept  = 1'b1;
   end
 endfunction
 
@@ -339,15 +383,16 @@ function automatic void expect_tag_err(int s, bit is_req, part_t domain, way_mas
                                        int written);
   bit known;
   if (tc_kind == ERR_NONE) return;
-  known         = is_req && mask[tc_way];
-  exp_tag       = '0;
-  exp_tag.valid = 1'b1;
-  exp_tag.kind  = tc_kind;
-  exp_tag.set   = set_t'(s);
-  exp_tag.way   = way_t'(tc_way);
-  exp_tag.part  = known ? domain : '0;
-  exp_tag.addr  = known ? {24'd0, 8'(s), 2'b00} : '0;
-  exp_tag_kept  = tc_bad[tc_way] && tc_way != written;
+  known                = is_req && mask[tc_way];
+  exp_tag              = '0;
+  exp_tag.valid        = 1'b1;
+  exp_tag.kind         = tc_kind;
+  exp_tag.set          = set_t'(s);
+  exp_tag.way          = way_t'(tc_way);
+  exp_tag.part         = known ? domain : '0;
+  exp_tag.part_unknown = !known;
+  exp_tag.addr         = known ? {24'd0, 8'(s), 2'b00} : '0;
+  exp_tag_kept         = tc_bad[tc_way] && tc_way != written;
 endfunction
 
 function automatic void expect_data_err(err_kind_e k, int s, int w, int word, line_addr_t a,
@@ -413,23 +458,28 @@ function automatic void check_err(err_evt_t exp_err);
   n_events++;
   if (err.kind != exp_err.kind || err.set != exp_err.set || err.way != exp_err.way ||
       err.fix_req != exp_err.fix_req || err.recheck_req != exp_err.recheck_req ||
-      err.part != exp_err.part || err.addr != exp_err.addr) begin
+      err.part != exp_err.part || err.addr != exp_err.addr ||
+      err.part_unknown != exp_err.part_unknown || err.from_fix != exp_err.from_fix) begin
     fail($sformatf(
-         "event %s set %0d way %0d fix %0d recheck %0d part %0d addr %h, model %s set %0d way %0d fix %0d recheck %0d part %0d addr %h",
+         "event %s set %0d way %0d fix %0d recheck %0d part %0d/%0d addr %h from fix %0d, model %s set %0d way %0d fix %0d recheck %0d part %0d/%0d addr %h from fix %0d",
          err.kind.name(),
          err.set,
          err.way,
          err.fix_req,
          err.recheck_req,
          err.part,
+         err.part_unknown,
          err.addr,
+         err.from_fix,
          exp_err.kind.name(),
          exp_err.set,
          exp_err.way,
          exp_err.fix_req,
          exp_err.recheck_req,
          exp_err.part,
-         exp_err.addr
+         exp_err.part_unknown,
+         exp_err.addr,
+         exp_err.from_fix
          ));
   end
   if (err.kind inside {ERR_DATA_CE, ERR_DATA_UE, ERR_DATA_INVAL, ERR_DATA_POISON} &&
@@ -448,6 +498,7 @@ function automatic void process_record();
   IssuedOp io;
   io = inflight.pop_front();
   exp_clear();
+  exp_inj_drop = 1'b0;
   if (io.req != null || io.op.op == OP_FILL) begin
     if (!rsp_valid) begin
       fail($sformatf("op %s issued at %0d gave no result", io.op.op.name(), io.cycle));
@@ -460,18 +511,35 @@ function automatic void process_record();
     if (stat.valid) fail("statistics event for an internal op");
     model_iop(io);
   end
-  h_set[io.cycle]   = prev_set;
-  h_way[io.cycle]   = prev_way;
-  h_claim[io.cycle] = prev_claim;
-  h_turn[io.cycle]  = prev_turn;
-  prev_turn         = 1'b0;
+  h_set[io.cycle]        = prev_set;
+  h_way[io.cycle]        = prev_way;
+  h_claim[io.cycle]      = prev_claim;
+  h_claim_pend[io.cycle] = prev_claim && !prev_wback && !prev_claim_full;
+  h_turn[io.cycle]       = prev_turn;
+  prev_turn              = 1'b0;
   if (h_set.exists(io.cycle - 8)) begin
     h_set.delete(io.cycle - 8);
     h_way.delete(io.cycle - 8);
     h_claim.delete(io.cycle - 8);
+    h_claim_pend.delete(io.cycle - 8);
     h_turn.delete(io.cycle - 8);
   end
   if (maint_valid != (io.op.op == OP_WBACK)) fail("maintenance outcome");
+  if (inj_drop != exp_inj_drop) begin
+    fail($sformatf(
+         "op %s set %0d way %0d: injection drop %0d, model %0d",
+         io.op.op.name(),
+         io.op.set,
+         io.op.way,
+         inj_drop,
+         exp_inj_drop
+         ));
+  end
+  // The error unit issues a dropped injection again.
+  if (inj_drop && io.op.op == OP_INJECT) begin
+    inj_redo    = 1'b1;
+    inj_redo_op = io.op;
+  end
 endfunction
 
 function automatic void model_port(IssuedOp io);
@@ -928,11 +996,23 @@ function automatic void model_fill(IssuedOp io);
   n_fill++;
   merge = o.prim_valid && o.prim_write;
   bad   = '0;
+  foreach (tag_inj_recent[i]) begin
+    if (tag_inj_recent[i].set == s && io.cycle - tag_inj_recent[i].cycle <= INJ_UNSEEN) begin
+      m_tflip[s][tag_inj_recent[i].way] ^= tag_inj_recent[i].flip;
+      n_fill_unseen++;
+    end
+  end
   tag_check(s, claim_fwd_way(io.cycle, s));
+  foreach (tag_inj_recent[i]) begin
+    if (tag_inj_recent[i].set == s && io.cycle - tag_inj_recent[i].cycle <= INJ_UNSEEN) begin
+      m_tflip[s][tag_inj_recent[i].way] ^= tag_inj_recent[i].flip;
+    end
+  end
   written = (o.install || (o.resp != RESP_OKAY && m_pending[s][w] && m_tag[s][w] == t &&
                            !tc_bad[w])) ? w : -1;
   expect_tag_err(s, 1'b1, o.part, o.alloc_mask, written);
-  expect_fix(s, written);
+  // A fill leaves no fix request for its own way, whether it writes it or not.
+  expect_fix(s, w);
   // An unreadable pending way still belongs to this fill.
   owned = m_pending[s][w] && (m_tag[s][w] == t || tc_bad[w]);
   if (o.install && !owned) fail($sformatf("fill of %h to a way it does not own", o.addr));
@@ -1037,6 +1117,13 @@ function automatic void model_iop(IssuedOp io);
   if (o.op == OP_INJECT) begin
     if (o.target_tag) begin
       m_tflip[s][w] ^= o.flip;
+      tag_inj_recent.push_back('{io.cycle, s, w, o.flip});
+      while (tag_inj_recent.size() != 0 && tag_inj_recent[0].cycle < io.cycle - INJ_UNSEEN) begin
+        void'(tag_inj_recent.pop_front());
+      end
+    end else if (row_pending(io.cycle, s, w)) begin
+      // Its row belongs to a fill that may write it before the second slot: dropped.
+      exp_inj_drop = 1'b1;
     end else begin
       k = dkey(s, w, int'(o.word));
       m_dflip[k] = (m_dflip.exists(k) ? m_dflip[k] : '0) ^ o.flip[WORD_CW_W-1:0];
@@ -1046,15 +1133,19 @@ function automatic void model_iop(IssuedOp io);
     // Only the fix's own way is looked at; unreadable ways are left to other lookups.
     tag_check(s, cw);
     if (tc_fix[w]) begin
-      exp_tag       = '0;
-      exp_tag.valid = 1'b1;
-      exp_tag.kind  = ERR_TAG_CE;
-      exp_tag.set   = set_t'(s);
-      exp_tag.way   = way_t'(w);
-      exp_tag.addr  = {m_tag[s][w], 2'b00};
-      exp_tag.part  = m_owner[s][w];
-      m_tflip[s][w] = '0;
+      exp_tag          = '0;
+      exp_tag.valid    = 1'b1;
+      exp_tag.kind     = ERR_TAG_CE;
+      exp_tag.set      = set_t'(s);
+      exp_tag.way      = way_t'(w);
+      exp_tag.addr     = {m_tag[s][w], 2'b00};
+      exp_tag.part     = m_owner[s][w];
+      exp_tag.from_fix = 1'b1;
+      m_tflip[s][w]    = '0;
       n_tagfix++;
+    end else begin
+      // The entry was rewritten before the fix: nothing to report, and the fix is done.
+      fix_open.delete(s * NUM_WAYS + w);
     end
     expect_fix(s, tc_fix[w] ? w : -1);
   end else if (o.op == OP_WBACK) begin
@@ -1093,8 +1184,10 @@ function automatic void model_iop(IssuedOp io);
         end
       end
       OP_CORRECT: begin
-        // Correction: a word still holding one flipped bit is rewritten.
-        if (dcount(s, w, int'(o.word)) == 1) dclear(s, w, 16'(1) << o.word);
+        // Correction: a word still holding one flipped bit is rewritten, unless the row is
+        // pending, which drops the write.
+        if (row_pending(io.cycle, s, w)) n_corr_drop++;
+        else if (dcount(s, w, int'(o.word)) == 1) dclear(s, w, 16'(1) << o.word);
         tag_apply(s);
       end
       default: fail($sformatf("model has no %s op", o.op.name()));

@@ -400,8 +400,9 @@ task automatic test_random();
       void'(rd(0, 3'd0, ALL_WAYS, mk_line(u, sets[s])));
     end
   end
-  $display("random: hits %0d misses %0d retries %0d (claim %0d, late answer %0d, staging %0d) parks %0d",
-           n_hit, n_miss, n_retry, n_claim_retry, n_turn_retry, n_stage_retry, n_park);
+  $display(
+      "random: hits %0d misses %0d retries %0d (claim %0d, late answer %0d, staging %0d) parks %0d",
+      n_hit, n_miss, n_retry, n_claim_retry, n_turn_retry, n_stage_retry, n_park);
   $display("random: victim pending %0d evictions %0d fills %0d bypass %0d staged %0d", n_vicpend,
            n_evict, n_fill, n_bypass, stage_pops);
 endtask
@@ -460,6 +461,31 @@ task automatic flip_data(line_addr_t l, int word, int bits);
   run_iop(mk_iop(OP_INJECT, int'(line_index(l)), w, word, '0, 1'b0, f));
 endtask
 
+// A flip in a pending row, which no injection op writes
+task automatic upset_data(line_addr_t l, int word, int bits);
+  logic [WORD_CW_W-1:0] f;
+  int w;
+  int k;
+  int s;
+  w = way_of(l);
+  s = int'(line_index(l));
+  if (w < 0 || !m_pending[s][w]) begin
+    fail($sformatf("line %h not pending in the model", l));
+    return;
+  end
+  f = WORD_CW_W'(1) << rnd_range(0, WORD_CW_W - 1);
+  while (bits == 2 && $countones(f) < 2) f |= WORD_CW_W'(1) << rnd_range(0, WORD_CW_W - 1);
+  upset_row  = s * NUM_WAYS + w;
+  upset_word = word;
+  upset_flip = f;
+  upset_now  = 1'b1;
+  @(posedge clk);
+  upset_now = 1'b0;
+  k = dkey(s, w, word);
+  m_dflip[k] = (m_dflip.exists(k) ? m_dflip[k] : '0) ^ f;
+  if (m_dflip[k] == '0) m_dflip.delete(k);
+endtask
+
 task automatic scrub(line_addr_t l);
   run_iop(mk_iop(OP_SCRUB, int'(line_index(l)), way_of(l), 0, '0, 1'b0, '0));
 endtask
@@ -503,6 +529,16 @@ function automatic void clear_records();
   m_lost_over = 1'b0;
 endfunction
 
+function automatic int count_ce(int mark, int set, bit from_fix);
+  int n;
+  n = 0;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == ERR_TAG_CE && int'(ev_log[i].set) == set && ev_log[i].from_fix == from_fix)
+      n++;
+  end
+  return n;
+endfunction
+
 function automatic int count_ev(int mark, err_kind_e k, int set);
   int n;
   n = 0;
@@ -512,40 +548,46 @@ function automatic int count_ev(int mark, err_kind_e k, int set);
   return n;
 endfunction
 
-// Tag single-bit: the lookup is turned back and asks for a tag fix op, which rewrites the entry
-// and reports the error; the re-issued request is served.
+// Tag single-bit: the lookup is turned back, reports the error and asks for a tag fix op, which
+// rewrites the entry and reports it again; the error is counted once. The re-issued request is
+// served.
 task automatic test_err_tag_ce();
   localparam int S = 7;
   line_addr_t a;
   line_addr_t b;
   int mark;
   int fixes;
+  int counted;
   Req r;
   a = mk_line(1, S);
   b = mk_line(2, S);
   do_rd(0, a, r);
   do_rd(1, b, r);
-  mark  = ev_log.size();
-  fixes = n_tagfix;
+  mark    = ev_log.size();
+  fixes   = n_tagfix;
+  counted = n_ce_counted;
   flip_tag(a, 1);
   do_rd(0, a, r);
   expect_true(res_at(r, 0) == RES_RETRY && r.final_resp == RESP_OKAY, "read refused then served");
   expect_true(r.concl_hit, "re-issued read hits");
   wait_iops();
-  expect_true(count_ev(mark, ERR_TAG_CE, S) == 1 && n_tagfix == fixes + 1,
-              "one tag CE, reported by the fix op");
+  expect_true(count_ce(mark, S, 1'b0) == 1 && count_ce(mark, S, 1'b1) == 1 && n_tagfix == fixes + 1,
+              "tag CE reported by the lookup and by the fix op");
+  expect_true(n_ce_counted == counted + 1, "tag CE counted once");
 
-  // Two ways at once: each gets its own fix op and its own event
+  // Two ways at once: each gets its own fix op and its own events
   flip_tag(a, 1);
   flip_tag(b, 1);
-  mark = ev_log.size();
+  mark    = ev_log.size();
+  counted = n_ce_counted;
   do_rd(2, b, r);
   expect_true(res_at(r, 0) == RES_RETRY && r.final_resp == RESP_OKAY && r.concl_hit,
               "read served after the fixes");
   wait_iops();
   do_rd(2, a, r);
   expect_true(res_at(r, 0) == RES_DONE && r.concl_hit, "other way was fixed too");
-  expect_true(count_ev(mark, ERR_TAG_CE, S) == 2, "two tag CE events");
+  expect_true(count_ce(mark, S, 1'b1) == 2, "two tag CE events from fix ops");
+  expect_true(n_ce_counted == counted + 2, "two tag CE counted");
 
   // A scrub asks for the fix, so the next read is not refused
   flip_tag(b, 1);
@@ -576,6 +618,7 @@ task automatic test_err_tag_ce_busy();
   int mark;
   int fixes;
   int retries;
+  int counted;
   sets[0]         = 40;
   sets[1]         = 41;
   n_upper         = 10;
@@ -589,6 +632,7 @@ task automatic test_err_tag_ce_busy();
   mark            = ev_log.size();
   fixes           = n_tagfix;
   retries         = n_retry;
+  counted         = n_ce_counted;
   for (int p = 0; p < NUM_PORTS; p++) left[p] = 300;
 
   do begin
@@ -637,14 +681,17 @@ task automatic test_err_tag_ce_busy();
     end
   end
   wait_iops();
-  $display("tag CE busy: %0d flips, %0d fix ops reported, %0d tag CE events, %0d retries", n_flip,
-           n_tagfix - fixes, count_ev(mark, ERR_TAG_CE, sets[0]) + count_ev(
-           mark, ERR_TAG_CE, sets[1]), n_retry - retries);
+  $display(
+      "tag CE busy: %0d flips, %0d fix ops reported, %0d lookup and %0d fix op events, %0d counted, %0d retries",
+      n_flip, n_tagfix - fixes, count_ce(mark, sets[0], 1'b0) + count_ce(mark, sets[1], 1'b0),
+      count_ce(mark, sets[0], 1'b1) + count_ce(mark, sets[1], 1'b1), n_ce_counted - counted,
+      n_retry - retries);
   expect_true(n_flip >= 20, "enough flips injected");
   expect_true(n_tagfix - fixes >= n_flip / 2, "most flips fixed by a fix op");
-  expect_true(n_tagfix - fixes <= n_flip, "no flip reported twice");
-  expect_true(count_ev(mark, ERR_TAG_CE, sets[0]) + count_ev(mark, ERR_TAG_CE, sets[1]
-              ) == n_tagfix - fixes, "one event per fix");
+  expect_true(count_ce(mark, sets[0], 1'b1) + count_ce(mark, sets[1], 1'b1) == n_tagfix - fixes,
+              "one fix op event per fix");
+  expect_true(n_ce_counted - counted >= n_tagfix - fixes, "every fixed flip counted");
+  expect_true(n_ce_counted - counted <= n_flip, "no flip counted twice");
   for (int i = 0; i < SETS; i++) begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       expect_true($countones(m_tflip[sets[i]][w]) != 1, "no single-bit tag error left");
@@ -676,7 +723,7 @@ task automatic test_err_two_events();
   w = wr_words(0, p, 16'h0003);
   wait_state(w, ST_WAITFILL);
   wp = way_of(p);
-  flip_data(p, 1, 1);
+  upset_data(p, 1, 1);
   flip_tag(p, 2);
   mark = ev_log.size();
   twos = n_two_events;
@@ -1118,7 +1165,7 @@ task automatic test_err_fill_ue();
   w = wr_words(3, q, 16'h0003);
   wait_state(w, ST_WAITFILL);
   mark = ev_log.size();
-  flip_data(q, 1, 2);
+  upset_data(q, 1, 2);
   release_fills();
   wait_done(w);
   expect_true(w.final_resp == RESP_SLVERR, "write primary with damaged bytes answers SLVERR");
@@ -1352,4 +1399,313 @@ task automatic test_maint_wb_claim();
   do_rd(2, b, r, way_mask_t'(16'h0001));
   expect_true(r.concl_hit && r.final_resp == RESP_OKAY, "line stays after a clean");
   mctx = '0;
+endtask
+
+// Review row 22: a miss whose dirty victim needs a writeback entry is refused for want of one.
+// Lookups of the victim's line one and two cycles behind it relied on its claim, so they are
+// turned back; none of them misses and fetches a second, stale copy of the line.
+task automatic test_victim_refused_wb();
+  localparam int S = 43;
+  localparam way_mask_t ONE = way_mask_t'(16'h0001);
+  line_addr_t vl;
+  line_addr_t ml;
+  line_addr_t ml2;
+  int pops;
+  Req rv, wv, rm, rm2, r1, r2;
+  vl  = mk_line(1, S);
+  ml  = mk_line(2, S);
+  ml2 = mk_line(3, S);
+
+  @(posedge clk);
+  rv = rd(0, 3'd0, ONE, vl);
+  wait_done(rv);
+  wv = wr(0, 3'd0, ONE, vl, 1'b0);
+  wait_done(wv);
+  repeat (10) @(posedge clk);
+  pops            = stage_pops;
+  wb_limit        = 0;
+  retry_delay_min = 80;
+  retry_delay_max = 80;
+
+  // One cycle behind: the miss in B3 still claims the victim's line
+  @(posedge clk);
+  rm = rd(0, 3'd0, ONE, ml);
+  r1 = rd(1, 3'd0, ONE, vl);
+  wait_results(rm, 1);
+  wait_results(r1, 1);
+  expect_true(r1.issue_cycles[0] == rm.issue_cycles[0] + 1, "victim lookup one behind");
+  expect_true(res_at(rm, 0) == RES_RETRY && rm.kind_log[0] == ALLOC_MISS, "miss refused");
+  expect_true(res_at(r1, 0) == RES_RETRY && r1.kind_log.size() == 0,
+              "victim lookup one behind turned back");
+  retry_delay_min = 1;
+  retry_delay_max = 6;
+  wait_done(r1);
+  expect_true(r1.concl_hit && r1.final_resp == RESP_OKAY && r1.kind_log.size() == 0,
+              "victim line then hits, never fetched");
+
+  // Two cycles behind: the refusal reaches B4 as the lookup decides. The first miss stays away
+  // meanwhile.
+  rm.ready_at = cyc + 100000;
+  @(posedge clk);
+  rm2 = rd(3, 3'd0, ONE, ml2);
+  repeat (2) @(posedge clk);
+  r2 = rd(2, 3'd0, ONE, vl);
+  wait_results(rm2, 1);
+  wait_results(r2, 1);
+  expect_true(r2.issue_cycles[0] == rm2.issue_cycles[0] + 2, "victim lookup two behind");
+  expect_true(res_at(rm2, 0) == RES_RETRY && rm2.kind_log[0] == ALLOC_MISS, "miss refused");
+  expect_true(res_at(r2, 0) == RES_RETRY && r2.kind_log.size() == 0,
+              "victim lookup two behind turned back");
+  retry_delay_min = 1;
+  retry_delay_max = 6;
+  wait_done(r2);
+  expect_true(r2.concl_hit && r2.final_resp == RESP_OKAY && r2.kind_log.size() == 0,
+              "victim line then hits, never fetched");
+  expect_true(stage_pops == pops && stage_idle(), "refused misses staged nothing");
+
+  // With entries back the misses go on, and the dirty line is written back once.
+  wb_limit = NUM_WB;
+  rm.ready_at = cyc;
+  wait_done(rm);
+  wait_done(rm2);
+  repeat (20) @(posedge clk);
+  expect_true(stage_pops == pops + 1, "victim written back once");
+endtask
+
+// A lookup reports a tag single-bit error and asks for its fix; the entry is rewritten by the
+// way's fill before the fix op runs, which then finds nothing. The error is counted once, from
+// the lookup's report.
+task automatic test_err_tag_ce_rewrite();
+  localparam int S = 35;
+  line_addr_t pl;
+  line_addr_t ql;
+  int mark;
+  int counted;
+  int wp;
+  Req rp, rq, r;
+  pl = mk_line(1, S);
+  ql = mk_line(2, S);
+
+  hold_fills = 1'b1;
+  rp = rd(0, 3'd0, ALL_WAYS, pl);
+  wait_state(rp, ST_WAITFILL);
+  wp = way_of(pl);
+  flip_tag(pl, 1);
+  mark     = ev_log.size();
+  counted  = n_ce_counted;
+  iop_hold = 1'b1;
+  rq       = rd(1, 3'd0, ALL_WAYS, ql);
+  wait_results(rq, 1);
+  expect_true(res_at(rq, 0) == RES_RETRY, "lookup turned back by the single-bit way");
+  expect_true(count_ce(mark, S, 1'b0) >= 1 && ev_log[mark].way == way_t'(wp),
+              "lookup reports the pending way's error");
+  expect_true(n_ce_counted == counted + 1, "counted with the accepted fix request");
+
+  release_fills();
+  wait_done(rp);
+  iop_hold = 1'b0;
+  wait_iops();
+  wait_done(rq);
+  expect_true(count_ce(mark, S, 1'b1) == 0, "fix op finds the entry rewritten");
+  expect_true(n_ce_counted == counted + 1, "error counted once");
+  do_rd(2, pl, r);
+  expect_true(r.concl_hit && r.final_resp == RESP_OKAY && res_at(r, 0) == RES_DONE,
+              "filled line reads back");
+endtask
+
+// A lookup that reports another tag event, or a scrub that reports a data error, leaves the
+// single-bit way to the fix op, which reports it and has it counted.
+task automatic test_err_tag_ce_fix_report();
+  localparam int S = 37;
+  line_addr_t a;
+  line_addr_t b;
+  line_addr_t c;
+  line_addr_t d;
+  int mark;
+  int counted;
+  int asked;
+  bit found;
+  Req r;
+  a = mk_line(1, S);
+  b = mk_line(2, S);
+  c = mk_line(3, S);
+  d = mk_line(4, S);
+  do_rd(0, a, r);
+  do_rd(0, b, r);
+  do_rd(0, d, r);
+
+  // Double-bit entry of a clean line and a single-bit entry in the same set
+  flip_tag(a, 2);
+  flip_tag(b, 1);
+  mark    = ev_log.size();
+  counted = n_ce_counted;
+  asked   = n_tagfix_req;
+  iop_hold = 1'b1;
+  r = rd(1, 3'd0, ALL_WAYS, c);
+  wait_results(r, 1);
+  expect_true(res_at(r, 0) == RES_RETRY && saw(mark, ERR_TAG_UE, S), "tag UE reported");
+  expect_true(count_ce(mark, S, 1'b0) == 0 && n_tagfix_req == asked + 1,
+              "tag CE left to the fix op");
+  expect_true(n_ce_counted == counted, "nothing counted yet");
+  iop_hold = 1'b0;
+  wait_iops();
+  wait_done(r);
+  expect_true(count_ce(mark, S, 1'b1) == 1, "fix op reports the tag CE");
+  expect_true(n_ce_counted == counted + 1, "counted once");
+
+  // A scrub with a data error of its own way and a single-bit entry elsewhere: the fix request
+  // rides with the data event
+  flip_data(d, 6, 1);
+  flip_tag(b, 1);
+  mark    = ev_log.size();
+  counted = n_ce_counted;
+  scrub(d);
+  wait_iops();
+  found = 1'b0;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == ERR_DATA_CE && ev_log[i].tag_fix_req &&
+        ev_log[i].tag_fix_way == way_t'(way_of(
+            b
+        ))) begin
+      found = 1'b1;
+    end
+  end
+  expect_true(found, "scrub reports its data error with the fix request");
+  expect_true(count_ce(mark, S, 1'b1) == 1 && n_ce_counted == counted + 1,
+              "fix op reports the tag CE, counted once");
+endtask
+
+// Unreadable tag entries found in the lookup's own domain name the domain; found outside it or
+// by an internal op, the partition is unknown.
+task automatic test_err_tag_part();
+  localparam int S = 39;
+  localparam way_mask_t LOW = way_mask_t'(16'h00FF);
+  localparam way_mask_t HIGH = way_mask_t'(16'hFF00);
+  line_addr_t a;
+  line_addr_t b;
+  line_addr_t c;
+  int mark;
+  bit seen_known;
+  bit seen_outside;
+  bit seen_internal;
+  Req r;
+  a = mk_line(1, S);
+  b = mk_line(2, S);
+  c = mk_line(3, S);
+
+  // In the lookup's own allocation mask
+  r = rd(0, 3'd2, LOW, a);
+  wait_done(r);
+  flip_tag(a, 2);
+  mark = ev_log.size();
+  r = rd(0, 3'd2, LOW, mk_line(4, S));
+  wait_done(r);
+  seen_known = 1'b0;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == ERR_TAG_UE && !ev_log[i].part_unknown && ev_log[i].part == 3'd2 &&
+        ev_log[i].addr == {24'd0, 8'(S), 2'b00}) begin
+      seen_known = 1'b1;
+    end
+  end
+  expect_true(seen_known, "UE in the own domain names it and the index bits");
+
+  // Outside the lookup's allocation mask
+  r = rd(1, 3'd5, HIGH, b);
+  wait_done(r);
+  flip_tag(b, 2);
+  mark = ev_log.size();
+  r = rd(1, 3'd2, LOW, mk_line(5, S));
+  wait_done(r);
+  seen_outside = 1'b0;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == ERR_TAG_UE && ev_log[i].part_unknown && ev_log[i].part == '0 &&
+        ev_log[i].addr == '0) begin
+      seen_outside = 1'b1;
+    end
+  end
+  expect_true(seen_outside, "UE outside the domain has an unknown partition");
+
+  // Found by a scrub
+  r = rd(2, 3'd5, HIGH, c);
+  wait_done(r);
+  flip_tag(c, 2);
+  mark = ev_log.size();
+  scrub(c);
+  seen_internal = 1'b0;
+  for (int i = mark; i < ev_log.size(); i++) begin
+    if (ev_log[i].kind == ERR_TAG_UE && ev_log[i].part_unknown && ev_log[i].part == '0) begin
+      seen_internal = 1'b1;
+    end
+  end
+  expect_true(seen_internal, "UE found by a scrub has an unknown partition");
+endtask
+
+// Review row 18: a correction op and a data injection op queued for line A run after A was
+// evicted and its row claimed for line L, with L's fill issued right behind them, so that the
+// fill writes the row between their B3 read and their second slot. Both drop their write; the
+// injection is issued again and lands in L once L is installed. L's data is checked on reads.
+task automatic test_err_fix_refill();
+  localparam int S = 41;
+  localparam way_mask_t ONE = way_mask_t'(16'h0001);
+  line_addr_t al;
+  line_addr_t ll;
+  line_addr_t bl;
+  line_addr_t ml;
+  int mark;
+  int drops;
+  int redo;
+  Req r, rl;
+  al = mk_line(1, S);
+  ll = mk_line(2, S);
+  bl = mk_line(3, S);
+  ml = mk_line(4, S);
+
+  // Correction: a read of A finds a single-bit error and asks for the correction, held back
+  r  = rd(0, 3'd0, ONE, al);
+  wait_done(r);
+  flip_data(al, 3, 1);
+  iop_hold = 1'b1;
+  mark = ev_log.size();
+  r = rd(0, 3'd0, ONE, al);
+  wait_done(r);
+  expect_true(saw(mark, ERR_DATA_CE, S) && iop_q.size() == 1 && iop_q[0].op == OP_CORRECT,
+              "correction queued");
+  // A is evicted and the row is pending for L
+  hold_fills = 1'b1;
+  rl = rd(1, 3'd0, ONE, ll);
+  wait_state(rl, ST_WAITFILL);
+  repeat (fill_lat_max) @(posedge clk);
+  drops = n_corr_drop;
+  release_fills();
+  fill_after_iop = 1;
+  iop_hold = 1'b0;
+  wait_done(rl);
+  wait_iops();
+  expect_true(fill_issue_cycle[rl.wait_ref.idx] == gate_iop_cycle + 1, "fill right behind");
+  expect_true(n_corr_drop == drops + 1, "correction of the pending row dropped");
+  do_rd(2, ll, r, ONE);
+  expect_true(r.concl_hit && r.final_resp == RESP_OKAY && res_at(r, 0) == RES_DONE,
+              "L reads back intact");
+
+  // Injection: queued for B while the row is pending for M, with M's fill right behind it
+  r = rd(0, 3'd0, ONE, bl);
+  wait_done(r);
+  hold_fills = 1'b1;
+  rl = rd(1, 3'd0, ONE, ml);
+  wait_state(rl, ST_WAITFILL);
+  repeat (fill_lat_max) @(posedge clk);
+  redo = n_inj_redo;
+  release_fills();
+  fill_after_iop = 1;
+  iop_q.push_back(mk_iop(OP_INJECT, S, 0, 5, '0, 1'b0, TAG_CW_W'(1) << 9));
+  wait_done(rl);
+  wait_iops();
+  expect_true(fill_issue_cycle[rl.wait_ref.idx] == gate_iop_cycle + 1,
+              "fill right behind the injection");
+  expect_true(n_inj_redo > redo, "injection of the pending row dropped and issued again");
+  mark = ev_log.size();
+  do_rd(2, ml, r, ONE);
+  expect_true(r.concl_hit && r.final_resp == RESP_OKAY && res_at(r, 0) == RES_DONE,
+              "M reads back corrected");
+  expect_true(saw(mark, ERR_DATA_CE, S), "the injection landed in M");
 endtask

@@ -57,6 +57,9 @@ module gyb_cover_bank
   // TAG ERRORS
   tag_single_bit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid && (o_err.kind == ERR_TAG_CE));
+  tag_single_bit_from_lookup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err.valid && (o_err.kind == ERR_TAG_CE) && !o_err.from_fix);
   tag_double_bit_clean :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_err.valid && (o_err.kind == ERR_TAG_UE));
   tag_double_bit_dirty :

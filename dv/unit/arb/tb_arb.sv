@@ -5,12 +5,19 @@ module tb_arb;
   localparam int unsigned BANK = 2;
   localparam int unsigned HOLD_CYCLES = 6;
   localparam int unsigned WAIT_LIMIT = 8;  // head request granted within eight cycles
+  localparam int unsigned HELD_EXTRA = 2;  // cycles a port may lose to its own withheld offer
   localparam int unsigned INTERNAL_WAIT = 2;  // cycles an internal op yields to ports
-  localparam int unsigned FILL_SKIPS = 4;  // non-port slots an internal op yields to fills
-  localparam int unsigned FILL_WAIT_LIMIT = 4;  // acceptable fill granted within four cycles
+  localparam int unsigned FILL_SKIPS = 4;  // fills that may pass an internal op
+  // A slot is left out after a slot, after a non-port op while ports wait, two cycles before a
+  // second slot and while an internal op that four fills have passed waits for its turn, which
+  // a held set can delay by HOLD_CYCLES. Past this many cycles the announcements have stopped.
+  localparam int unsigned SLOT_GAP_LIMIT = 16;
+  // A withheld port is owed its turn until its next grant, so another offer feels the hold only
+  // within this many cycles of it.
+  localparam int unsigned HOLD_REACH = 32;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
   localparam int unsigned STALL_LIMIT = 3000;
-  localparam int unsigned NUM_PHASES = 8;
+  localparam int unsigned NUM_PHASES = 11;
   localparam int unsigned PHASE_CYCLES = 4000;
 
   // DEVICE
@@ -23,15 +30,17 @@ module tb_arb;
   logic [NUM_PORTS-1:0] req_valid;
   port_req_t [NUM_PORTS-1:0] req;
   logic [NUM_PORTS-1:0] req_grant;
+  logic fill_slot;
   logic fill_valid;
   fill_op_t fill;
-  logic fill_ready;
+  logic [NUM_PORTS-1:0] port_held;
   logic maint_valid;
   iop_t maint;
   logic maint_ready;
   logic err_valid;
   iop_t err;
   logic err_ready;
+  logic table_hold;
   logic op_valid;
   bank_op_t op;
 
@@ -45,16 +54,17 @@ module tb_arb;
       .i_req_valid  (req_valid),
       .i_req        (req),
       .o_req_grant  (req_grant),
+      .o_fill_slot  (fill_slot),
       .i_fill_valid (fill_valid),
       .i_fill       (fill),
-      .o_fill_ready (fill_ready),
+      .i_port_held  (port_held),
       .i_maint_valid(maint_valid),
       .i_maint      (maint),
       .o_maint_ready(maint_ready),
       .i_err_valid  (err_valid),
       .i_err        (err),
       .o_err_ready  (err_ready),
-      .i_hold       (1'b0),
+      .i_hold       (table_hold),
       .i_restrict   ('0),
       .o_op_valid   (op_valid),
       .o_op         (op)
@@ -160,7 +170,6 @@ module tb_arb;
     e.port = f.prim_port;
     e.rtag = f.prim_rtag;
     e.strb = f.prim_strb;
-    e.data = f.data;
     e.is_fill = 1'b1;
     e.fill = f;
     return e;
@@ -178,6 +187,8 @@ module tb_arb;
     return e;
   endfunction
 
+  // The line of a fill comes from the fill buffer later and an internal op has none, so only a
+  // port op's data is compared.
   function automatic string compare_op(expect_t e, bank_op_t o);
     string s;
     s = "";
@@ -194,11 +205,11 @@ module tb_arb;
       if (o.port != e.port) s = {s, " port"};
       if (o.rtag != e.rtag) s = {s, " rtag"};
       if (o.strb != e.strb) s = {s, " strb"};
-      if (o.data != e.data) s = {s, " data"};
     end
     if (!e.is_iop && !e.is_fill) begin
       if (o.replay != e.replay) s = {s, " replay"};
       if (o.full != e.full) s = {s, " full"};
+      if (o.data != e.data) s = {s, " data"};
     end
     if (e.is_fill) begin
       if (o.way != e.fill.way) s = {s, " way"};
@@ -222,15 +233,16 @@ module tb_arb;
 
   // STIMULUS
   typedef struct {
-    int unsigned req_pct;          // new request per idle source per cycle
+    int unsigned req_pct;        // new request per idle source per cycle
     int unsigned write_pct;
-    int unsigned fill_pct;
+    int unsigned fill_pct;       // new fill at the MSHR unit per cycle
     int unsigned maint_pct;
     int unsigned err_pct;
-    int unsigned sets;             // index values in use, fewer means more set conflicts
-    bit          distinct_sets;    // each port keeps to its own index range
-    bit          absolute_wait;    // every source always ready: check the wait from valid to grant
-    bit          alternate_fills;  // a fill offered every other cycle
+    int unsigned sets;           // index values in use, fewer means more set conflicts
+    bit          distinct_sets;  // each port keeps to its own index range
+    bit          absolute_wait;  // every source always ready: check the wait from offer to grant
+    int unsigned held_pct;       // a port withheld for a fill in another bank
+    int unsigned swap_pct;       // table swap hold
   } phase_t;
 
   phase_t phase;
@@ -285,12 +297,11 @@ module tb_arb;
     f.install = $urandom_range(1);
     f.poison = $urandom_range(1);
     f.resp = axi_resp_e'($urandom_range(3));
-    f.prim_valid = $urandom_range(1);
+    f.prim_valid = ($urandom_range(3) != 0);
     f.prim_write = $urandom_range(1) && !phase.absolute_wait;
     f.prim_port = port_t'($urandom);
     f.prim_rtag = req_tag_t'($urandom);
     f.prim_strb = random_strb();
-    f.data = random_line();
     return f;
   endfunction
 
@@ -328,35 +339,69 @@ module tb_arb;
     return c;
   endfunction
 
+  // PORTS
+  // Each port holds one offer until it is granted. The offer is hidden from the arbiter in a
+  // cycle in which the port is withheld, and a port is withheld again only once its offer has
+  // been granted or while it offers nothing.
+  bit          offer_valid[NUM_PORTS];
+  port_req_t   offer      [NUM_PORTS];
+  bit          offer_held [NUM_PORTS];  // withheld at least once during this offer
+  int unsigned offer_age  [NUM_PORTS];  // cycles since the offer appeared
+  int unsigned offer_wait [NUM_PORTS];  // counted cycles, see the bounded wait check
+
+  function automatic bit may_hold(int unsigned p);
+    return !(offer_valid[p] && offer_held[p]);
+  endfunction
+
+  // FILL SOURCE
+  // Fills wait at the MSHR unit until their bank announces a slot. One that needs its primary's
+  // port withheld waits while that port may not be withheld.
+  fill_op_t fill_q[$];
+  int fill_born[$];  // cycle it may first be issued, -1 when not measured
+  int fill_first_slot[$];  // wait for the first slot announced for it, -1 before
+  bit slot_prev;  // o_fill_slot of the previous cycle
+
   // CHECKER STATE
   logic [HOLD_CYCLES:1] held_valid;  // index k: grant k cycles ago held its set
   set_t held_set[HOLD_CYCLES+1];
   logic [2:1] slot_taken;  // index k: grant k cycles ago owns its second slot
-  bit nonport_since_port;  // fill or internal grant while a port waited, no port grant after it
+  bit nonport_since_port;  // non-port grant while ports waited, ports waiting since, no port grant
   int unsigned internal_wait;  // acceptable cycles the internal head has waited
   int unsigned internal_skips;  // fill grants while the internal head was acceptable
-  int unsigned fill_wait;  // acceptable cycles the fill has waited
-  int unsigned max_fill_wait = 0;
-  int unsigned fills_delayed = 0;
+  int unsigned slot_gap;  // cycles since the last announced slot
+  int unsigned max_slot_gap = 0;
   int unsigned internal_ahead = 0;  // internal grants while a port request was acceptable
-  int unsigned port_wait[NUM_PORTS];  // acceptable cycles without a grant
-  int unsigned port_age[NUM_PORTS];  // cycles since the head became valid
   int unsigned max_wait[NUM_PORTS];
+  int unsigned max_wait_own = 0;  // longest counted wait of an offer that was withheld
+  int unsigned max_wait_other = 0;  // of an offer granted soon after another port was withheld
+  int unsigned last_hold = 0;  // last cycle in which a port was withheld
   int unsigned max_age;
+  int unsigned max_age_held;
   int unsigned stall[NUM_PORTS+3];
   expect_t pending_expect;
   logic [NUM_PORTS-1:0] took_port;  // grants seen in the previous cycle
-  logic took_fill;
   logic took_maint;
   logic took_err;
   int unsigned grants_port = 0;
   int unsigned grants_fill = 0;
   int unsigned grants_internal = 0;
   int unsigned blocked_by_hold = 0;
-  int unsigned alt_fill = 0;  // grants with a fill every other cycle
-  int unsigned alt_internal = 0;
-  int unsigned alt_port = 0;
   int unsigned blocked_by_slot = 0;
+  int unsigned slots = 0;
+  int unsigned fills_in_swap = 0;
+  int unsigned fills_held_primary = 0;
+  int unsigned holds_other_bank = 0;
+  int unsigned held_offers_granted = 0;
+  int unsigned internal_due_grants = 0;
+  int fill_wait_sum = 0;
+  int unsigned fill_wait_n = 0;
+  int fill_wait_max = 0;
+  int fill_slot_sum = 0;
+  int phase_slot_sum;
+  int phase_slot_n;
+  int sat_fill_wait_sum = 0;  // with four ports saturating
+  int sat_fill_slot_sum = 0;
+  int unsigned sat_fill_wait_n = 0;
 
   function automatic bit set_is_held(set_t s);
     for (int k = 1; k <= HOLD_CYCLES; k++) begin
@@ -368,134 +413,158 @@ module tb_arb;
   // One cycle of checks on settled inputs and ready outputs.
   task automatic check_cycle();
     bit open;
+    bit fill_open;
+    bit acc[NUM_PORTS];
     bit port_ok[NUM_PORTS];
     bit any_port_ok;
-    bit fill_ok;
+    bit waiting;
     bit maint_ok;
     bit err_ok;
+    bit internal_ok;
+    bit nonport;
     int unsigned n_grants;
     expect_t e;
     set_t s;
     bit twice;
+    bit affected;
 
-    open = init_done && !slot_taken[2];
+    fill_open = init_done && !slot_taken[2];
+    open = fill_open && !table_hold;
     any_port_ok = 1'b0;
+    waiting = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      // A withheld port that offered here in the cycle before still waits.
       s = ref_port_set(cfg, req[p]);
-      port_ok[p] = open && req_valid[p] && !set_is_held(s);
+      acc[p] = req_valid[p] && !set_is_held(s);
+      port_ok[p] = open && acc[p];
       any_port_ok |= port_ok[p];
+      waiting |= acc[p] || (port_held[p] && offer_valid[p] && offer_age[p] > 0);
       if (req_valid[p] && init_done) begin
         if (slot_taken[2]) blocked_by_slot++;
         else if (set_is_held(s)) blocked_by_hold++;
       end
     end
-    fill_ok  = open && fill_valid && !set_is_held(fill.set);
     maint_ok = open && maint_valid && !set_is_held(maint.set);
-    err_ok   = open && err_valid && !set_is_held(err.set);
+    err_ok = open && err_valid && !set_is_held(err.set);
+    internal_ok = maint_ok || err_ok;
+    nonport = fill_valid || maint_ready || err_ready;
 
     // one grant, only to a waiting and acceptable source
-    n_grants = $countones(req_grant) + fill_ready + maint_ready + err_ready;
-    if (n_grants > 1) fail($sformatf("%0d grants in one cycle", n_grants));
+    n_grants = $countones(req_grant) + maint_ready + err_ready;
+    if (n_grants > 1 || (fill_valid && n_grants != 0)) begin
+      fail($sformatf("%0d grants in one cycle (fill %b)", n_grants, fill_valid));
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (req_grant[p] && !port_ok[p]) begin
         fail($sformatf(
-             "port %0d granted while not acceptable (valid %b init %b slot %b held %b)",
+             "port %0d granted while not acceptable (valid %b held %b slot %b swap %b)",
              p,
              req_valid[p],
-             init_done,
+             port_held[p],
              slot_taken[2],
-             set_is_held(
-                 ref_port_set(cfg, req[p])
-             )
+             table_hold
              ));
       end
     end
-    if (fill_ready && !fill_ok) fail("fill granted while not acceptable");
     if (maint_ready && !maint_ok) fail("maint granted while not acceptable");
     if (err_ready && !err_ok) fail("err granted while not acceptable");
 
-    // fills first, except in a port's turn or for an internal op that has yielded enough
-    if (fill_ok && !fill_ready && !(nonport_since_port && any_port_ok) &&
-        !((maint_ready || err_ready) && internal_skips >= FILL_SKIPS)) begin
-      fail("acceptable fill not granted");
+    // an issued fill went into an announced slot that nothing could refuse
+    if (fill_valid) begin
+      if (!slot_prev) fail("fill issued without an announced slot");
+      if (!fill_open) fail("fill granted into a reserved second slot or before init");
+      if (internal_ok && internal_skips >= FILL_SKIPS) fail("fifth fill passes an internal op");
     end
-    if ((fill_ok || maint_ok || err_ok || any_port_ok) && n_grants == 0) begin
-      fail("idle cycle with an acceptable source");
+    if (slot_prev && (!fill_open || nonport_since_port || internal_skips >= FILL_SKIPS)) begin
+      fail($sformatf(
+           "slot announced that could not be taken (slot %b non-port %b skips %0d)",
+           slot_taken[2],
+           nonport_since_port,
+           internal_skips
+           ));
     end
 
-    // an internal op leaves the slot to an offered fill, unless it has yielded enough
-    if ((maint_ready || err_ready) && fill_valid && any_port_ok && internal_skips < FILL_SKIPS) begin
-      fail("internal op took the slot of an offered fill while ports waited");
-    end
-
-    // at most one fill or internal grant between two port grants while ports wait
-    if ((fill_ready || maint_ready || err_ready) && nonport_since_port && any_port_ok) begin
+    // at most one non-port grant between two port grants while ports wait
+    if (nonport && nonport_since_port && waiting) begin
       fail("second non-port grant while a port request waits");
     end
 
-    // a delayed fill, also one whose primary port withholds its offer, is still bounded
-    if (fill_ok && !fill_ready) begin
-      fill_wait++;
-      fills_delayed++;
-      if (fill_wait >= FILL_WAIT_LIMIT) begin
-        fail($sformatf("fill not granted in %0d acceptable cycles", fill_wait + 1));
-      end
-    end else if (fill_ready) begin
-      if (fill_wait + 1 > max_fill_wait) max_fill_wait = fill_wait + 1;
-      fill_wait = 0;
+    // work conservation
+    if (!fill_valid && any_port_ok && n_grants == 0) fail("idle cycle with an acceptable port");
+    if (!fill_valid && internal_ok && !waiting && n_grants == 0) begin
+      fail("idle cycle with an acceptable internal op and no port waiting");
     end
 
     // a port request goes ahead of an internal op until that op has waited two cycles
-    if ((maint_ready || err_ready) && any_port_ok && internal_wait < INTERNAL_WAIT) begin
+    if ((maint_ready || err_ready) && waiting && internal_wait < INTERNAL_WAIT) begin
       fail($sformatf("internal op granted ahead of a port after %0d cycles", internal_wait));
     end
-    if ((maint_ok || err_ok) && !fill_valid && internal_wait >= INTERNAL_WAIT &&
-        !(nonport_since_port && any_port_ok) && !(maint_ready || err_ready)) begin
+    // and ahead of the fill slot announced for the next cycle
+    if ((maint_ready || err_ready) && waiting && fill_slot) begin
+      fail("internal op granted ahead of waiting ports before a fill slot");
+    end
+    if (internal_ok && !fill_valid && internal_wait >= INTERNAL_WAIT && !(nonport_since_port && waiting)
+        && !(fill_slot && waiting) && !(maint_ready || err_ready)) begin
       fail("internal op that has waited two cycles not granted");
     end
-    if ((maint_ok || err_ok) && internal_skips >= FILL_SKIPS &&
-        !(nonport_since_port && any_port_ok) && !(maint_ready || err_ready)) begin
-      fail("internal op that has yielded four slots to fills not granted");
-    end
+    if ((maint_ready || err_ready) && internal_skips >= FILL_SKIPS) internal_due_grants++;
     if (maint_ready || err_ready) internal_wait = 0;
-    else if ((maint_ok || err_ok) && internal_wait < INTERNAL_WAIT) internal_wait++;
+    else if (internal_ok && internal_wait < INTERNAL_WAIT) internal_wait++;
     if (maint_ready || err_ready) internal_skips = 0;
-    else if (fill_ready && (maint_ok || err_ok) && internal_skips < FILL_SKIPS) internal_skips++;
+    else if (fill_valid && internal_ok && internal_skips < FILL_SKIPS) internal_skips++;
     if ((maint_ready || err_ready) && any_port_ok) internal_ahead++;
 
-    // bounded wait in cycles where the bank can take the port's request; a cycle given to a
-    // fill counts, as the bank takes an op in it
+    // Bounded wait. Counted cycles are those in which the bank can take a port request and the
+    // offer is acceptable or withheld; an offer whose set is held starts again. A withheld offer
+    // may lose HELD_EXTRA cycles more.
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_ok[p] && !req_grant[p]) begin
-        port_wait[p]++;
-        if (port_wait[p] >= WAIT_LIMIT) begin
-          fail($sformatf("port %0d not granted in %0d acceptable cycles", p, port_wait[p] + 1));
-        end
-      end else if (req_grant[p] || !port_ok[p]) begin
-        port_wait[p] = 0;
+      if (!offer_valid[p]) continue;
+      s = ref_port_set(cfg, offer[p]);
+      if (open && set_is_held(s)) begin
+        offer_wait[p] = 0;
+      end else if (open) begin
+        offer_wait[p]++;
       end
-      if (req_valid[p] && init_done) begin
-        port_age[p]++;
-        if (req_grant[p]) begin
-          if (port_age[p] > max_wait[p]) max_wait[p] = port_age[p];
-          if (absolute && port_age[p] > max_age) max_age = port_age[p];
-          if (absolute && port_age[p] > WAIT_LIMIT) begin
-            fail($sformatf("port %0d granted after %0d cycles", p, port_age[p]));
+      offer_age[p]++;
+      if (req_grant[p]) begin
+        affected = offer_held[p] || (cycle <= last_hold + HOLD_REACH);
+        if (offer_wait[p] > WAIT_LIMIT + (affected ? HELD_EXTRA : 0)) begin
+          fail($sformatf(
+               "port %0d granted after %0d counted cycles (withheld %b, near a hold %b)",
+               p,
+               offer_wait[p],
+               offer_held[p],
+               affected
+               ));
+        end
+        if (offer_held[p] && offer_wait[p] > max_wait_own) max_wait_own = offer_wait[p];
+        if (!offer_held[p] && affected && offer_wait[p] > max_wait_other)
+          max_wait_other = offer_wait[p];
+        if (!affected && offer_wait[p] > max_wait[p]) max_wait[p] = offer_wait[p];
+        if (absolute) begin
+          if (affected && offer_age[p] > max_age_held) max_age_held = offer_age[p];
+          if (!affected && offer_age[p] > max_age) max_age = offer_age[p];
+          if (offer_age[p] > WAIT_LIMIT + (affected ? HELD_EXTRA : 0)) begin
+            fail($sformatf(
+                 "port %0d granted %0d cycles after its offer (withheld %b, near a hold %b)",
+                 p,
+                 offer_age[p],
+                 offer_held[p],
+                 affected
+                 ));
           end
-          port_age[p] = 0;
         end
       end
     end
 
     took_port = req_grant;
-    took_fill = fill_ready;
     took_maint = maint_ready;
     took_err = err_ready;
 
     // expected op and checker bookkeeping
     e = '0;
     for (int p = 0; p < NUM_PORTS; p++) if (req_grant[p]) e = expect_port(cfg, req[p]);
-    if (fill_ready) e = expect_fill(cfg, fill);
+    if (fill_valid) e = expect_fill(cfg, fill);
     if (maint_ready) e = expect_iop(cfg, maint);
     if (err_ready) e = expect_iop(cfg, err);
     pending_expect = e;
@@ -510,56 +579,120 @@ module tb_arb;
     slot_taken[2] = slot_taken[1];
     slot_taken[1] = twice;
 
-    if (|req_grant) begin
-      nonport_since_port = 1'b0;
-      grants_port++;
-    end
-    if ((fill_ready || maint_ready || err_ready) && any_port_ok) nonport_since_port = 1'b1;
+    if (|req_grant) grants_port++;
+    if (|req_grant || !waiting) nonport_since_port = 1'b0;
+    else if (nonport) nonport_since_port = 1'b1;
     if (maint_ready || err_ready) grants_internal++;
-    if (fill_ready) grants_fill++;
-    if (absolute && phase.alternate_fills) begin
-      alt_fill += fill_ready;
-      alt_internal += maint_ready || err_ready;
-      alt_port += |req_grant;
+    if (fill_valid) begin
+      grants_fill++;
+      if (table_hold) fills_in_swap++;
     end
   endtask
 
   // SEQUENCE
+  // Inputs of one cycle: the ports' offers less the withheld one, a fill where a slot was
+  // announced, internal ops and the table swap hold.
   task automatic drive_sources();
     bit probes_only;
+    int pick;
     probes_only = phase.absolute_wait;
+
+    // grants of the previous cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (took_port[p]) req_valid[p] = 1'b0;
-      if (!req_valid[p] && $urandom_range(99) < phase.req_pct) begin
-        req_valid[p] = 1'b1;
-        req[p] = random_req(p);
-        port_age[p] = 0;
+      if (took_port[p]) begin
+        offer_valid[p] = 1'b0;
+        if (offer_held[p]) held_offers_granted++;
       end
     end
-    if (took_fill) fill_valid = 1'b0;
-    if (!fill_valid && (!phase.alternate_fills || cycle % 2 == 0) && $urandom_range(
-            99
-        ) < phase.fill_pct) begin
-      fill_valid = 1'b1;
-      fill = random_fill();
-    end
     if (took_maint) maint_valid = 1'b0;
+    if (took_err) err_valid = 1'b0;
+
+    // at most one fill over all banks per cycle: here into the announced slot, or elsewhere
+    fill_valid = 1'b0;
+    port_held  = '0;
+    pick       = -1;
+    foreach (fill_q[i]) begin
+      if (slot_prev && fill_born[i] >= 0 && fill_first_slot[i] < 0) begin
+        fill_first_slot[i] = int'(cycle) - fill_born[i];
+      end
+    end
+    if (slot_prev) begin
+      foreach (fill_q[i]) begin
+        if (pick < 0 && (!fill_q[i].prim_valid || may_hold(fill_q[i].prim_port))) pick = i;
+      end
+    end
+    if (pick >= 0) begin
+      fill_valid = 1'b1;
+      fill = fill_q[pick];
+      if (fill.prim_valid) begin
+        port_held[fill.prim_port] = 1'b1;
+        fills_held_primary++;
+      end
+      if (fill_born[pick] >= 0) begin
+        phase_slot_sum += fill_first_slot[pick];
+        phase_slot_n++;
+        fill_wait_sum += int'(cycle) - fill_born[pick];
+        fill_slot_sum += fill_first_slot[pick];
+        fill_wait_n++;
+        if (phase.absolute_wait) begin
+          sat_fill_wait_sum += int'(cycle) - fill_born[pick];
+          sat_fill_slot_sum += fill_first_slot[pick];
+          sat_fill_wait_n++;
+        end
+        if (int'(cycle) - fill_born[pick] > fill_wait_max)
+          fill_wait_max = int'(cycle) - fill_born[pick];
+      end
+      fill_q.delete(pick);
+      fill_born.delete(pick);
+      fill_first_slot.delete(pick);
+    end else if ($urandom_range(99) < phase.held_pct) begin
+      int unsigned p;
+      p = $urandom_range(NUM_PORTS - 1);
+      if (may_hold(p)) begin
+        port_held[p] = 1'b1;
+        holds_other_bank++;
+      end
+    end
+    // The wait for a slot is measured on fills that find no other fill waiting.
+    if (port_held != '0) last_hold = cycle;
+    if (fill_q.size() < 4 && $urandom_range(99) < phase.fill_pct) begin
+      fill_q.push_back(random_fill());
+      fill_born.push_back((fill_q.size() == 1) ? int'(cycle) + 1 : -1);
+      fill_first_slot.push_back(-1);
+    end
+
+    // new offers, also from a withheld port that offered nothing
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!offer_valid[p] && $urandom_range(99) < phase.req_pct) begin
+        offer_valid[p] = 1'b1;
+        offer[p] = random_req(p);
+        offer_held[p] = 1'b0;
+        offer_age[p] = 0;
+        offer_wait[p] = 0;
+      end
+      if (offer_valid[p] && port_held[p]) offer_held[p] = 1'b1;
+      req_valid[p] = offer_valid[p] && !port_held[p];
+      req[p] = offer_valid[p] ? offer[p] : '0;
+      req[p].port = port_t'(p);
+    end
+
     if (!maint_valid && $urandom_range(99) < phase.maint_pct) begin
       maint_valid = 1'b1;
       maint = random_iop(probes_only);
     end
-    if (took_err) err_valid = 1'b0;
     if (!err_valid && $urandom_range(99) < phase.err_pct) begin
       err_valid = 1'b1;
       err = random_iop(probes_only);
     end
+    table_hold = ($urandom_range(999) < phase.swap_pct);
   endtask
 
   task automatic watch_stalls();
     logic [NUM_PORTS+2:0] valid;
     logic [NUM_PORTS+2:0] ready;
-    valid = {err_valid, maint_valid, fill_valid, req_valid};
-    ready = {err_ready, maint_ready, fill_ready, req_grant};
+    for (int p = 0; p < NUM_PORTS; p++) valid[p] = offer_valid[p];
+    valid[NUM_PORTS+2:NUM_PORTS] = {err_valid, maint_valid, fill_q.size() != 0};
+    ready = {err_ready, maint_ready, fill_valid, req_grant};
     for (int i = 0; i < NUM_PORTS + 3; i++) begin
       if (valid[i] && !ready[i] && init_done) stall[i]++;
       else stall[i] = 0;
@@ -570,21 +703,27 @@ module tb_arb;
   function automatic phase_t phase_of(int unsigned n);
     phase_t ph;
     case (n)
-      // all ports reading distinct sets, internal ops always waiting
-      0: ph = '{100, 0, 0, 100, 100, 256, 1, 1, 0};
+      // all ports reading distinct sets, internal ops always waiting, no fills
+      0: ph = '{100, 0, 0, 100, 100, 256, 1, 1, 0, 0};
       // mixed traffic on few sets
-      1: ph = '{60, 40, 20, 15, 15, 6, 0, 0, 0};
+      1: ph = '{60, 40, 20, 15, 15, 6, 0, 0, 10, 5};
       // busy internal sources
-      2: ph = '{80, 30, 20, 40, 40, 32, 0, 0, 0};
+      2: ph = '{80, 30, 20, 40, 40, 32, 0, 0, 10, 5};
       // fills and writes dominate
-      3: ph = '{70, 70, 70, 20, 20, 4, 0, 0, 0};
+      3: ph = '{70, 70, 70, 20, 20, 4, 0, 0, 20, 5};
       // one set only
-      4: ph = '{90, 50, 30, 30, 30, 1, 0, 0, 0};
-      // reads everywhere
-      5: ph = '{100, 5, 5, 5, 5, 256, 0, 0, 0};
-      // a fill every other cycle, internal ops always waiting, all ports reading distinct sets
-      6: ph = '{100, 0, 100, 100, 100, 256, 1, 1, 1};
-      default: ph = '{50, 50, 10, 10, 10, 16, 0, 0, 0};
+      4: ph = '{90, 50, 30, 30, 30, 1, 0, 0, 10, 5};
+      // reads everywhere, ports often withheld
+      5: ph = '{100, 5, 5, 5, 5, 256, 0, 0, 40, 5};
+      // fills always waiting, internal ops always waiting, all ports reading distinct sets
+      6: ph = '{100, 0, 100, 100, 100, 256, 1, 1, 0, 0};
+      // the same with ports withheld for fills of other banks
+      7: ph = '{100, 0, 100, 100, 100, 256, 1, 1, 50, 0};
+      // single fills now and then under the same load
+      8: ph = '{100, 0, 15, 100, 100, 256, 1, 1, 20, 0};
+      // light load
+      9: ph = '{15, 30, 10, 5, 5, 64, 0, 0, 10, 0};
+      default: ph = '{50, 50, 10, 10, 10, 16, 0, 0, 10, 20};
     endcase
     return ph;
   endfunction
@@ -598,6 +737,7 @@ module tb_arb;
 
   initial begin
     string diff;
+    bit slot_before;
     void'($urandom(32'd11));
     rst_n = 1'b0;
     init_done = 1'b0;
@@ -606,26 +746,32 @@ module tb_arb;
     req = '0;
     fill_valid = 1'b0;
     fill = '0;
+    port_held = '0;
+    table_hold = 1'b0;
     maint_valid = 1'b0;
     maint = '0;
     err_valid = 1'b0;
     err = '0;
     held_valid = '0;
     slot_taken = '0;
+    slot_prev = 1'b0;
     nonport_since_port = 1'b0;
     internal_wait = 0;
     internal_skips = 0;
-    fill_wait = 0;
+    slot_gap = 0;
     pending_expect = '0;
     took_port = '0;
-    took_fill = 1'b0;
     took_maint = 1'b0;
     took_err = 1'b0;
     max_age = 0;
+    max_age_held = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_wait[p] = 0;
-      port_age[p]  = 0;
-      max_wait[p]  = 0;
+      offer_valid[p] = 1'b0;
+      offer[p] = '0;
+      offer_held[p] = 1'b0;
+      offer_age[p] = 0;
+      offer_wait[p] = 0;
+      max_wait[p] = 0;
     end
     for (int i = 0; i < NUM_PORTS + 3; i++) stall[i] = 0;
     phase = phase_of(1);
@@ -634,6 +780,8 @@ module tb_arb;
 
     for (int unsigned n = 0; n < NUM_PHASES; n++) begin
       phase = phase_of(n);
+      phase_slot_sum = 0;
+      phase_slot_n = 0;
       for (int unsigned c = 0; c < PHASE_CYCLES; c++) begin
         @(negedge clk);
         cycle++;
@@ -648,27 +796,58 @@ module tb_arb;
         if (n == NUM_PHASES - 1 && c == 0) cfg = random_cfg();
         // nothing granted before the bank is initialised
         init_done = (n > 0) || (c >= 40);
-        absolute  = phase.absolute_wait && (c >= 64);
+        absolute = phase.absolute_wait && (c >= 64);
+        slot_before = fill_slot;
         drive_sources();
         #1;
+        // the announcement comes from registers, whatever the inputs of the cycle
+        if (fill_slot != slot_before) fail("fill slot announcement follows an input");
         check_cycle();
         watch_stalls();
+        if (fill_slot) begin
+          slots++;
+          slot_gap = 0;
+        end else if (init_done && c > 0) begin
+          slot_gap++;
+          if (slot_gap > max_slot_gap) max_slot_gap = slot_gap;
+          if (slot_gap == SLOT_GAP_LIMIT) fail($sformatf("no fill slot for %0d cycles", slot_gap));
+        end
+        slot_prev = fill_slot;
+      end
+      if (phase_slot_n != 0) begin
+        $display("phase %0d: mean wait for a fill slot %0.2f cycles over %0d fills", n,
+                 real'(phase_slot_sum) / real'(phase_slot_n), phase_slot_n);
       end
     end
 
     $display("grants: %0d port, %0d fill, %0d internal", grants_port, grants_fill, grants_internal);
     $display("port waits blocked: %0d slot, %0d held set", blocked_by_slot, blocked_by_hold);
-    $display("fill every other cycle: %0d port, %0d fill, %0d internal grants", alt_port, alt_fill,
-             alt_internal);
-    $display("fill cycles delayed %0d, longest fill wait %0d (limit %0d)", fills_delayed,
-             max_fill_wait, FILL_WAIT_LIMIT);
-    for (int p = 0; p < NUM_PORTS; p++) $display("port %0d longest wait %0d", p, max_wait[p]);
+    $display(
+        "fills: %0d slots announced, longest gap %0d, %0d fills with a withheld primary port, %0d in the swap cycle",
+        slots, max_slot_gap, fills_held_primary, fills_in_swap);
+    $display("withheld ports: %0d for other banks, %0d withheld offers granted", holds_other_bank,
+             held_offers_granted);
+    $display("internal ops granted after four fills passed them: %0d", internal_due_grants);
+    for (int p = 0; p < NUM_PORTS; p++)
+    $display("port %0d longest counted wait %0d", p, max_wait[p]);
+    $display("longest counted wait of a withheld offer %0d, of another offer near a hold %0d",
+             max_wait_own, max_wait_other);
     $display(
         "MEASURE arbiter wait, four ports and internal ops always requesting: %0d cycles (limit %0d)",
         max_age, WAIT_LIMIT);
+    $display("MEASURE arbiter wait near a withheld port, same load: %0d cycles (limit %0d)",
+             max_age_held, WAIT_LIMIT + HELD_EXTRA);
+    $display("MEASURE fill wait for a slot: mean %0.2f cycles, %0.2f with four ports saturating",
+             real'(fill_slot_sum) / real'(fill_wait_n),
+             real'(sat_fill_slot_sum) / real'(sat_fill_wait_n));
+    $display(
+        "fill wait until issued, also for its primary's port: mean %0.2f cycles, %0.2f with four ports saturating, longest %0d",
+        real'(fill_wait_sum) / real'(fill_wait_n),
+        real'(sat_fill_wait_sum) / real'(sat_fill_wait_n), fill_wait_max);
     if (grants_port == 0 || grants_fill == 0 || grants_internal == 0 || blocked_by_hold == 0
-        || blocked_by_slot == 0 || max_age == 0 || internal_ahead == 0 || fills_delayed == 0
-        || alt_fill == 0 || alt_internal == 0 || alt_port == 0) begin
+        || blocked_by_slot == 0 || max_age == 0 || max_age_held == 0 || internal_ahead == 0
+        || fills_in_swap == 0 || fills_held_primary == 0 || holds_other_bank == 0
+        || held_offers_granted == 0 || internal_due_grants == 0 || sat_fill_wait_n == 0) begin
       fail("a rule was never exercised");
     end
     if (errors == 0) begin
