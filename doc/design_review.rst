@@ -303,6 +303,86 @@ plan and the specification worked cases through the departures.
        HOLD_STATUS.ORPHANS now counts the timed-out writes whose B is still due, held or not
      - wbuf_hold_orphans
 
+Fill issue and forwarding query
+===============================
+
+After the first synthesis, fills stopped carrying their line through the bank arbiters and the
+forwarding query moved beside the allocation. A reviewer who had only the requirements and the
+changed plan worked cases through it. The Murphi models were then changed to the new timing, and
+their two counterexamples are rows 23 and 24. Checked and not faults: a fill during tag init or the
+table-swap cycle, two fills whose primaries share a port, MSHR reuse at the fill's B3, and a
+forwarded line meeting a DRAM beat at the fill buffer's write port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 28 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - 18
+     - A correction op for word k of line A holds its set. A is evicted meanwhile and its row is
+       pending for line L. The fill of L goes into the held set and writes L, and the correction
+       then writes A's corrected word over L's word k with good check bits. An injection does the
+       same.
+     - high
+     - Fills skip the wait for a held set, since they write only their own pending row. A
+       correction or injection whose row is pending at its B2 writes nothing, and a dropped
+       injection is sent again.
+     - bank_err_fix_refill, test_err_op_refill, err_inject_drop, make model
+   * - 19
+     - The forwarding answer comes a cycle after the grant while the AR leaves in that cycle, so
+       a read of a line still in the writeback buffer goes to DRAM and its stale beats land over
+       the forwarded line. An entry named by an answer is freed and reused before the forward
+       reads it, and another line is copied in.
+     - high
+     - The query is the bank's registered allocation request, matched in B3 beside the allocation,
+       and the registered answer gates the AR in the cycle after the grant. An entry named by an
+       answer stays until the forward has read it.
+     - wbuf_races, test_fwd_victim_states, test_fwd_query_races, test_fwd_and_beat, make model
+   * - 20
+     - Four ports hit bank 0 while a sweep keeps an internal op waiting. Port 2 is withheld in its
+       turn for a fill in bank 1, the pointer passes it, and its hit takes about 23 cycles.
+     - medium
+     - A withheld port keeps its turn, and the fill unit withholds a port again only after its
+       offer is granted or while it offers nothing.
+     - arb_bounds, test_hit_latency_fills, test_fill_port_busy
+   * - 21
+     - Fills to banks 0 and 1 issue in consecutive cycles. The fill buffer's output holds the first
+       line for one cycle, but that fill writes the array at B3 and returns the line at B5, so it
+       installs and returns the second fill's line.
+     - medium
+     - The fill buffer is read at a fixed distance after the issue so that its output feeds the
+       B3 write, and the line then moves in the bank's pipeline registers to B5.
+     - bank_random_s1 to _s4 (the bench presents the line only in B3), test_fill_b2b_primaries,
+       test_fill_back_to_back
+   * - 22
+     - Miss E of line M takes dirty line L's way as its victim. A younger read of L in B2 treats
+       the way as claimed and misses. E is refused for want of a writeback entry, the way keeps
+       L, and the read fetches a second, stale copy of L.
+     - high
+     - When a miss whose claim B2 assumed is refused, every younger op of the set that relied on
+       the claim is answered RETRY, a lookup of the victim's line above all.
+     - bank_victim_refused_wb, make model
+   * - 23
+     - A fill of a write primary reads its row at B3 and writes the merge at B5. With fills exempt
+       from the set hold, a read of the line granted right after the fill sees the line valid by
+       forwarding, hits, and reads the row before the merge.
+     - high
+     - A fill is exempt only from waiting for a held set. A fill that merges a write primary
+       holds its own set like every op that uses the array twice.
+     - bank_fill_merge_hold, make model
+   * - 24
+     - A read miss is answered WAIT on a partial bypass write of its line. The write's B arrives
+       in the cycle the query is matched, before the registered answer acts, so the event is lost
+       and the miss waits forever.
+     - high
+     - Events of the entries a query names count from the cycle of the match: a B OKAY in that
+       cycle gives NONE, and the wait record takes the events of the next cycle.
+     - wbuf_races, test_fwd_wait_b_race, make model
+
 Error handling tests
 ====================
 
