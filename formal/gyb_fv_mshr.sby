@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 8
 cover: mode cover
 cover: depth 24
 
@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS gyb_pkg.sv gyb_fv_regfile_free.sv gyb_ram_1r1w.sv gyb_mshr_prio.sv gyb_mshr_rr.sv gyb_mshr_alloc.sv gyb_mshr_rdq.sv gyb_mshr_query.sv gyb_mshr_req.sv gyb_mshr_beats.sv gyb_mshr_fill.sv gyb_mshr.sv gyb_fv_mshr.sv --top gyb_fv_mshr
+read_slang -D SYNTHESIS gyb_pkg.sv gyb_fv_regfile_free.sv gyb_ram_1r1w.sv gyb_mshr_prio.sv gyb_mshr_rr.sv gyb_mshr_alloc.sv gyb_mshr_rdq.sv gyb_mshr_query.sv gyb_mshr_req.sv gyb_mshr_beats.sv gyb_mshr_fill.sv gyb_mshr_record.sv gyb_mshr.sv gyb_fv_mshr.sv --top gyb_fv_mshr
 prep -top gyb_fv_mshr
 setundef -undriven -anyseq
 
@@ -29,5 +29,6 @@ gyb_fv_regfile_free.sv
 ../rtl/gyb_mshr_req.sv
 ../rtl/gyb_mshr_beats.sv
 ../rtl/gyb_mshr_fill.sv
+../rtl/gyb_mshr_record.sv
 ../rtl/gyb_mshr.sv
 gyb_fv_mshr.sv

@@ -31,6 +31,7 @@ rtl/gyb_mshr_fill.sv
 rtl/gyb_mshr_prio.sv
 rtl/gyb_mshr_query.sv
 rtl/gyb_mshr_rdq.sv
+rtl/gyb_mshr_record.sv
 rtl/gyb_mshr_req.sv
 rtl/gyb_mshr_rr.sv
 rtl/gyb_part_table.sv

@@ -1,176 +1,174 @@
-// Miss status holding registers: line CAM, allocation, entry states, reads and fills.
+// Miss status holding registers: line CAM, allocation, entry states, reads and fill issue.
 module gyb_mshr
   import gyb_pkg::*;
 #(
     parameter int unsigned ENTRIES = NUM_MSHR  // fewer entries for formal proofs only
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  cfg_t                               i_cfg,
-    input  cfg_cmd_t                           i_cmd,
-    input  logic          [     NUM_BANKS-1:0] i_alloc_valid,
-    input  alloc_req_t    [     NUM_BANKS-1:0] i_alloc,
-    output logic          [     NUM_BANKS-1:0] o_ans_valid,
-    output alloc_ans_t    [     NUM_BANKS-1:0] o_ans,
-    output logic          [     NUM_BANKS-1:0] o_wb_open_valid,
-    output wb_open_t      [     NUM_BANKS-1:0] o_wb_open,
-    input  logic          [        NUM_WB-1:0] i_wb_free,
-    input  logic          [     NUM_BANKS-1:0] i_mshr_free_valid,
-    input  mshr_idx_t     [     NUM_BANKS-1:0] i_mshr_free_idx,
-    output logic          [     NUM_BANKS-1:0] o_fill_valid,
-    output fill_op_t      [     NUM_BANKS-1:0] o_fill,
-    output logic          [     NUM_PORTS-1:0] o_fill_ports,
-    input  logic          [     NUM_BANKS-1:0] i_fill_ready,
-    output logic          [WB_QUERY_PORTS-1:0] o_fwdq_valid,
-    output fwd_query_t    [WB_QUERY_PORTS-1:0] o_fwdq,
-    input  fwd_ans_e      [WB_QUERY_PORTS-1:0] i_fwd_ans,
-    input  logic                               i_fwd_valid,
-    input  fwd_line_t                          i_fwd,
-    input  logic                               i_wb_done,
-    input  lost_tab_t     [     NUM_BANKS-1:0] i_lost,
-    output logic          [     NUM_PARTS-1:0] o_rd_valid,
-    output dram_rd_t      [     NUM_PARTS-1:0] o_rd,
-    input  logic          [     NUM_PARTS-1:0] i_rd_ready,
-    input  logic                               i_rbeat_valid,
-    input  dram_rbeat_t                        i_rbeat,
-    output logic                               o_free_evt,
-    output logic          [      NUM_MSHR-1:0] o_busy,
-    output logic          [      NUM_MSHR-1:0] o_unusable,
-    output logic                               o_rd_timeout_evt,
-    output logic                               o_rd_error_evt,
-    output dram_err_evt_t                      o_err
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  cfg_t                           i_cfg,
+    input  cfg_cmd_t                       i_cmd,
+    input  logic          [NUM_BANKS-1:0]  i_alloc_valid,
+    input  alloc_req_t    [NUM_BANKS-1:0]  i_alloc,
+    output logic          [NUM_BANKS-1:0]  o_ans_valid,
+    output alloc_ans_t    [NUM_BANKS-1:0]  o_ans,
+    output logic          [NUM_BANKS-1:0]  o_wb_open_valid,
+    output wb_open_t      [NUM_BANKS-1:0]  o_wb_open,
+    input  logic          [   NUM_WB-1:0]  i_wb_free,
+    input  logic          [NUM_BANKS-1:0]  i_mshr_free_valid,
+    input  mshr_idx_t     [NUM_BANKS-1:0]  i_mshr_free_idx,
+    input  logic          [NUM_BANKS-1:0]  i_fill_slot,
+    output logic          [NUM_BANKS-1:0]  o_fill_valid,
+    output fill_op_t                       o_fill,
+    output logic          [NUM_PORTS-1:0]  o_fill_ports,
+    output line_t                          o_fill_line,
+    input  logic          [NUM_PORTS-1:0]  i_port_offer,
+    input  logic          [NUM_PORTS-1:0]  i_port_grant,
+    input  fwd_ans_e      [NUM_BANKS-1:0]  i_fwd_ans,
+    output logic                           o_fwdq_valid,
+    output fwd_query_t                     o_fwdq,
+    input  fwd_ans_e                       i_fwdq_ans,
+    input  logic                           i_fwd_valid,
+    input  fwd_line_t                      i_fwd,
+    input  logic                           i_wb_done,
+    input  lost_tab_t     [NUM_BANKS-1:0]  i_lost,
+    input  logic          [NUM_BANKS-1:0]  i_lost_new,
+    output logic          [NUM_PARTS-1:0]  o_rd_valid,
+    output dram_rd_t      [NUM_PARTS-1:0]  o_rd,
+    input  logic          [NUM_PARTS-1:0]  i_rd_ready,
+    input  logic                           i_rbeat_valid,
+    input  dram_rbeat_t                    i_rbeat,
+    output logic                           o_free_evt,
+    output logic          [ NUM_MSHR-1:0]  o_busy,
+    output logic          [ NUM_MSHR-1:0]  o_unusable,
+    output logic                           o_rd_timeout_evt,
+    output logic                           o_rd_error_evt,
+    output dram_err_evt_t                  o_err
 );
 
-  localparam int unsigned FWD_SLOTS = 4;  // forwarded lines waiting for their fill op
-  localparam int unsigned SLOT_W = $clog2(FWD_SLOTS);
   localparam int unsigned NUM_GENS = 1 << GEN_W;
-  localparam int unsigned STAGE_B2 = 3;  // fill grant to the fill's B2, the MSHR's release
-  localparam int unsigned STAGE_B3 = 4;  // the bank's free pulse
-  localparam int unsigned STAGE_B4 = 5;  // last cycle before the fill's wake leaves at B5
-
-  typedef logic [SLOT_W-1:0] slot_t;
+  localparam int unsigned FILL_STAGES = RSP_DELAY - 1;  // the fill's wake leaves after this stage
+  localparam int unsigned RELEASE_STAGE = FILL_LINE_DELAY - 1;  // the fill's B2, buffer read
 
   typedef enum logic [3:0] {
-    ST_IDLE       = 4'd0,
-    ST_QUERY_WAIT = 4'd1,  // needs a forwarding query
-    ST_QUERY      = 4'd2,  // in its bank's query register
-    ST_FWD_WAIT   = 4'd3,  // write of the line in flight
-    ST_FWD_LINE   = 4'd4,  // forwarded line expected
-    ST_AR_QUEUE   = 4'd5,  // read waits in or for its partition's slot
-    ST_READ       = 4'd6,  // AR accepted, beats expected
-    ST_READY      = 4'd7,  // fill op to issue from the buffer
-    ST_FILL       = 4'd8   // fill op offered or in the bank until its B3
+    ST_IDLE  = 4'd0,
+    ST_NEW   = 4'd1,   // granted in the last cycle, forwarding answer due now
+    ST_WAIT  = 4'd2,   // write of the line in flight, waits for a done event
+    ST_REQ   = 4'd3,   // asks the writeback buffer again
+    ST_QSENT = 4'd4,   // query on its way
+    ST_QANS  = 4'd5,   // answer to the query due now
+    ST_FWD   = 4'd6,   // forwarded line expected
+    ST_POOL  = 4'd7,   // read waits for its partition's slot
+    ST_SLOT  = 4'd8,   // read in its partition's slot
+    ST_READ  = 4'd9,   // AR taken, beats expected
+    ST_READY = 4'd10,  // line or error in, fill to issue
+    ST_CAND  = 4'd11,  // its bank's fill candidate
+    ST_FILL  = 4'd12   // fill issued, until its release in the fill's B2
   } entry_state_e;
 
   // Only the reservations, the read timeout and the orphan release are used here. The bank's
-  // free pulse is only checked: entries are released by counting from their fill's grant.
+  // free pulse is only checked: entries are released by counting from their fill's issue.
   logic unused_in;
   assign unused_in = ^{i_cfg, i_cmd.release_wr_holds, i_mshr_free_valid, i_mshr_free_idx};
 
   // ENTRY STATE
-  entry_state_e [ NUM_MSHR-1:0]               state_r;
-  entry_state_e [ NUM_MSHR-1:0]               state_nxt;
-  gen_t         [ NUM_MSHR-1:0]               gen_r;
-  gen_t         [ NUM_MSHR-1:0]               gen_nxt;
-  logic         [ NUM_MSHR-1:0]               err_r;
-  logic         [ NUM_MSHR-1:0]               err_nxt;
-  logic         [ NUM_MSHR-1:0]               poison_r;
-  logic         [ NUM_MSHR-1:0]               poison_nxt;
-  logic         [ NUM_MSHR-1:0]               first_r;
-  logic         [ NUM_MSHR-1:0]               first_nxt;
-  logic         [ NUM_MSHR-1:0]               from_fwd_r;
-  logic         [ NUM_MSHR-1:0]               from_fwd_nxt;
-  slot_t        [ NUM_MSHR-1:0]               slot_r;
-  slot_t        [ NUM_MSHR-1:0]               slot_nxt;
-  logic         [ NUM_MSHR-1:0][NUM_GENS-1:0] orphan;
+  entry_state_e [NUM_MSHR-1:0]               state_r;
+  entry_state_e [NUM_MSHR-1:0]               state_nxt;
+  gen_t         [NUM_MSHR-1:0]               gen_r;
+  gen_t         [NUM_MSHR-1:0]               gen_nxt;
+  logic         [NUM_MSHR-1:0]               err_r;
+  logic         [NUM_MSHR-1:0]               err_nxt;
+  logic         [NUM_MSHR-1:0]               poison_r;
+  logic         [NUM_MSHR-1:0]               poison_nxt;
+  logic         [NUM_MSHR-1:0]               first_r;  // a beat of the line came from DRAM
+  logic         [NUM_MSHR-1:0]               first_nxt;
+  logic         [NUM_MSHR-1:0]               timed_out_r;
+  logic         [NUM_MSHR-1:0]               timed_out_nxt;
+  logic         [NUM_MSHR-1:0][NUM_GENS-1:0] orphan;
 
-  // Request fields, written at allocation only
-  line_addr_t   [ NUM_MSHR-1:0]               addr_r;
-  set_t         [ NUM_MSHR-1:0]               set_r;
-  way_t         [ NUM_MSHR-1:0]               way_r;
-  part_t        [ NUM_MSHR-1:0]               part_r;
-  logic         [ NUM_MSHR-1:0]               install_r;
-  logic         [ NUM_MSHR-1:0]               prim_write_r;
-  port_t        [ NUM_MSHR-1:0]               prim_port_r;
-  req_tag_t     [ NUM_MSHR-1:0]               prim_rtag_r;
-  strb_t        [ NUM_MSHR-1:0]               prim_strb_r;
+  // Request fields, copied in the cycle after the grant
+  typedef struct packed {
+    line_addr_t addr;
+    part_t      part;
+    port_t      prim_port;
+  } fields_t;
 
-  line_addr_t   [ NUM_MSHR-1:0]               addr_now;
-  part_t        [ NUM_MSHR-1:0]               part_now;
-  set_t         [ NUM_MSHR-1:0]               set_now;
-  way_t         [ NUM_MSHR-1:0]               way_now;
-  logic         [ NUM_MSHR-1:0]               install_now;
+  // Fields only the fill reads, kept in the record RAM
+  typedef struct packed {
+    set_t     set;
+    way_t     way;
+    logic     install;
+    logic     prim_write;
+    req_tag_t prim_rtag;
+    strb_t    prim_strb;
+  } record_t;
 
-  logic         [ NUM_MSHR-1:0]               busy;
-  logic         [ NUM_MSHR-1:0]               unusable;
-  logic         [ NUM_MSHR-1:0]               usable_free;
-  bank_t        [ NUM_MSHR-1:0]               entry_bank;
-  gen_t         [ NUM_MSHR-1:0]               next_gen;
-  logic                                       all_unusable;
+  localparam int unsigned FIELDS_W = $bits(fields_t);
 
-  // RELEASE AT THE FILL'S B2
-  // The bank never stalls after its B0, so the fill granted now is in B2 three cycles later
-  // and in B3, where the bank frees the MSHR, four cycles later. The op just ahead of the fill
-  // asks for allocation in the fill's B2 and may park on the entry, so the entry stays in the
-  // CAM in that cycle, but it may already be granted again there: the grant replaces its line
-  // at the end of the cycle, and from B3 on no op of that bank can ask for the old line. The
-  // generation tells the two uses apart.
-  logic         [NUM_BANKS-1:0][  STAGE_B4:1] fg_valid_r;
-  mshr_idx_t    [NUM_BANKS-1:0][  STAGE_B4:1] fg_idx_r;
-  logic         [ NUM_MSHR-1:0]               freeing;
-  logic         [ NUM_MSHR-1:0]               wake_pending;
-  logic         [NUM_BANKS-1:0]               release_valid;
-  part_t        [NUM_BANKS-1:0]               release_part;
+  fields_t      [NUM_MSHR-1:0]               fields_r;
+  fields_t      [NUM_MSHR-1:0]               fields_now;
+  line_addr_t   [NUM_MSHR-1:0]               addr_now;
+  part_t        [NUM_MSHR-1:0]               part_now;
+  line_addr_t   [NUM_MSHR-1:0]               addr_r;
+  part_t        [NUM_MSHR-1:0]               part_r;
+  port_t        [NUM_MSHR-1:0]               prim_port_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fg_valid_r <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        fg_valid_r[b] <= {fg_valid_r[b][STAGE_B4-1:1], o_fill_valid[b] && i_fill_ready[b]};
-      end
-    end
-  end
+  // Reads granted in the last cycle, one per bank
+  logic         [NUM_BANKS-1:0]              fresh_valid_r;
+  mshr_idx_t    [NUM_BANKS-1:0]              fresh_idx_r;
+  gen_t         [NUM_BANKS-1:0]              fresh_gen_r;
+  logic         [NUM_BANKS-1:0]              fresh_lost_r;
+  line_addr_t   [NUM_BANKS-1:0]              fresh_addr;
+  part_t        [NUM_BANKS-1:0]              fresh_part;
+  mshr_ref_t    [NUM_BANKS-1:0]              fresh_ref;
 
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      fg_idx_r[b] <= {fg_idx_r[b][STAGE_B4-1:1], o_fill[b].mref.idx};
-    end
-  end
-
-  // The release and the pending wake are decoded a cycle ahead into flops, so the free vector
-  // of the grant starts at registers.
-  logic [NUM_MSHR-1:0] freeing_nxt;
-  logic [NUM_MSHR-1:0] wake_pending_nxt;
+  logic         [NUM_MSHR-1:0][NUM_BANKS-1:0] fresh_bank_r;  // granted by that bank last cycle
+  logic         [NUM_MSHR-1:0]               busy;
+  logic         [NUM_MSHR-1:0]               fresh;
+  logic         [NUM_MSHR-1:0]               unusable;
+  logic         [NUM_MSHR-1:0]               usable_free;
+  bank_t        [NUM_MSHR-1:0]               entry_bank;
+  logic                                      all_unusable;
 
   always_comb begin
-    freeing_nxt      = '0;
-    wake_pending_nxt = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (fg_valid_r[b][STAGE_B2-1]) freeing_nxt[fg_idx_r[b][STAGE_B2-1]] = 1'b1;
-      for (int s = STAGE_B2 - 1; s < STAGE_B4; s++) begin
-        if (fg_valid_r[b][s]) wake_pending_nxt[fg_idx_r[b][s]] = 1'b1;
-      end
-      // The reservation count lets go a cycle ahead, so the entry counts as free at B2
-      release_valid[b] = fg_valid_r[b][STAGE_B2-1];
-      release_part[b]  = part_r[fg_idx_r[b][STAGE_B2-1]];
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      busy[i]       = (i < ENTRIES) && (state_r[i] != ST_IDLE);
+      fresh[i]      = |fresh_bank_r[i];
+      unusable[i]   = (i >= ENTRIES) || &orphan[i];
+      entry_bank[i] = line_bank(fields_r[i].addr);
     end
+    all_unusable = &unusable;
   end
 
-  // Until the fill's wake has left B5, an entry is granted only under a generation other than
-  // the one the wake carries. The next generation equals the old one exactly when the other
-  // seven are orphaned. That is registered too: while a wake is pending its entry's orphan bits
-  // can only clear, so the flop errs only towards waiting a cycle more.
-  logic [NUM_MSHR-1:0] one_gen_r;
+  // RELEASE IN THE FILL'S B2
+  // The bank never stalls after its B0, so the fill issued now reads its line from the buffer
+  // and reaches B2 three cycles later, where its MSHR is released. The op just ahead of the fill
+  // asks for allocation in that cycle and may park on the entry, so the entry stays in the CAM
+  // then, but it may already be granted again: the grant replaces its line at the end of the
+  // cycle, and from B3 on no op of that bank can ask for the old line. The generation tells the
+  // two uses apart. The release and the wake still to leave are decoded a cycle ahead.
+  logic      [FILL_STAGES:1] stage_valid;
+  mshr_ref_t [FILL_STAGES:1] stage_ref;
+  part_t                     release_part;
+  logic      [ NUM_MSHR-1:0] freeing_r;
+  logic      [ NUM_MSHR-1:0] wake_pending_r;
+  logic      [ NUM_MSHR-1:0] one_gen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      freeing      <= '0;
-      wake_pending <= '0;
-      one_gen_r    <= '0;
+      freeing_r      <= '0;
+      wake_pending_r <= '0;
+      one_gen_r      <= '0;
     end else begin
-      freeing      <= freeing_nxt;
-      wake_pending <= wake_pending_nxt;
+      freeing_r      <= '0;
+      wake_pending_r <= '0;
+      if (stage_valid[RELEASE_STAGE-1]) freeing_r[stage_ref[RELEASE_STAGE-1].idx] <= 1'b1;
+      for (int s = RELEASE_STAGE - 1; s < FILL_STAGES; s++) begin
+        if (stage_valid[s]) wake_pending_r[stage_ref[s].idx] <= 1'b1;
+      end
+      // Until the fill's wake has left, an entry is granted only under another generation than
+      // the wake's. While a wake is pending its entry's orphan bits can only clear, so this flop
+      // errs only towards waiting a cycle more.
       for (int i = 0; i < NUM_MSHR; i++) begin
         one_gen_r[i] <= &(orphan[i] | (NUM_GENS'(1) << gen_r[i]));
       end
@@ -179,30 +177,8 @@ module gyb_mshr
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      busy[i] = (i < ENTRIES) && state_r[i] != ST_IDLE;
-      unusable[i] = (i >= ENTRIES) || &orphan[i];
-      usable_free[i] = (!busy[i] || freeing[i]) && !unusable[i]
-                       && !(wake_pending[i] && one_gen_r[i]);
-      entry_bank[i] = line_bank(addr_r[i]);
-    end
-    all_unusable = &unusable;
-  end
-
-  // NEXT GENERATION
-  // The generation after the current one that has no orphaned read.
-  always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      logic found;
-      found       = 1'b0;
-      next_gen[i] = gen_r[i];
-      for (int s = 1; s <= NUM_GENS; s++) begin
-        gen_t g;
-        g = gen_r[i] + gen_t'(s);
-        if (!found && !orphan[i][g]) begin
-          found       = 1'b1;
-          next_gen[i] = g;
-        end
-      end
+      usable_free[i] = (!busy[i] || freeing_r[i]) && !unusable[i]
+                       && !(wake_pending_r[i] && one_gen_r[i]);
     end
   end
 
@@ -211,6 +187,7 @@ module gyb_mshr
   mshr_idx_t [NUM_BANKS-1:0]             grant_mshr;
   gen_t      [NUM_BANKS-1:0]             grant_gen;
   mshr_idx_t [          3:0]             cand;
+  gen_t      [          3:0]             cand_gen;
   logic      [          3:0]             take;
   bank_t     [          3:0]             take_bank;
   logic      [NUM_PARTS-1:0][MSHR_W-1:0] mshr_rsv;
@@ -231,23 +208,25 @@ module gyb_mshr
       .i_alloc_valid  (i_alloc_valid),
       .i_alloc        (i_alloc),
       .i_busy         (busy),
+      .i_fresh        (fresh),
+      .i_fresh_valid  (fresh_valid_r),
+      .i_fresh_addr   (fresh_addr),
+      .i_fresh_ref    (fresh_ref),
       .i_free         (usable_free),
-      .i_held         (busy & ~freeing),
-      .i_install      (install_now),
-      .i_addr         (addr_now),
-      .i_set          (set_now),
-      .i_way          (way_now),
+      .i_held         (busy & ~freeing_r),
+      .i_addr         (addr_r),
       .i_part         (part_now),
       .i_gen          (gen_r),
-      .i_next_gen     (next_gen),
+      .i_orphan       (orphan),
       .i_all_unusable (all_unusable),
-      .i_release      (release_valid),
+      .i_release      (stage_valid[RELEASE_STAGE-1]),
       .i_release_part (release_part),
       .i_wb_free      (i_wb_free),
       .o_grant        (alloc_we),
       .o_grant_idx    (grant_mshr),
       .o_grant_gen    (grant_gen),
       .o_cand         (cand),
+      .o_cand_gen     (cand_gen),
       .o_take         (take),
       .o_take_bank    (take_bank),
       .o_ans_valid    (o_ans_valid),
@@ -259,245 +238,207 @@ module gyb_mshr
   // GRANTED ENTRIES
   // Each entry compares itself with the four candidates ahead of the grant, so after the grant
   // it only needs which candidates were taken and by which bank.
-  logic  [NUM_MSHR-1:0] granted;
-  bank_t [NUM_MSHR-1:0] granted_bank;
+  logic [NUM_MSHR-1:0]                granted;
+  logic [NUM_MSHR-1:0][NUM_BANKS-1:0] granted_bank;
+  gen_t [NUM_MSHR-1:0]                granted_gen;
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      granted[i]      = 1'b0;
       granted_bank[i] = '0;
+      granted_gen[i]  = '0;
       for (int j = 0; j < 4; j++) begin
         if (cand[j] == mshr_idx_t'(i) && take[j]) begin
-          granted[i]      = 1'b1;
-          granted_bank[i] = granted_bank[i] | take_bank[j];
+          granted_bank[i][take_bank[j]] = 1'b1;
+          granted_gen[i]                = granted_gen[i] | cand_gen[j];
         end
       end
+      granted[i] = |granted_bank[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_bank_r <= '0;
+    end else begin
+      fresh_bank_r <= granted_bank;
     end
   end
 
   // REQUEST FIELDS
   // Each bank's request is registered every cycle and a granted entry copies it in the next
   // cycle, so the late grant steers no wide register input. In that cycle the entry's fields are
-  // still the old ones, so the line CAM and the fresh read see its bank's staged request, and
-  // nothing else reads the fields of an entry in its first query cycle.
-  typedef struct packed {
-    line_addr_t addr;
-    set_t       set;
-    way_t       way;
-    part_t      part;
-    logic       install;
-    logic       prim_write;
-    port_t      prim_port;
-    req_tag_t   prim_rtag;
-    strb_t      prim_strb;
-  } staged_req_t;
-
-  staged_req_t [NUM_BANKS-1:0] staged_r;
-  logic        [ NUM_MSHR-1:0] fresh_r;
-  bank_t       [ NUM_MSHR-1:0] fresh_bank_r;
+  // still the old ones, so the line CAM sees its bank's staged request instead. The copy is an
+  // AND-OR of one-hot selects, which maps far smaller than an indexed mux.
+  fields_t [NUM_BANKS-1:0] staged_r;
+  record_t [NUM_BANKS-1:0] staged_rec_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= '0;
-    end else begin
-      fresh_r <= granted;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    fresh_bank_r <= granted_bank;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      staged_r[b].addr       <= i_alloc[b].addr;
-      staged_r[b].set        <= i_alloc[b].set;
-      staged_r[b].way        <= i_alloc[b].way;
-      staged_r[b].part       <= i_alloc[b].part;
-      staged_r[b].install    <= i_alloc[b].kind == ALLOC_MISS;
-      staged_r[b].prim_write <= i_alloc[b].is_write;
-      staged_r[b].prim_port  <= i_alloc[b].port;
-      staged_r[b].prim_rtag  <= i_alloc[b].rtag;
-      staged_r[b].prim_strb  <= i_alloc[b].is_write ? i_alloc[b].strb : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      if (fresh_r[i]) begin
-        addr_r[i]       <= addr_now[i];
-        set_r[i]        <= set_now[i];
-        way_r[i]        <= way_now[i];
-        part_r[i]       <= part_now[i];
-        install_r[i]    <= install_now[i];
-        prim_write_r[i] <= staged_r[fresh_bank_r[i]].prim_write;
-        prim_port_r[i]  <= staged_r[fresh_bank_r[i]].prim_port;
-        prim_rtag_r[i]  <= staged_r[fresh_bank_r[i]].prim_rtag;
-        prim_strb_r[i]  <= staged_r[fresh_bank_r[i]].prim_strb;
-      end
+      staged_r[b].addr           <= i_alloc[b].addr;
+      staged_r[b].part           <= i_alloc[b].part;
+      staged_r[b].prim_port      <= i_alloc[b].port;
+      staged_rec_r[b].set        <= i_alloc[b].set;
+      staged_rec_r[b].way        <= i_alloc[b].way;
+      staged_rec_r[b].install    <= i_alloc[b].kind == ALLOC_MISS;
+      staged_rec_r[b].prim_write <= i_alloc[b].is_write;
+      staged_rec_r[b].prim_rtag  <= i_alloc[b].rtag;
+      staged_rec_r[b].prim_strb  <= i_alloc[b].is_write ? i_alloc[b].strb : '0;
     end
   end
 
   // Fields of every entry as from the end of its grant cycle
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      addr_now[i]    = fresh_r[i] ? staged_r[fresh_bank_r[i]].addr : addr_r[i];
-      part_now[i]    = fresh_r[i] ? staged_r[fresh_bank_r[i]].part : part_r[i];
-      set_now[i]     = fresh_r[i] ? staged_r[fresh_bank_r[i]].set : set_r[i];
-      way_now[i]     = fresh_r[i] ? staged_r[fresh_bank_r[i]].way : way_r[i];
-      install_now[i] = fresh_r[i] ? staged_r[fresh_bank_r[i]].install : install_r[i];
+      fields_now[i] = {FIELDS_W{!fresh[i]}} & fields_r[i];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        fields_now[i] = fields_now[i] | ({FIELDS_W{fresh_bank_r[i][b]}} & staged_r[b]);
+      end
+      addr_now[i]    = fields_now[i].addr;
+      part_now[i]    = fields_now[i].part;
+      addr_r[i]      = fields_r[i].addr;
+      part_r[i]      = fields_r[i].part;
+      prim_port_r[i] = fields_r[i].prim_port;
     end
   end
 
-  // Fill op of an entry with its error and poison still to be applied
-  function automatic fill_op_t entry_op(mshr_idx_t idx);
-    fill_op_t f;
-    f            = '0;
-    f.mref.idx   = idx;
-    f.mref.gen   = gen_r[idx];
-    f.addr       = addr_r[idx];
-    f.set        = set_r[idx];
-    f.way        = way_r[idx];
-    f.owner      = part_r[idx];
-    f.install    = install_r[idx];
-    f.resp       = RESP_OKAY;
-    f.prim_valid = 1'b1;
-    f.prim_write = prim_write_r[idx];
-    f.prim_port  = prim_port_r[idx];
-    f.prim_rtag  = prim_rtag_r[idx];
-    f.prim_strb  = prim_strb_r[idx];
-    return f;
-  endfunction
+  always_ff @(posedge i_clk) begin
+    fields_r <= fields_now;
+  end
 
-  // FORWARDING QUERIES
-  logic       [ NUM_MSHR-1:0] in_query_wait;
-  logic       [ NUM_MSHR-1:0] in_query;
-  logic       [ NUM_MSHR-1:0] in_line_wait;
-  logic       [NUM_BANKS-1:0] q_held;
-  logic       [NUM_BANKS-1:0] q_issued;
-  mshr_idx_t  [NUM_BANKS-1:0] q_idx;
-  logic       [NUM_BANKS-1:0] q_lost;
-  slot_t      [NUM_BANKS-1:0] q_slot;
-  logic       [NUM_BANKS-1:0] requery_valid;
-  mshr_idx_t  [NUM_BANKS-1:0] requery_idx;
-  logic                       line_valid;
-  mshr_idx_t                  line_idx;
-  slot_t                      line_slot;
-  logic                       slot_release;
-  slot_t                      slot_release_idx;
-  line_addr_t [NUM_BANKS-1:0] grant_addr;
+  // FRESH READS
+  // A granted read is offered in the cycle after its grant, beside its forwarding answer. Its
+  // line is matched against the lost-line table in the grant cycle.
+  logic                      wb_done_r;
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) grant_addr[b] = i_alloc[b].addr;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      in_query_wait[i] = state_r[i] == ST_QUERY_WAIT;
-      in_query[i]      = state_r[i] == ST_QUERY;
-      in_line_wait[i]  = state_r[i] == ST_FWD_LINE;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_valid_r <= '0;
+      wb_done_r     <= 1'b0;
+    end else begin
+      fresh_valid_r <= alloc_we;
+      wb_done_r     <= i_wb_done;
     end
   end
 
-  gyb_mshr_query #(
-      .FWD_SLOTS(FWD_SLOTS)
-  ) u_query (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_grant           (alloc_we),
-      .i_grant_idx       (grant_mshr),
-      .i_grant_addr      (grant_addr),
-      .i_query_wait      (in_query_wait),
-      .i_query           (in_query),
-      .i_line_wait       (in_line_wait),
-      .i_bank            (entry_bank),
-      .i_addr            (addr_r),
-      .i_slot            (slot_r),
-      .i_lost            (i_lost),
-      .o_fwdq_valid      (o_fwdq_valid),
-      .o_fwdq            (o_fwdq),
-      .i_fwd_ans         (i_fwd_ans),
-      .i_fwd_valid       (i_fwd_valid),
-      .i_fwd_idx         (i_fwd.idx),
-      .o_held            (q_held),
-      .o_issued          (q_issued),
-      .o_idx             (q_idx),
-      .o_lost            (q_lost),
-      .o_slot            (q_slot),
-      .o_requery_valid   (requery_valid),
-      .o_requery_idx     (requery_idx),
-      .o_line_valid      (line_valid),
-      .o_line_idx        (line_idx),
-      .o_line_slot       (line_slot),
-      .i_slot_release    (slot_release),
-      .i_slot_release_idx(slot_release_idx)
-  );
-
-  // DOWNSTREAM READS
-  // A read is offered to the regulator in the cycle of its forwarding answer, unless its line
-  // is lost. Each partition has its own slot, so a partition held by its limit never blocks
-  // another's reads.
-  logic       [NUM_BANKS-1:0] rdq_ok;
-  gen_t       [NUM_BANKS-1:0] q_gen;
-  part_t      [NUM_BANKS-1:0] q_part;
-  line_addr_t [NUM_BANKS-1:0] fwdq_addr;
-  logic       [ NUM_MSHR-1:0] rd_wait;
-  logic                       rd_pop;
-  mshr_idx_t                  rdq_idx;
-  logic       [NUM_PARTS-1:0] rd_drop;
-  mshr_idx_t  [NUM_PARTS-1:0] rd_drop_idx;
+  always_ff @(posedge i_clk) begin
+    fresh_idx_r <= grant_mshr;
+    fresh_gen_r <= grant_gen;
+    for (int b = 0; b < NUM_BANKS; b++) fresh_lost_r[b] <= lost_match(i_lost[b], i_alloc[b].addr);
+  end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rdq_ok[b] = i_fwd_ans[b] == FWD_NONE && !q_lost[b];
-      q_gen[b] = gen_r[q_idx[b]];
-      q_part[b] = part_now[q_idx[b]];
-      fwdq_addr[b] = o_fwdq[b].addr;
+      fresh_addr[b] = staged_r[b].addr;
+      fresh_part[b] = staged_r[b].part;
+      fresh_ref[b]  = {fresh_idx_r[b], fresh_gen_r[b]};
     end
-    for (int i = 0; i < NUM_MSHR; i++) rd_wait[i] = state_r[i] == ST_AR_QUEUE;
+  end
+
+  // READ SLOTS AND RE-QUERIES
+  // Both read one entry's line and generation per cycle through a shared port.
+  logic       [ NUM_MSHR-1:0] in_pool;
+  logic       [ NUM_MSHR-1:0] in_requery;
+  logic                       slot_want;
+  mshr_idx_t                  slot_idx;
+  logic                       slot_grant;
+  mshr_idx_t                  read_idx;
+  logic                       query_pick;
+  mshr_idx_t                  query_idx;
+  logic       [NUM_BANKS-1:0] fresh_take;
+  logic       [NUM_BANKS-1:0] fresh_load;
+  logic                       slot_load;
+  logic       [NUM_PARTS-1:0] slot_pop;
+  logic       [NUM_PARTS-1:0] slot_drop;
+  logic       [NUM_PARTS-1:0] slot_flush;
+  logic                       issue_valid;
+  mshr_idx_t                  issue_idx;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      in_pool[i]    = state_r[i] == ST_POOL;
+      in_requery[i] = state_r[i] == ST_REQ;
+    end
+  end
+
+  // Line and generation of the entry read out
+  line_addr_t read_addr;
+  gen_t       read_gen;
+
+  always_comb begin
+    read_addr = '0;
+    read_gen  = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      logic hit;
+      hit       = read_idx == mshr_idx_t'(i);
+      read_addr = read_addr | ({LINE_ADDR_W{hit}} & fields_r[i].addr);
+      read_gen  = read_gen | ({GEN_W{hit}} & gen_r[i]);
+    end
   end
 
   gyb_mshr_rdq u_rdq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_fresh_valid(q_issued),
-      .i_fresh_ok   (rdq_ok),
-      .i_fresh_idx  (q_idx),
-      .i_fresh_gen  (q_gen),
-      .i_fresh_part (q_part),
-      .i_fresh_addr (fwdq_addr),
-      .i_wait       (rd_wait),
-      .i_gen        (gen_r),
+      .i_fresh_valid(fresh_valid_r),
+      .i_fresh_idx  (fresh_idx_r),
+      .i_fresh_gen  (fresh_gen_r),
+      .i_fresh_addr (fresh_addr),
+      .i_fresh_part (fresh_part),
+      .i_fresh_lost (fresh_lost_r),
+      .i_fwd_ans    (i_fwd_ans),
+      .i_lost       (i_lost),
+      .i_lost_new   (i_lost_new),
+      .i_pool       (in_pool),
       .i_part       (part_r),
-      .i_addr       (addr_r),
+      .o_port_want  (slot_want),
+      .o_port_idx   (slot_idx),
+      .i_port_grant (slot_grant),
+      .i_port_gen   (read_gen),
+      .i_port_addr  (read_addr),
       .o_rd_valid   (o_rd_valid),
       .o_rd         (o_rd),
       .i_rd_ready   (i_rd_ready),
-      .i_lost       (i_lost),
-      .o_issue_valid(rd_pop),
-      .o_issue_idx  (rdq_idx),
-      .o_drop_valid (rd_drop),
-      .o_drop_idx   (rd_drop_idx)
+      .o_fresh_take (fresh_take),
+      .o_fresh_load (fresh_load),
+      .o_load_valid (slot_load),
+      .o_slot_pop   (slot_pop),
+      .o_slot_drop  (slot_drop),
+      .o_slot_flush (slot_flush),
+      .o_issue_valid(issue_valid),
+      .o_issue_idx  (issue_idx)
+  );
+
+  gyb_mshr_query u_query (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_requery   (in_requery),
+      .i_slot_want (slot_want),
+      .i_slot_idx  (slot_idx),
+      .o_slot_grant(slot_grant),
+      .o_read_idx  (read_idx),
+      .i_read_addr (read_addr),
+      .o_query_pick(query_pick),
+      .o_query_idx (query_idx),
+      .o_fwdq_valid(o_fwdq_valid),
+      .o_fwdq      (o_fwdq)
   );
 
   // READ BEATS
-  logic      [ NUM_MSHR-1:0] in_read;
-  mshr_idx_t                 look_idx;
-  logic      [NUM_BANKS-1:0] bank_open;
-  logic      [NUM_PORTS-1:0] port_open;
-  logic      [NUM_BANKS-1:0] direct_load;
-  logic                      direct_valid;
-  mshr_idx_t                 direct_idx;
-  fill_op_t                  direct_op;
-  logic                      beat_first;
-  logic                      beat_last;
-  mshr_idx_t                 beat_idx;
-  logic                      beat_err;
-  logic                      beat_poison;
-  logic                      ram_we_lo;
-  logic                      ram_we_hi;
-  logic      [ M_DATA_W-1:0] ram_data;
-  logic                      timeout_valid;
-  mshr_idx_t                 timeout_idx;
-  fill_op_t                  look_meta;
+  logic      [NUM_MSHR-1:0] in_read;
+  logic      [NUM_MSHR-1:0] beat_owner;
+  logic                     beat_first;
+  logic                     beat_last;
+  mshr_idx_t                beat_idx;
+  logic                     beat_err;
+  logic                     beat_poison;
+  bank_t                    last_bank;
+  port_t                    last_port;
+  logic                     last_err;
+  logic                     last_poison;
+  logic                     timeout_valid;
+  mshr_idx_t                timeout_idx;
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) in_read[i] = state_r[i] == ST_READ;
-    look_meta = entry_op(look_idx);
   end
 
   gyb_mshr_beats #(
@@ -507,208 +448,307 @@ module gyb_mshr
       .i_rst_n          (i_rst_n),
       .i_rd_timeout     (i_cfg.rd_timeout),
       .i_release_orphans(i_cmd.release_rd_orphans),
-      .i_issue_valid    (rd_pop),
-      .i_issue_idx      (rdq_idx),
+      .i_issue_valid    (issue_valid),
+      .i_issue_idx      (issue_idx),
       .i_read           (in_read),
       .i_gen            (gen_r),
       .i_first          (first_r),
       .i_err            (err_r),
       .i_poison         (poison_r),
-      .i_addr           (addr_r),
-      .i_part           (part_r),
+      .i_bank           (entry_bank),
+      .i_port           (prim_port_r),
       .i_rbeat_valid    (i_rbeat_valid),
       .i_rbeat          (i_rbeat),
-      .o_look_idx       (look_idx),
-      .i_look_meta      (look_meta),
-      .i_bank_open      (bank_open),
-      .i_port_open      (port_open),
-      .o_direct_load    (direct_load),
-      .o_direct_valid   (direct_valid),
-      .o_direct_idx     (direct_idx),
-      .o_direct_op      (direct_op),
+      .o_owner          (beat_owner),
       .o_first_valid    (beat_first),
       .o_last_valid     (beat_last),
       .o_beat_idx       (beat_idx),
       .o_beat_err       (beat_err),
       .o_beat_poison    (beat_poison),
-      .o_ram_we_lo      (ram_we_lo),
-      .o_ram_we_hi      (ram_we_hi),
-      .o_ram_data       (ram_data),
+      .o_last_bank      (last_bank),
+      .o_last_port      (last_port),
+      .o_last_err       (last_err),
+      .o_last_poison    (last_poison),
       .o_timeout_valid  (timeout_valid),
       .o_timeout_idx    (timeout_idx),
-      .o_orphan         (orphan),
-      .o_rd_timeout_evt (o_rd_timeout_evt),
-      .o_rd_error_evt   (o_rd_error_evt),
-      .o_err            (o_err)
+      .o_orphan         (orphan)
   );
 
-  // FILL OFFERS
-  logic                     fill_pick_valid;
-  mshr_idx_t                fill_pick_idx;
-  mshr_idx_t                meta_idx;
-  fill_op_t                 meta;
-  logic      [NUM_MSHR-1:0] ready_vec;
+  // FILL ISSUE
+  logic      [NUM_MSHR-1:0] in_ready;
+  logic                     cand_load;
+  mshr_idx_t                cand_load_idx;
+  logic                     direct_cand;
+  logic                     pick_valid;
+  logic                     pick_direct;
+  logic      [NUM_MSHR-1:0] pick_hot;
+  mshr_idx_t                pick_idx;
+  fill_op_t                 fill_op;
+  fill_op_t                 pick_op;
+  err_kind_e                pick_rec;
 
   always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) ready_vec[i] = state_r[i] == ST_READY;
-    meta         = entry_op(meta_idx);
-    meta.install = install_r[meta_idx] && !err_r[meta_idx];
-    meta.resp    = err_r[meta_idx] ? RESP_SLVERR : RESP_OKAY;
-    meta.poison  = poison_r[meta_idx];
+    for (int i = 0; i < NUM_MSHR; i++) in_ready[i] = state_r[i] == ST_READY;
+  end
+
+  // Fill op of the picked entry from its registers; the line completing now adds its last
+  // beat in the fill unit
+  always_comb begin
+    logic                picked_err;
+    logic                picked_poison;
+    logic                picked_first;
+    logic                picked_timed_out;
+    fields_t             picked;
+    gen_t                picked_gen;
+    picked           = '0;
+    picked_gen       = '0;
+    picked_err       = 1'b0;
+    picked_poison    = 1'b0;
+    picked_first     = 1'b0;
+    picked_timed_out = 1'b0;
+    pick_idx         = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      picked           = picked | ({FIELDS_W{pick_hot[i]}} & fields_r[i]);
+      picked_gen       = picked_gen | ({GEN_W{pick_hot[i]}} & gen_r[i]);
+      picked_err       = picked_err | (pick_hot[i] & err_r[i]);
+      picked_poison    = picked_poison | (pick_hot[i] & poison_r[i]);
+      picked_first     = picked_first | (pick_hot[i] & first_r[i]);
+      picked_timed_out = picked_timed_out | (pick_hot[i] & timed_out_r[i]);
+      pick_idx         = pick_idx | ({MSHR_W{pick_hot[i]}} & mshr_idx_t'(i));
+    end
+    pick_op            = '0;
+    pick_op.mref.idx   = pick_idx;
+    pick_op.mref.gen   = picked_gen;
+    pick_op.addr       = picked.addr;
+    pick_op.owner      = picked.part;
+    pick_op.poison     = picked_poison;
+    pick_op.resp       = picked_err ? RESP_SLVERR : RESP_OKAY;
+    pick_op.prim_valid = 1'b1;
+    pick_op.prim_port  = picked.prim_port;
+    // Only lines read from DRAM and timed-out reads are recorded
+    if (picked_timed_out) pick_rec = ERR_RD_TIMEOUT;
+    else if (!picked_first) pick_rec = ERR_NONE;
+    else if (picked_err) pick_rec = ERR_FILL_RESP;
+    else if (picked_poison) pick_rec = ERR_FILL_POISON;
+    else pick_rec = ERR_NONE;
   end
 
   gyb_mshr_fill #(
-      .FWD_SLOTS(FWD_SLOTS)
+      .STAGES(FILL_STAGES)
   ) u_fill (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ram_we_lo       (ram_we_lo),
-      .i_ram_we_hi       (ram_we_hi),
-      .i_ram_idx         (beat_idx),
-      .i_ram_data        (ram_data),
-      .i_fwd_we          (line_valid),
-      .i_fwd_slot        (line_slot),
-      .i_fwd_data        (i_fwd.data),
-      .i_ready           (ready_vec),
-      .i_bank            (entry_bank),
-      .i_port            (prim_port_r),
-      .i_from_fwd        (from_fwd_r),
-      .i_slot            (slot_r),
-      .o_pick_valid      (fill_pick_valid),
-      .o_pick_idx        (fill_pick_idx),
-      .o_meta_idx        (meta_idx),
-      .i_meta            (meta),
-      .o_slot_release    (slot_release),
-      .o_slot_release_idx(slot_release_idx),
-      .o_bank_open       (bank_open),
-      .o_port_open       (port_open),
-      .i_direct_load     (direct_load),
-      .i_direct_op       (direct_op),
-      .o_fill_valid      (o_fill_valid),
-      .o_fill            (o_fill),
-      .o_fill_ports      (o_fill_ports),
-      .i_fill_ready      (i_fill_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_beat_lo_we    (beat_first),
+      .i_beat_hi_we    (beat_last),
+      .i_beat_idx      (beat_idx),
+      .i_beat_data     (i_rbeat.data),
+      .i_fwd_valid     (i_fwd_valid),
+      .i_fwd_idx       (i_fwd.idx),
+      .i_fwd_data      (i_fwd.data),
+      .i_ready         (in_ready),
+      .i_bank          (entry_bank),
+      .i_port          (prim_port_r),
+      .i_direct_valid  (beat_last),
+      .i_direct_idx    (beat_idx),
+      .i_direct_hot    (beat_owner),
+      .i_direct_bank   (last_bank),
+      .i_direct_port   (last_port),
+      .i_direct_err    (last_err),
+      .i_direct_poison (last_poison),
+      .o_cand_load     (cand_load),
+      .o_cand_load_idx (cand_load_idx),
+      .o_direct_cand   (direct_cand),
+      .o_pick_valid    (pick_valid),
+      .o_pick_direct   (pick_direct),
+      .o_pick_hot      (pick_hot),
+      .i_pick_op       (pick_op),
+      .i_pick_rec      (pick_rec),
+      .i_fill_slot     (i_fill_slot),
+      .i_port_offer    (i_port_offer),
+      .i_port_grant    (i_port_grant),
+      .o_fill_valid    (o_fill_valid),
+      .o_fill          (fill_op),
+      .o_fill_ports    (o_fill_ports),
+      .o_fill_line     (o_fill_line),
+      .o_stage_valid   (stage_valid),
+      .o_stage_ref     (stage_ref),
+      .o_release_part  (release_part),
+      .o_err           (o_err),
+      .o_rd_timeout_evt(o_rd_timeout_evt),
+      .o_rd_error_evt  (o_rd_error_evt)
   );
 
-  // ENTRY TRANSITIONS
-  // Every event acts only on an entry in the state that the event belongs to.
+  // FILL RECORDS
+  // The record of the picked fill is read with the pick and joins its op in the issue cycle. A
+  // fill that completes with an error installs nothing.
+  record_t record;
+
+  gyb_mshr_record #(
+      .WIDTH($bits(record_t))
+  ) u_record (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_grant     (alloc_we),
+      .i_granted   (granted),
+      .i_rec       (staged_rec_r),
+      .i_pick_valid(pick_valid),
+      .i_pick_hot  (pick_hot),
+      .i_fill_valid(o_fill_valid),
+      .o_rec       (record)
+  );
+
   always_comb begin
-    state_nxt    = state_r;
-    gen_nxt      = gen_r;
-    err_nxt      = err_r;
-    poison_nxt   = poison_r;
-    first_nxt    = first_r;
-    from_fwd_nxt = from_fwd_r;
-    slot_nxt     = slot_r;
+    o_fill            = fill_op;
+    o_fill.set        = record.set;
+    o_fill.way        = record.way;
+    o_fill.install    = record.install && (fill_op.resp == RESP_OKAY);
+    o_fill.prim_write = record.prim_write;
+    o_fill.prim_rtag  = record.prim_rtag;
+    o_fill.prim_strb  = record.prim_strb;
+  end
 
-    // Release at B2
+  // The forwarding answer and the read outcome of a fresh entry come from its bank
+  fwd_ans_e [NUM_MSHR-1:0] fresh_ans;
+  logic     [NUM_MSHR-1:0] fresh_lost;
+  logic     [NUM_MSHR-1:0] fresh_taken;
+  logic     [NUM_MSHR-1:0] fresh_slotted;
+
+  always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      if (freeing[i] && state_r[i] == ST_FILL) state_nxt[i] = ST_IDLE;
-    end
-
-    // Query answers
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (q_held[b]) state_nxt[q_idx[b]] = ST_QUERY_WAIT;
-      if (q_issued[b]) begin
-        case (i_fwd_ans[b])
-          FWD_NONE: begin
-            state_nxt[q_idx[b]] = q_lost[b] ? ST_READY : ST_AR_QUEUE;
-            err_nxt[q_idx[b]]   = q_lost[b];
-          end
-          FWD_DATA: begin
-            state_nxt[q_idx[b]] = ST_FWD_LINE;
-            slot_nxt[q_idx[b]]  = q_slot[b];
-          end
-          FWD_WAIT: state_nxt[q_idx[b]] = i_wb_done ? ST_QUERY_WAIT : ST_FWD_WAIT;
-          FWD_HELD: begin
-            state_nxt[q_idx[b]] = ST_READY;
-            err_nxt[q_idx[b]]   = 1'b1;
-          end
-          default:  ;
-        endcase
-      end
-      if (requery_valid[b]) state_nxt[requery_idx[b]] = ST_QUERY;
-    end
-
-    // Write in flight done
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      if (state_r[i] == ST_FWD_WAIT && i_wb_done) state_nxt[i] = ST_QUERY_WAIT;
-    end
-
-    // Forwarded line
-    if (line_valid) begin
-      state_nxt[line_idx]    = ST_READY;
-      slot_nxt[line_idx]     = line_slot;
-      from_fwd_nxt[line_idx] = 1'b1;
-      poison_nxt[line_idx]   = i_fwd.poison;
-    end
-
-    // Read taken, or turned back by a lost line
-    // A fresh read is taken in the cycle of its query answer
-    if (rd_pop && state_r[rdq_idx] inside {ST_QUERY, ST_AR_QUEUE}) state_nxt[rdq_idx] = ST_READ;
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      if (rd_drop[p] && state_r[rd_drop_idx[p]] == ST_AR_QUEUE) begin
-        state_nxt[rd_drop_idx[p]] = ST_READY;
-        err_nxt[rd_drop_idx[p]]   = 1'b1;
+      fresh_ans[i]     = FWD_NONE;
+      fresh_lost[i]    = |(fresh_bank_r[i] & fresh_lost_r);
+      fresh_taken[i]   = |(fresh_bank_r[i] & fresh_take);
+      fresh_slotted[i] = |(fresh_bank_r[i] & fresh_load);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        fresh_ans[i] = fwd_ans_e'(fresh_ans[i] | ({2{fresh_bank_r[i][b]}} & i_fwd_ans[b]));
       end
     end
+  end
 
-    // Beats
-    if (beat_first) begin
-      first_nxt[beat_idx]  = 1'b1;
-      err_nxt[beat_idx]    = err_r[beat_idx] | beat_err;
-      poison_nxt[beat_idx] = poison_r[beat_idx] | beat_poison;
-    end
-    if (beat_last) begin
-      state_nxt[beat_idx]  = ST_READY;
-      err_nxt[beat_idx]    = err_r[beat_idx] | beat_err | !first_r[beat_idx];
-      poison_nxt[beat_idx] = poison_r[beat_idx] | beat_poison;
-    end
-    if (direct_valid && state_r[direct_idx] == ST_READ) state_nxt[direct_idx] = ST_FILL;
+  // ENTRY TRANSITIONS
+  // Every event acts only on an entry in the state the event belongs to.
+  fwd_ans_e [NUM_MSHR-1:0] entry_ans;
 
-    // Timeout
-    if (timeout_valid) begin
-      state_nxt[timeout_idx] = ST_READY;
-      err_nxt[timeout_idx]   = 1'b1;
-    end
+  always_comb begin
+    state_nxt     = state_r;
+    gen_nxt       = gen_r;
+    err_nxt       = err_r;
+    poison_nxt    = poison_r;
+    first_nxt     = first_r;
+    timed_out_nxt = timed_out_r;
 
-    // Fill op picked from the buffer
-    if (fill_pick_valid && state_r[fill_pick_idx] == ST_READY) state_nxt[fill_pick_idx] = ST_FILL;
-
-    // Grant, possibly of an entry released in this cycle. It comes last, as the latest signal,
-    // and no other event acts on an idle or released entry.
     for (int i = 0; i < NUM_MSHR; i++) begin
+      logic fwd_here;
+      logic done_seen;
+      fwd_here     = i_fwd_valid && (i_fwd.idx == mshr_idx_t'(i));
+      // A done event in the cycle the buffer looked the line up or since may have ended the
+      // write the answer waits for
+      done_seen    = wb_done_r || i_wb_done;
+      entry_ans[i] = fresh[i] ? fresh_ans[i] : i_fwdq_ans;
+
+      case (state_r[i])
+        ST_NEW, ST_QANS: begin
+          case (entry_ans[i])
+            FWD_NONE: begin
+              if (!fresh[i]) state_nxt[i] = ST_POOL;
+              else if (fresh_lost[i]) begin
+                state_nxt[i] = ST_READY;
+                err_nxt[i]   = 1'b1;
+              end else if (fresh_taken[i]) state_nxt[i] = ST_READ;
+              else if (fresh_slotted[i]) state_nxt[i] = ST_SLOT;
+              else state_nxt[i] = ST_POOL;
+            end
+            FWD_DATA: begin
+              state_nxt[i]  = fwd_here ? ST_READY : ST_FWD;
+              poison_nxt[i] = fwd_here && i_fwd.poison;
+            end
+            FWD_WAIT: state_nxt[i] = done_seen ? ST_REQ : ST_WAIT;
+            default: begin
+              state_nxt[i] = ST_READY;
+              err_nxt[i]   = 1'b1;
+            end
+          endcase
+        end
+        ST_WAIT:  if (i_wb_done) state_nxt[i] = ST_REQ;
+        ST_REQ:   if (query_pick && (query_idx == mshr_idx_t'(i))) state_nxt[i] = ST_QSENT;
+        ST_QSENT: state_nxt[i] = ST_QANS;
+        ST_FWD: begin
+          if (fwd_here) begin
+            state_nxt[i]  = ST_READY;
+            poison_nxt[i] = i_fwd.poison;
+          end
+        end
+        ST_POOL:  if (slot_load && (read_idx == mshr_idx_t'(i))) state_nxt[i] = ST_SLOT;
+        ST_SLOT: begin
+          if (slot_pop[part_r[i]]) state_nxt[i] = ST_READ;
+          else if (slot_flush[part_r[i]]) state_nxt[i] = ST_POOL;
+          else if (slot_drop[part_r[i]]) begin
+            state_nxt[i] = ST_READY;
+            err_nxt[i]   = 1'b1;
+          end
+        end
+        ST_READ: begin
+          if (beat_owner[i]) begin
+            if (beat_first) begin
+              first_nxt[i]  = 1'b1;
+              err_nxt[i]    = err_r[i] || beat_err;
+              poison_nxt[i] = poison_r[i] || beat_poison;
+            end
+            if (beat_last) begin
+              if (pick_valid && pick_direct) state_nxt[i] = ST_FILL;
+              else if (direct_cand) state_nxt[i] = ST_CAND;
+              else state_nxt[i] = ST_READY;
+              err_nxt[i]    = last_err;
+              poison_nxt[i] = last_poison;
+              first_nxt[i]  = 1'b1;
+            end
+          end
+          if (timeout_valid && (timeout_idx == mshr_idx_t'(i))) begin
+            state_nxt[i]     = ST_READY;
+            err_nxt[i]       = 1'b1;
+            first_nxt[i]     = 1'b1;
+            timed_out_nxt[i] = 1'b1;
+          end
+        end
+        ST_READY: if (cand_load && (cand_load_idx == mshr_idx_t'(i))) state_nxt[i] = ST_CAND;
+        ST_CAND: begin
+          if (pick_valid && !pick_direct && pick_hot[i]) state_nxt[i] = ST_FILL;
+        end
+        ST_FILL:  if (freeing_r[i]) state_nxt[i] = ST_IDLE;
+        default:  ;
+      endcase
+
+      // Grant, possibly of an entry released in this cycle. It comes last, as the latest
+      // signal, and no other event acts on an idle or released entry.
       if (granted[i]) begin
-        state_nxt[i]    = ST_QUERY;
-        gen_nxt[i]      = next_gen[i];
-        err_nxt[i]      = 1'b0;
-        poison_nxt[i]   = 1'b0;
-        first_nxt[i]    = 1'b0;
-        from_fwd_nxt[i] = 1'b0;
+        state_nxt[i]     = ST_NEW;
+        gen_nxt[i]       = granted_gen[i];
+        err_nxt[i]       = 1'b0;
+        poison_nxt[i]    = 1'b0;
+        first_nxt[i]     = 1'b0;
+        timed_out_nxt[i] = 1'b0;
       end
-    end
 
-    // Entries left out for a reduced proof stay idle
-    for (int i = ENTRIES; i < NUM_MSHR; i++) state_nxt[i] = ST_IDLE;
+      // Entries left out for a reduced proof stay idle
+      if (i >= ENTRIES) state_nxt[i] = ST_IDLE;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= {NUM_MSHR{ST_IDLE}};
-      gen_r      <= '0;
-      err_r      <= '0;
-      poison_r   <= '0;
-      first_r    <= '0;
-      from_fwd_r <= '0;
-      slot_r     <= '0;
+      state_r     <= {NUM_MSHR{ST_IDLE}};
+      gen_r       <= '0;
+      err_r       <= '0;
+      poison_r    <= '0;
+      first_r     <= '0;
+      timed_out_r <= '0;
     end else begin
-      state_r    <= state_nxt;
-      gen_r      <= gen_nxt;
-      err_r      <= err_nxt;
-      poison_r   <= poison_nxt;
-      first_r    <= first_nxt;
-      from_fwd_r <= from_fwd_nxt;
-      slot_r     <= slot_nxt;
+      state_r     <= state_nxt;
+      gen_r       <= gen_nxt;
+      err_r       <= err_nxt;
+      poison_r    <= poison_nxt;
+      first_r     <= first_nxt;
+      timed_out_r <= timed_out_nxt;
     end
   end
 
@@ -719,7 +759,7 @@ module gyb_mshr
     if (!i_rst_n) begin
       free_evt_r <= 1'b0;
     end else begin
-      free_evt_r <= |freeing || |i_wb_free;
+      free_evt_r <= |freeing_r || |i_wb_free;
     end
   end
 
@@ -729,6 +769,19 @@ module gyb_mshr
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The way each entry installs into, kept for the checks only
+  record_t [NUM_MSHR-1:0] way_r;
+  record_t [NUM_MSHR-1:0] way_now;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      way_now[i] = way_r[i];
+      for (int b = 0; b < NUM_BANKS; b++) if (fresh_bank_r[i][b]) way_now[i] = staged_rec_r[b];
+    end
+  end
+
+  always_ff @(posedge i_clk) way_r <= way_now;
+
   // At most one live MSHR per line address, checked for every entry against all others
   logic [NUM_MSHR-1:0] line_twin;
   logic                line_dup;
@@ -740,11 +793,10 @@ module gyb_mshr
     for (int i = 0; i < NUM_MSHR; i++) begin
       for (int j = 0; j < NUM_MSHR; j++) begin
         if (i != j && busy[i] && busy[j] && addr_now[i] == addr_now[j]) line_twin[i] = 1'b1;
-        if (i < j && busy[i] && busy[j] && install_now[i] && install_now[j] && line_bank(
-                addr_now[i]
-            ) == line_bank(
-                addr_now[j]
-            ) && set_now[i] == set_now[j] && way_now[i] == way_now[j]) begin
+        if (i < j && busy[i] && busy[j] && way_now[i].install && way_now[j].install
+            && line_bank(addr_now[i]) == line_bank(addr_now[j])
+            && way_now[i].set == way_now[j].set && way_now[i].way == way_now[j].way)
+        begin
           victim_dup = 1'b1;
         end
       end
@@ -757,12 +809,9 @@ module gyb_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[i] |-> !line_twin[i]);
 
     a_release_at_b2 :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) freeing[i] |-> state_r[i] == ST_FILL);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      freeing_r[i] |-> state_r[i] == ST_FILL);
   end
-
-  // An entry reads its staged fields only in its first query cycle
-  a_fresh_query :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fresh_r & ~in_query) == '0);
 
   a_granted_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
@@ -782,40 +831,89 @@ module gyb_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err.valid |-> o_err.kind inside {ERR_FILL_RESP, ERR_FILL_POISON, ERR_RD_TIMEOUT});
 
-  // Every timeout is recorded
-  a_err_timeout :
+  // A forwarded line comes only for an MSHR that expects it
+  a_fwd_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    timeout_valid |=> o_err.valid && o_err.kind == ERR_RD_TIMEOUT);
+    i_fwd_valid |-> state_r[i_fwd.idx] == ST_FWD
+                    || (state_r[i_fwd.idx] inside {ST_NEW, ST_QANS}
+                        && entry_ans[i_fwd.idx] == FWD_DATA));
 
-  // Both beats and their responses are in before a fill from DRAM is offered
-  a_direct_from_read :
+  // At most one fill issued per cycle, only into an announced slot
+  a_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_fill_valid));
+
+  a_fill_announced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    direct_valid |-> state_r[direct_idx] == ST_READ && first_r[direct_idx] || beat_first
-                     && beat_idx == direct_idx);
+    (o_fill_valid & ~$past(i_fill_slot)) == '0);
+
+  // An issued fill belongs to its MSHR, which then stays until the fill's B2
+  a_fill_sink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |o_fill_valid |-> state_r[o_fill.mref.idx] == ST_FILL
+                      && gen_r[o_fill.mref.idx] == o_fill.mref.gen);
+
+  // The line read out for a fill is its own MSHR's, of the same generation: every write to a
+  // buffer line is tagged with the generation of the use that wrote it, and a fill that
+  // carries data finds both halves written by its own use.
+  logic [NUM_MSHR-1:0] buf_lo_r;
+  logic [NUM_MSHR-1:0] buf_hi_r;
+  gen_t [NUM_MSHR-1:0] buf_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_lo_r <= '0;
+      buf_hi_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (granted[i]) begin
+          buf_lo_r[i] <= 1'b0;
+          buf_hi_r[i] <= 1'b0;
+        end
+      end
+      if (i_fwd_valid) begin
+        buf_lo_r[i_fwd.idx]  <= 1'b1;
+        buf_hi_r[i_fwd.idx]  <= 1'b1;
+        buf_gen_r[i_fwd.idx] <= gen_r[i_fwd.idx];
+      end
+      if (beat_first || beat_last) begin
+        if (beat_first) buf_lo_r[beat_idx] <= 1'b1;
+        if (beat_last) buf_hi_r[beat_idx] <= 1'b1;
+        buf_gen_r[beat_idx] <= i_rbeat.id[MSHR_W+:GEN_W];
+      end
+    end
+  end
+
+  a_read_own_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_valid[RELEASE_STAGE] |-> state_r[stage_ref[RELEASE_STAGE].idx] == ST_FILL
+                                   && gen_r[stage_ref[RELEASE_STAGE].idx]
+                                      == stage_ref[RELEASE_STAGE].gen);
+
+  a_read_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_valid[RELEASE_STAGE] && ($past(o_fill.resp, RELEASE_STAGE) == RESP_OKAY)
+    |-> buf_lo_r[stage_ref[RELEASE_STAGE].idx] && buf_hi_r[stage_ref[RELEASE_STAGE].idx]
+        && buf_gen_r[stage_ref[RELEASE_STAGE].idx] == stage_ref[RELEASE_STAGE].gen);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     // The bank frees the entry at the fill's B3, the cycle after its release
     a_bank_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mshr_free_valid[b] == fg_valid_r[b][STAGE_B3]
-      && (!i_mshr_free_valid[b] || i_mshr_free_idx[b] == fg_idx_r[b][STAGE_B3]));
+      i_mshr_free_valid[b] == $past(o_fill_valid[b], FILL_LINE_DELAY)
+      && (!i_mshr_free_valid[b] || i_mshr_free_idx[b] == $past(o_fill.mref.idx, FILL_LINE_DELAY)));
 
     // The per-entry view of the grants agrees with the per-bank one
     a_granted_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_we[b] |-> granted[grant_mshr[b]] && granted_bank[grant_mshr[b]] == bank_t'(b)
-                      && next_gen[grant_mshr[b]] == grant_gen[b]);
+      alloc_we[b] |-> granted[grant_mshr[b]] && granted_bank[grant_mshr[b]][b]
+                      && granted_gen[grant_mshr[b]] == grant_gen[b]
+                      && !orphan[grant_mshr[b]][grant_gen[b]]);
 
     // An entry reused before its fill's wake has left takes a generation its old use never had
     a_reuse_new_gen :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_we[b] && wake_pending[grant_mshr[b]]
+      alloc_we[b] && wake_pending_r[grant_mshr[b]]
       |-> grant_gen[b] != gen_r[grant_mshr[b]]);
-
-    a_fill_sink :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_valid[b] |-> state_r[o_fill[b].mref.idx] == ST_FILL
-                          && gen_r[o_fill[b].mref.idx] == o_fill[b].mref.gen);
   end
 `endif
 

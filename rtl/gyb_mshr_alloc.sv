@@ -12,8 +12,8 @@ module gyb_mshr_alloc
     input  logic      [NUM_BANKS-1:0]             i_maint,
     input  part_t     [NUM_BANKS-1:0]             i_part,
     input  logic      [ NUM_MSHR-1:0]             i_mshr_free,
-    input  logic      [NUM_BANKS-1:0]             i_mshr_release,
-    input  part_t     [NUM_BANKS-1:0]             i_mshr_release_part,
+    input  logic                                  i_mshr_release,
+    input  part_t                                 i_mshr_release_part,
     input  logic      [ NUM_MSHR-1:0]             i_mshr_busy,
     input  part_t     [ NUM_MSHR-1:0]             i_mshr_part,
     input  logic      [   NUM_WB-1:0]             i_wb_free,
@@ -366,8 +366,8 @@ module gyb_mshr_alloc
   logic      [     ROWS-1:0][    PICKS-1:0] row_take;
   bank_t     [     ROWS-1:0][    PICKS-1:0] row_take_bank;
   pick_t     [     ROWS-1:0][NUM_BANKS-1:0] row_pick_mshr;
-  mshr_idx_t [     ROWS-1:0][NUM_BANKS-1:0] row_mshr_idx;
-  wb_idx_t   [     ROWS-1:0][NUM_BANKS-1:0] row_wb_idx;
+  pick_t     [     ROWS-1:0][NUM_BANKS-1:0] row_pick_wb;
+  pick_t     [NUM_BANKS-1:0]                pick_wb;
   logic      [NUM_BANKS-1:0]                pos_grant;
 
   always_comb begin
@@ -378,8 +378,7 @@ module gyb_mshr_alloc
       seen             = '0;
       row_grant[w]     = '0;
       row_pick_mshr[w] = '0;
-      row_mshr_idx[w]  = '0;
-      row_wb_idx[w]    = '0;
+      row_pick_wb[w]   = '0;
       row_take[w]      = '0;
       row_take_bank[w] = '0;
       for (int k = 0; k < NUM_BANKS; k++) begin
@@ -387,8 +386,7 @@ module gyb_mshr_alloc
         granted_k = want_set[pos_bank[k]] && sub_ok[k][seen];
         row_grant[w][pos_bank[k]] = granted_k;
         row_pick_mshr[w][pos_bank[k]] = sub_pick_mshr[k][seen];
-        row_mshr_idx[w][pos_bank[k]] = mshr_cand[sub_pick_mshr[k][seen]];
-        row_wb_idx[w][pos_bank[k]] = wb_cand[sub_pick_wb[k][seen]];
+        row_pick_wb[w][pos_bank[k]] = sub_pick_wb[k][seen];
         // Which bank took each MSHR candidate, so each entry sees its own grant directly
         if (granted_k && pos_need_mshr[k]) begin
           row_take[w][sub_pick_mshr[k][seen]]      = 1'b1;
@@ -403,8 +401,15 @@ module gyb_mshr_alloc
   assign o_mshr_pick = row_pick_mshr[i_req_valid];
   assign o_take      = row_take[i_req_valid];
   assign o_take_bank = row_take_bank[i_req_valid];
-  assign o_mshr_idx  = row_mshr_idx[i_req_valid];
-  assign o_wb_idx    = row_wb_idx[i_req_valid];
+  assign pick_wb     = row_pick_wb[i_req_valid];
+
+  // The candidates are chosen once the row is known
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_mshr_idx[b] = mshr_cand[o_mshr_pick[b]];
+      o_wb_idx[b]   = wb_cand[pick_wb[b]];
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NUM_BANKS; k++) pos_grant[k] = o_grant[pos_bank[k]];
@@ -421,7 +426,7 @@ module gyb_mshr_alloc
       if (i_req_valid[b] && o_grant[b] && i_need_wb[b]) wb_busy_nxt[o_wb_idx[b]] = 1'b1;
     end
     for (int p = 0; p < NUM_PARTS; p++) begin
-      logic  [NUM_MSHR-1:0] mshr_release;
+      logic                 mshr_release;
       logic  [NUM_MSHR-1:0] wb_release;
       logic  [NUM_MSHR-1:0] mshr_gain;
       logic  [NUM_MSHR-1:0] wb_gain;
@@ -431,19 +436,18 @@ module gyb_mshr_alloc
       wcnt_t [ NUM_BANKS:0] wb_sums;
       logic  [         2:0] mshr_gain_count;
       logic  [         2:0] wb_gain_count;
-      mshr_release = '0;
+      mshr_release = i_mshr_release && (i_mshr_release_part == part_t'(p));
       wb_release   = '0;
       mshr_gain    = '0;
       wb_gain      = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        mshr_release[b] = i_mshr_release[b] && i_mshr_release_part[b] == part_t'(p);
         mshr_gain[b] = i_req_valid[b] && o_grant[b] && i_need_mshr[b] && i_part[b] == part_t'(p);
         wb_gain[b] = i_req_valid[b] && o_grant[b] && i_need_wb[b] && i_part[b] == part_t'(p);
       end
       for (int e = 0; e < NUM_WB; e++) begin
         wb_release[e] = i_wb_free[e] && wb_busy_r[e] && wb_part_r[e] == part_t'(p);
       end
-      mshr_base = held_mshr_r[p] - mcnt_t'(count32(mshr_release));
+      mshr_base = held_mshr_r[p] - mcnt_t'(mshr_release);
       wb_base   = held_wb_r[p] - wcnt_t'(count32(wb_release));
       for (int n = 0; n <= NUM_BANKS; n++) begin
         mshr_sums[n] = mshr_base + mcnt_t'(n);

@@ -1,62 +1,85 @@
-// Fill buffer, forwarded-line slots and fill offers toward the four bank arbiters.
+// Fill buffer and fill issue into the slots the bank arbiters announce.
 module gyb_mshr_fill
   import gyb_pkg::*;
 #(
-    parameter  int unsigned FWD_SLOTS = 4,
-    localparam int unsigned SLOT_W    = $clog2(FWD_SLOTS)
+    parameter int unsigned STAGES = RSP_DELAY - 1  // the fill's wake leaves the bank after this
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_ram_we_lo,
-    input  logic                                  i_ram_we_hi,
-    input  mshr_idx_t                             i_ram_idx,
-    input  logic      [ M_DATA_W-1:0]             i_ram_data,
-    input  logic                                  i_fwd_we,
-    input  logic      [   SLOT_W-1:0]             i_fwd_slot,
-    input  line_t                                 i_fwd_data,
-    input  logic      [ NUM_MSHR-1:0]             i_ready,
-    input  bank_t     [ NUM_MSHR-1:0]             i_bank,
-    input  port_t     [ NUM_MSHR-1:0]             i_port,
-    input  logic      [ NUM_MSHR-1:0]             i_from_fwd,
-    input  logic      [ NUM_MSHR-1:0][SLOT_W-1:0] i_slot,
-    output logic                                  o_pick_valid,
-    output mshr_idx_t                             o_pick_idx,
-    output mshr_idx_t                             o_meta_idx,
-    input  fill_op_t                              i_meta,
-    output logic                                  o_slot_release,
-    output logic      [   SLOT_W-1:0]             o_slot_release_idx,
-    output logic      [NUM_BANKS-1:0]             o_bank_open,
-    output logic      [NUM_PORTS-1:0]             o_port_open,
-    input  logic      [NUM_BANKS-1:0]             i_direct_load,
-    input  fill_op_t                              i_direct_op,
-    output logic      [NUM_BANKS-1:0]             o_fill_valid,
-    output fill_op_t  [NUM_BANKS-1:0]             o_fill,
-    output logic      [NUM_PORTS-1:0]             o_fill_ports,
-    input  logic      [NUM_BANKS-1:0]             i_fill_ready
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_beat_lo_we,
+    input  logic                            i_beat_hi_we,
+    input  mshr_idx_t                       i_beat_idx,
+    input  logic         [  M_DATA_W-1:0]   i_beat_data,
+    input  logic                            i_fwd_valid,
+    input  mshr_idx_t                       i_fwd_idx,
+    input  line_t                           i_fwd_data,
+    input  logic         [  NUM_MSHR-1:0]   i_ready,
+    input  bank_t        [  NUM_MSHR-1:0]   i_bank,
+    input  port_t        [  NUM_MSHR-1:0]   i_port,
+    input  logic                            i_direct_valid,
+    input  mshr_idx_t                       i_direct_idx,
+    input  logic         [  NUM_MSHR-1:0]   i_direct_hot,
+    input  bank_t                           i_direct_bank,
+    input  port_t                           i_direct_port,
+    input  logic                            i_direct_err,
+    input  logic                            i_direct_poison,
+    output logic                            o_cand_load,
+    output mshr_idx_t                       o_cand_load_idx,
+    output logic                            o_direct_cand,
+    output logic                            o_pick_valid,
+    output logic                            o_pick_direct,
+    output logic         [  NUM_MSHR-1:0]   o_pick_hot,
+    input  fill_op_t                        i_pick_op,
+    input  err_kind_e                       i_pick_rec,
+    input  logic         [ NUM_BANKS-1:0]   i_fill_slot,
+    input  logic         [ NUM_PORTS-1:0]   i_port_offer,
+    input  logic         [ NUM_PORTS-1:0]   i_port_grant,
+    output logic         [ NUM_BANKS-1:0]   o_fill_valid,
+    output fill_op_t                        o_fill,
+    output logic         [ NUM_PORTS-1:0]   o_fill_ports,
+    output line_t                           o_fill_line,
+    output logic         [STAGES:1]         o_stage_valid,
+    output mshr_ref_t    [STAGES:1]         o_stage_ref,
+    output part_t                           o_release_part,
+    output dram_err_evt_t                   o_err,
+    output logic                            o_rd_timeout_evt,
+    output logic                            o_rd_error_evt
 );
 
   // FILL BUFFER
-  // One line per MSHR, kept as two half-line RAMs, read a cycle ahead of the offer.
-  logic      [M_DATA_W-1:0] buffer_rdata_lo;
-  logic      [M_DATA_W-1:0] buffer_rdata_hi;
-  line_t                    slot_rdata;
-  logic                     s0_valid;
-  mshr_idx_t                s0_idx;
-  bank_t                    s0_bank;
-  port_t                    s0_port;
+  // One line per MSHR in two half-line RAMs. A forwarded line writes both halves; the master
+  // never delivers a beat in that cycle. The buffer is read in the fill's B2, so the read data
+  // is on o_fill_line in its B3.
+  localparam int unsigned READ_STAGE = FILL_LINE_DELAY - 1;
+
+  logic [M_DATA_W-1:0] lo_wdata;
+  logic [M_DATA_W-1:0] hi_wdata;
+  logic                lo_we;
+  logic                hi_we;
+  mshr_idx_t           waddr;
+  logic [M_DATA_W-1:0] lo_rdata;
+  logic [M_DATA_W-1:0] hi_rdata;
+
+  always_comb begin
+    lo_we    = i_fwd_valid || i_beat_lo_we;
+    hi_we    = i_fwd_valid || i_beat_hi_we;
+    waddr    = i_fwd_valid ? i_fwd_idx : i_beat_idx;
+    lo_wdata = i_fwd_valid ? i_fwd_data[M_DATA_W-1:0] : i_beat_data;
+    hi_wdata = i_fwd_valid ? i_fwd_data[LINE_W-1:M_DATA_W] : i_beat_data;
+  end
 
   gyb_ram_1r1w #(
       .DEPTH(NUM_MSHR),
       .WIDTH(M_DATA_W)
   ) u_buffer_lo (
       .i_clk  (i_clk),
-      .i_we   (i_ram_we_lo),
-      .i_waddr(i_ram_idx),
-      .i_wdata(i_ram_data),
+      .i_we   (lo_we),
+      .i_waddr(waddr),
+      .i_wdata(lo_wdata),
       .i_wmask({M_DATA_W{1'b1}}),
-      .i_re   (s0_valid),
-      .i_raddr(s0_idx),
-      .o_rdata(buffer_rdata_lo)
+      .i_re   (o_stage_valid[READ_STAGE]),
+      .i_raddr(o_stage_ref[READ_STAGE].idx),
+      .o_rdata(lo_rdata)
   );
 
   gyb_ram_1r1w #(
@@ -64,252 +87,288 @@ module gyb_mshr_fill
       .WIDTH(M_DATA_W)
   ) u_buffer_hi (
       .i_clk  (i_clk),
-      .i_we   (i_ram_we_hi),
-      .i_waddr(i_ram_idx),
-      .i_wdata(i_ram_data),
+      .i_we   (hi_we),
+      .i_waddr(waddr),
+      .i_wdata(hi_wdata),
       .i_wmask({M_DATA_W{1'b1}}),
-      .i_re   (s0_valid),
-      .i_raddr(s0_idx),
-      .o_rdata(buffer_rdata_hi)
+      .i_re   (o_stage_valid[READ_STAGE]),
+      .i_raddr(o_stage_ref[READ_STAGE].idx),
+      .o_rdata(hi_rdata)
   );
 
-  // FORWARDED LINES
-  gyb_ram_1r1w #(
-      .DEPTH(FWD_SLOTS),
-      .WIDTH(LINE_W)
-  ) u_slots (
-      .i_clk  (i_clk),
-      .i_we   (i_fwd_we),
-      .i_waddr(i_fwd_slot),
-      .i_wdata(i_fwd_data),
-      .i_wmask({LINE_W{1'b1}}),
-      .i_re   (s0_valid),
-      .i_raddr(i_slot[s0_idx]),
-      .o_rdata(slot_rdata)
-  );
+  assign o_fill_line = {hi_rdata, lo_rdata};
 
-  // OFFERS
-  // One offer register per bank. No two offers have their primary on one port, so the ports
-  // can keep out of the way of every offered fill at once.
-  logic      [NUM_BANKS-1:0] offer_valid_r;
-  fill_op_t  [NUM_BANKS-1:0] offer_r;
-  logic      [NUM_PORTS-1:0] fill_ports_r;
-  logic      [NUM_BANKS-1:0] offer_stay;
-  logic      [NUM_PORTS-1:0] port_stay;
-  logic                      s1_valid_r;
-  mshr_idx_t                 s1_idx_r;
-  bank_t                     s1_bank_r;
-  port_t                     s1_port_r;
-  logic                      s1_fwd_r;
-  logic      [   SLOT_W-1:0] s1_slot_r;
-  logic      [NUM_BANKS-1:0] s1_push;
+  // PORT WITHHOLDING
+  // A port is withheld again only while it offers nothing, or once the offer it withheld last
+  // has been granted.
+  logic [NUM_PORTS-1:0] fill_ports_r;
+  logic [NUM_PORTS-1:0] block_r;
+  logic [NUM_PORTS-1:0] port_ok;
 
-  always_comb begin
-    port_stay = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      offer_stay[b] = offer_valid_r[b] && !i_fill_ready[b];
-      s1_push[b]    = s1_valid_r && s1_bank_r == bank_t'(b);
-      if (offer_stay[b]) port_stay[offer_r[b].prim_port] = 1'b1;
-    end
-  end
+  assign port_ok = ~i_port_offer | ~(block_r | fill_ports_r);
 
-  // Room for a direct fill: the bank's offer is free by the end of the cycle and neither it nor
-  // the port is promised to a buffer read.
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_bank_open[b] = !offer_stay[b] && !s1_push[b] && !(s0_valid && s0_bank == bank_t'(b));
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_port_open[p] = !port_stay[p] && !(s1_valid_r && s1_port_r == port_t'(p))
-                       && !(s0_valid && s0_port == port_t'(p));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+    end else begin
+      block_r <= i_port_offer & ~i_port_grant & (block_r | fill_ports_r);
     end
   end
 
   // CANDIDATES
-  // Each bank keeps one registered candidate. When it is taken the next one, searched
-  // round-robin above it, replaces it, so the pick itself is only a four-way choice.
-  logic      [NUM_BANKS-1:0]               cand_valid_r;
-  mshr_idx_t [NUM_BANKS-1:0]               cand_idx_r;
-  port_t     [NUM_BANKS-1:0]               cand_port_r;
-  logic      [NUM_BANKS-1:0][NUM_MSHR-1:0] cand_vec;
-  logic      [NUM_BANKS-1:0]               next_any;
-  mshr_idx_t [NUM_BANKS-1:0]               next_idx;
-  logic      [NUM_BANKS-1:0]               taken;
+  // Each bank keeps one ready MSHR as its registered candidate. One empty candidate register is
+  // loaded per cycle, round-robin over the ready MSHRs.
+  logic      [NUM_BANKS-1:0] cand_valid_r;
+  mshr_idx_t [NUM_BANKS-1:0] cand_idx_r;
+  port_t     [NUM_BANKS-1:0] cand_port_r;
+  logic      [ NUM_MSHR-1:0] search_vec;
+  mshr_idx_t                 search_last_r;
+  logic                      search_valid;
+  mshr_idx_t                 search_idx;
+  bank_t                     search_bank;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cand
-    always_comb begin
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        cand_vec[b][i] = i_ready[i] && i_bank[i] == bank_t'(b)
-                         && !(cand_valid_r[b] && cand_idx_r[b] == mshr_idx_t'(i));
-      end
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      search_vec[i] = i_ready[i] && !cand_valid_r[i_bank[i]];
     end
-
-    gyb_mshr_rr #(
-        .WIDTH(NUM_MSHR)
-    ) u_pick (
-        .i_vec  (cand_vec[b]),
-        .i_last (cand_idx_r[b]),
-        .o_valid(next_any[b]),
-        .o_idx  (next_idx[b])
-    );
   end
+
+  gyb_mshr_rr #(
+      .WIDTH(NUM_MSHR)
+  ) u_search (
+      .i_vec  (search_vec),
+      .i_last (search_last_r),
+      .o_valid(search_valid),
+      .o_idx  (search_idx)
+  );
+
+  assign search_bank = i_bank[search_idx];
 
   // PICK
-  // A buffer read picked now is offered from the end of the next cycle, so its bank must have
-  // no offer and its port none in any bank. Both stay promised until the offer is made.
-  logic  [NUM_BANKS-1:0] eligible;
-  bank_t                 bank_ptr_r;
+  // A candidate goes before the line completing now in its own bank. Banks take turns.
+  logic  [NUM_BANKS-1:0] cand_elig;
+  logic  [NUM_BANKS-1:0] direct_elig;
+  logic  [NUM_BANKS-1:0] elig;
+  logic  [NUM_BANKS-1:0] pick_bank;
+  bank_t                 pick_num;
+  bank_t                 turn_r;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      eligible[b] = cand_valid_r[b] && !offer_valid_r[b] && !s1_push[b]
-                    && !fill_ports_r[cand_port_r[b]]
-                    && !(s1_valid_r && s1_port_r == cand_port_r[b]);
+      cand_elig[b] = cand_valid_r[b] && i_fill_slot[b] && port_ok[cand_port_r[b]];
+      direct_elig[b] = i_direct_valid && (i_direct_bank == bank_t'(b)) && i_fill_slot[b]
+                       && port_ok[i_direct_port] && !cand_elig[b];
     end
-    s0_valid = 1'b0;
-    s0_bank  = '0;
+    elig      = cand_elig | direct_elig;
+    pick_bank = '0;
+    pick_num  = '0;
     for (int k = NUM_BANKS - 1; k >= 0; k--) begin
       bank_t b;
-      b = bank_ptr_r + bank_t'(k);
-      if (eligible[b]) begin
-        s0_valid = 1'b1;
-        s0_bank  = b;
+      b = turn_r + bank_t'(k);
+      if (elig[b]) begin
+        pick_bank    = '0;
+        pick_bank[b] = 1'b1;
+        pick_num     = b;
       end
     end
-    s0_idx         = cand_idx_r[s0_bank];
-    s0_port        = cand_port_r[s0_bank];
-    taken          = '0;
-    taken[s0_bank] = s0_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= '0;
-      cand_idx_r   <= '0;
-      cand_port_r  <= '0;
-      bank_ptr_r   <= '0;
-      s1_valid_r   <= 1'b0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (taken[b] || !cand_valid_r[b]) begin
-          cand_valid_r[b] <= next_any[b];
-          cand_idx_r[b]   <= next_idx[b];
-          cand_port_r[b]  <= i_port[next_idx[b]];
+    o_pick_valid  = |elig;
+    o_pick_direct = |(pick_bank & direct_elig);
+    o_pick_hot    = {NUM_MSHR{o_pick_direct}} & i_direct_hot;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (pick_bank[b] && cand_elig[b] && (cand_idx_r[b] == mshr_idx_t'(i))) begin
+          o_pick_hot[i] = 1'b1;
         end
       end
-      if (s0_valid) bank_ptr_r <= s0_bank + bank_t'(1);
-      s1_valid_r <= s0_valid;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s0_valid) begin
-      s1_idx_r  <= s0_idx;
-      s1_bank_r <= s0_bank;
-      s1_port_r <= s0_port;
-      s1_fwd_r  <= i_from_fwd[s0_idx];
-      s1_slot_r <= i_slot[s0_idx];
-    end
-  end
-
-  assign o_meta_idx = s1_idx_r;
-
-  // OFFER REGISTERS
-  fill_op_t [NUM_BANKS-1:0] offer_nxt;
-  logic     [NUM_BANKS-1:0] offer_valid_nxt;
-  logic     [NUM_PORTS-1:0] fill_ports_nxt;
+  // A line completing now that is not issued becomes its bank's candidate when the register
+  // is free by the end of the cycle, so it goes into the next slot the bank announces. It wins
+  // the register over the search.
+  logic [NUM_BANKS-1:0] cand_free;
 
   always_comb begin
-    fill_ports_nxt = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      offer_valid_nxt[b] = offer_stay[b] || s1_push[b] || i_direct_load[b];
-      offer_nxt[b]       = offer_r[b];
-      if (s1_push[b]) begin
-        offer_nxt[b]      = i_meta;
-        offer_nxt[b].data = s1_fwd_r ? slot_rdata : {buffer_rdata_hi, buffer_rdata_lo};
-      end else if (i_direct_load[b]) begin
-        offer_nxt[b] = i_direct_op;
-      end
-      if (offer_valid_nxt[b]) fill_ports_nxt[offer_nxt[b].prim_port] = 1'b1;
-    end
+    cand_free       = ~cand_valid_r | (pick_bank & cand_elig);
+    o_direct_cand   = i_direct_valid && !o_pick_direct && cand_free[i_direct_bank];
+    o_cand_load     = search_valid && !(o_direct_cand && (search_bank == i_direct_bank));
+    o_cand_load_idx = search_idx;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_valid_r <= '0;
-      fill_ports_r  <= '0;
+      cand_valid_r  <= '0;
+      turn_r        <= '0;
+      search_last_r <= '0;
     end else begin
-      offer_valid_r <= offer_valid_nxt;
-      fill_ports_r  <= fill_ports_nxt;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (pick_bank[b] && cand_elig[b]) cand_valid_r[b] <= 1'b0;
+        if (o_cand_load && (search_bank == bank_t'(b))) cand_valid_r[b] <= 1'b1;
+        if (o_direct_cand && (i_direct_bank == bank_t'(b))) cand_valid_r[b] <= 1'b1;
+      end
+      if (o_pick_valid) turn_r <= pick_num + bank_t'(1);
+      if (search_valid) search_last_r <= search_idx;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (s1_push[b] || i_direct_load[b]) offer_r[b] <= offer_nxt[b];
+    if (o_cand_load) begin
+      cand_idx_r[search_bank]  <= search_idx;
+      cand_port_r[search_bank] <= i_port[search_idx];
+    end
+    if (o_direct_cand) begin
+      cand_idx_r[i_direct_bank]  <= i_direct_idx;
+      cand_port_r[i_direct_bank] <= i_direct_port;
     end
   end
 
-  assign o_fill_valid       = offer_valid_r;
-  assign o_fill             = offer_r;
-  assign o_fill_ports       = fill_ports_r;
-  assign o_pick_valid       = s0_valid;
-  assign o_pick_idx         = s0_idx;
-  assign o_slot_release     = s1_valid_r && s1_fwd_r;
-  assign o_slot_release_idx = s1_slot_r;
+  // ISSUE
+  // The line completing now adds its last beat's response and poison.
+  fill_op_t  pick_op;
+  err_kind_e pick_rec;
+
+  always_comb begin
+    pick_op  = i_pick_op;
+    pick_rec = i_pick_rec;
+    if (o_pick_direct) begin
+      pick_op.resp    = i_direct_err ? RESP_SLVERR : RESP_OKAY;
+      pick_op.poison  = i_direct_poison;
+      pick_rec        = i_direct_err ? ERR_FILL_RESP : i_direct_poison ? ERR_FILL_POISON : ERR_NONE;
+    end
+  end
+
+  logic      [NUM_BANKS-1:0] fill_valid_r;
+  fill_op_t                  fill_r;
+  err_kind_e                 fill_rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= '0;
+      fill_ports_r <= '0;
+    end else begin
+      fill_valid_r <= pick_bank;
+      fill_ports_r <= '0;
+      if (o_pick_valid) fill_ports_r[pick_op.prim_port] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_pick_valid) begin
+      fill_r     <= pick_op;
+      fill_rec_r <= pick_rec;
+    end
+  end
+
+  assign o_fill_valid = fill_valid_r;
+  assign o_fill       = fill_r;
+  assign o_fill_ports = fill_ports_r;
+
+  // STAGES OF AN ISSUED FILL
+  // Stage k holds the fill issued k cycles ago: the buffer is read at stage 3, the MSHR is
+  // released and may be granted again in that cycle, and its wake leaves the bank after stage 5.
+  logic      [STAGES:1] stage_valid_r;
+  mshr_ref_t [STAGES:1] stage_ref_r;
+  part_t     [          2:1] stage_part_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[STAGES-1:1], |fill_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_ref_r  <= {stage_ref_r[STAGES-1:1], fill_r.mref};
+    stage_part_r <= {stage_part_r[1], fill_r.owner};
+  end
+
+  assign o_stage_valid  = stage_valid_r;
+  assign o_stage_ref    = stage_ref_r;
+  assign o_release_part = stage_part_r[2];
+
+  // ERROR RECORDS
+  // A line read from DRAM with an error or poison, or a timed-out read, is recorded in the
+  // cycle after its fill. Forwarded and held lines make no record.
+  dram_err_evt_t err_r;
+  logic          timeout_evt_r;
+  logic          error_evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r.valid   <= 1'b0;
+      timeout_evt_r <= 1'b0;
+      error_evt_r   <= 1'b0;
+    end else begin
+      err_r.valid   <= |fill_valid_r && (fill_rec_r != ERR_NONE);
+      timeout_evt_r <= |fill_valid_r && (fill_rec_r == ERR_RD_TIMEOUT);
+      error_evt_r   <= |fill_valid_r && (fill_rec_r == ERR_FILL_RESP);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r.kind <= fill_rec_r;
+    err_r.addr <= fill_r.addr;
+    err_r.part <= fill_r.owner;
+  end
+
+  assign o_err            = err_r;
+  assign o_rd_timeout_evt = timeout_evt_r;
+  assign o_rd_error_evt   = error_evt_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [NUM_PORTS-1:0] port_offers_r;
+  a_one_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fill_valid_r));
 
-  always_comb begin
-    port_offers_r = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (offer_valid_r[b]) port_offers_r[offer_r[b].prim_port] = 1'b1;
-    end
+  a_fill_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_ports_r == (|fill_valid_r ? (NUM_PORTS'(1) << fill_r.prim_port) : '0));
+
+  a_no_beat_with_fwd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_fwd_valid && (i_beat_lo_we || i_beat_hi_we)));
+
+  a_one_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_beat_lo_we && i_beat_hi_we));
+
+  // No write lands on the line read out for a fill
+  a_read_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stage_valid[READ_STAGE] && (lo_we || hi_we) |-> waddr != o_stage_ref[READ_STAGE].idx);
+
+  // A port is withheld again only after its withheld offer was granted or while it offers
+  // nothing
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_withhold_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_ports_r[p] && i_port_offer[p] |=> !(fill_ports_r[p] && i_port_offer[p]));
+
+    a_withhold_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_ports_r[p] && i_port_offer[p] |-> !block_r[p]);
+
+    a_held_not_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_ports_r[p] |-> !i_port_grant[p]);
   end
 
-  // At most one offer per port, and the port vector names exactly the offered primaries
-  a_ports_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_ports_r == port_offers_r);
-
-  a_ports_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      offer_valid_r
-  ) == $countones(
-      fill_ports_r
-  ));
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
-    a_one_load :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_push[b] && i_direct_load[b]));
-
-    a_load_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_push[b] || i_direct_load[b] |-> !offer_stay[b]);
-
-    a_ready_offered :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_ready[b] |-> offer_valid_r[b]);
-
-    a_fill_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_valid[b] && !i_fill_ready[b] |=> o_fill_valid[b] && $stable(
-        o_fill[b]
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_fill_announced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid_r[b] |-> $past(
+        i_fill_slot[b]
     ));
+
+    a_fill_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid_r[b] |-> line_bank(
+        fill_r.addr
+    ) == bank_t'(b));
 
     a_cand_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cand_valid_r[b] |-> i_ready[cand_idx_r[b]] && i_bank[cand_idx_r[b]] == bank_t'(b)
+      cand_valid_r[b] |-> i_bank[cand_idx_r[b]] == bank_t'(b)
                           && i_port[cand_idx_r[b]] == cand_port_r[b]);
-
-    a_fill_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_valid[b] |-> line_bank(
-        o_fill[b].addr
-    ) == bank_t'(b));
   end
-
-  a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_valid |-> i_ready[s0_idx]);
 `endif
 
 endmodule

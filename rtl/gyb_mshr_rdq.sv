@@ -1,212 +1,233 @@
-// Per-partition read request slots of the MSHR unit toward the downstream regulator.
+// Per-partition read slots of the MSHR unit toward the downstream regulator.
 module gyb_mshr_rdq
   import gyb_pkg::*;
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic       [NUM_BANKS-1:0] i_fresh_valid,
-    input  logic       [NUM_BANKS-1:0] i_fresh_ok,
     input  mshr_idx_t  [NUM_BANKS-1:0] i_fresh_idx,
     input  gen_t       [NUM_BANKS-1:0] i_fresh_gen,
-    input  part_t      [NUM_BANKS-1:0] i_fresh_part,
     input  line_addr_t [NUM_BANKS-1:0] i_fresh_addr,
-    input  logic       [ NUM_MSHR-1:0] i_wait,
-    input  gen_t       [ NUM_MSHR-1:0] i_gen,
+    input  part_t      [NUM_BANKS-1:0] i_fresh_part,
+    input  logic       [NUM_BANKS-1:0] i_fresh_lost,
+    input  fwd_ans_e   [NUM_BANKS-1:0] i_fwd_ans,
+    input  lost_tab_t  [NUM_BANKS-1:0] i_lost,
+    input  logic       [NUM_BANKS-1:0] i_lost_new,
+    input  logic       [ NUM_MSHR-1:0] i_pool,
     input  part_t      [ NUM_MSHR-1:0] i_part,
-    input  line_addr_t [ NUM_MSHR-1:0] i_addr,
+    output logic                       o_port_want,
+    output mshr_idx_t                  o_port_idx,
+    input  logic                       i_port_grant,
+    input  gen_t                       i_port_gen,
+    input  line_addr_t                 i_port_addr,
     output logic       [NUM_PARTS-1:0] o_rd_valid,
     output dram_rd_t   [NUM_PARTS-1:0] o_rd,
     input  logic       [NUM_PARTS-1:0] i_rd_ready,
-    input  lost_tab_t  [NUM_BANKS-1:0] i_lost,
+    output logic       [NUM_BANKS-1:0] o_fresh_take,
+    output logic       [NUM_BANKS-1:0] o_fresh_load,
+    output logic                       o_load_valid,
+    output logic       [NUM_PARTS-1:0] o_slot_pop,
+    output logic       [NUM_PARTS-1:0] o_slot_drop,
+    output logic       [NUM_PARTS-1:0] o_slot_flush,
     output logic                       o_issue_valid,
-    output mshr_idx_t                  o_issue_idx,
-    output logic       [NUM_PARTS-1:0] o_drop_valid,
-    output mshr_idx_t  [NUM_PARTS-1:0] o_drop_idx
+    output mshr_idx_t                  o_issue_idx
 );
 
-  // A slot holds the read ID and line; its partition is the slot's own.
   typedef struct packed {
     mshr_idx_t  idx;
     gen_t       gen;
     line_addr_t addr;
   } slot_rd_t;
 
-  // SLOTS
-  logic     [NUM_PARTS-1:0] slot_valid_r;
-  slot_rd_t [NUM_PARTS-1:0] slot_r;
-
-  // FRESH REQUESTS
-  // A read whose forwarding answer comes this cycle is offered at once when its partition's
-  // slot is empty. The lowest bank of each partition with a query now is chosen before the
-  // answers arrive, so an answer only enables the offer and never steers its fields; the other
-  // reads wait.
-  logic     [NUM_PARTS-1:0] fresh_cand;
-  bank_t    [NUM_PARTS-1:0] fresh_bank;
-  slot_rd_t [NUM_BANKS-1:0] fresh_rd;
-  logic     [NUM_PARTS-1:0] fresh_any;
+  // LOST-LINE GUARD
+  // A slot's line is matched against the table when it is loaded. A bank whose table shows a
+  // new record holds back its reads in that cycle and sends them back to wait, so they are
+  // matched again when they return.
+  logic [NUM_BANKS-1:0] overflow_r;
+  logic [NUM_BANKS-1:0] guard;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      fresh_rd[b].idx  = i_fresh_idx[b];
-      fresh_rd[b].gen  = i_fresh_gen[b];
-      fresh_rd[b].addr = i_fresh_addr[b];
+      guard[b] = i_lost_new[b] || (i_lost[b].overflow && !overflow_r[b]);
     end
-    fresh_cand = '0;
-    fresh_bank = '0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-        if (i_fresh_valid[b] && i_fresh_part[b] == part_t'(p)) begin
-          fresh_cand[p] = 1'b1;
-          fresh_bank[p] = bank_t'(b);
-        end
-      end
-      fresh_any[p] = fresh_cand[p] && i_fresh_ok[fresh_bank[p]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overflow_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) overflow_r[b] <= i_lost[b].overflow;
     end
+  end
+
+  // SLOTS
+  logic     [NUM_PARTS-1:0] slot_valid_r;
+  logic     [NUM_PARTS-1:0] slot_lost_r;
+  slot_rd_t [NUM_PARTS-1:0] slot_r;
+
+  // FRESH READS
+  // One read granted in the last cycle is offered in the cycle of its forwarding answer, that
+  // of the lowest bank whose partition's slot is empty; the other reads wait. At most one MSHR
+  // is released per cycle, so a busy table grants at most one read per cycle anyway.
+  logic     [NUM_BANKS-1:0] fresh_bank;
+  logic     [NUM_PARTS-1:0] fresh_part;
+  slot_rd_t                 fresh_pick;
+  logic                     fresh_none;
+  logic     [NUM_PARTS-1:0] fresh_ok;
+
+  always_comb begin
+    logic seen;
+    seen       = 1'b0;
+    fresh_pick = '0;
+    fresh_part = '0;
+    fresh_none = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fresh_bank[b] = !seen && i_fresh_valid[b] && !slot_valid_r[i_fresh_part[b]];
+      seen = seen || fresh_bank[b];
+      fresh_pick.idx  = fresh_pick.idx | ({MSHR_W{fresh_bank[b]}} & i_fresh_idx[b]);
+      fresh_pick.gen  = fresh_pick.gen | ({GEN_W{fresh_bank[b]}} & i_fresh_gen[b]);
+      fresh_pick.addr = fresh_pick.addr | ({LINE_ADDR_W{fresh_bank[b]}} & i_fresh_addr[b]);
+      if (fresh_bank[b]) fresh_part[i_fresh_part[b]] = 1'b1;
+      fresh_none = fresh_none | (fresh_bank[b] && (i_fwd_ans[b] == FWD_NONE) && !i_fresh_lost[b]
+                                 && !guard[b]);
+    end
+    fresh_ok = {NUM_PARTS{fresh_none}} & fresh_part;
   end
 
   // WAITING READS
-  // Round-robin above the slot's last entry, so no read of a partition waits forever.
-  logic      [NUM_PARTS-1:0][NUM_MSHR-1:0] wait_vec;
-  logic      [NUM_PARTS-1:0]               wait_any;
-  mshr_idx_t [NUM_PARTS-1:0]               wait_idx;
-
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_wait
-    always_comb begin
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        wait_vec[p][i] = i_wait[i] && i_part[i] == part_t'(p)
-                         && !(slot_valid_r[p] && slot_r[p].idx == mshr_idx_t'(i));
-      end
-    end
-
-    gyb_mshr_rr #(
-        .WIDTH(NUM_MSHR)
-    ) u_pick (
-        .i_vec  (wait_vec[p]),
-        .i_last (slot_r[p].idx),
-        .o_valid(wait_any[p]),
-        .o_idx  (wait_idx[p])
-    );
-  end
-
-  // RELOAD SOURCES
-  // Two waiting reads are read out per cycle, both chosen from registers alone: one for an empty
-  // slot, round-robin over the partitions, and one to refill the slot of the partition that
-  // issued last, in the cycle its read is taken. The regulator takes one read per cycle, so a
-  // streaming partition keeps its slot full.
-  logic     [NUM_PARTS-1:0] empty_want;
-  logic                     empty_any;
-  part_t                    empty_part;
-  part_t                    empty_ptr_r;
-  part_t                    refill_part_r;
-  logic                     refill_want;
-  slot_rd_t                 empty_rd;
-  slot_rd_t                 refill_rd;
+  // One waiting read is read out per cycle: for an empty slot, partitions taking turns, or else
+  // for the slot of the partition whose read was taken last, in case it is taken again now,
+  // as the regulator then holds that partition's ready. The MSHRs of a partition take turns
+  // above the last one read out.
+  logic      [NUM_PARTS-1:0] pool_any;
+  logic      [NUM_PARTS-1:0] empty_want;
+  logic                      empty_valid;
+  part_t                     empty_part;
+  part_t                     empty_last_r;
+  part_t                     refill_part_r;
+  logic                      target_valid;
+  part_t                     target;
+  logic      [ NUM_MSHR-1:0] pool_vec;
+  logic                      pool_valid;
+  mshr_idx_t                 pool_idx;
+  mshr_idx_t                 pool_last_r;
 
   always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) empty_want[p] = wait_any[p] && !slot_valid_r[p];
+    pool_any = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (i_pool[i]) pool_any[i_part[i]] = 1'b1;
+    end
+    empty_want = pool_any & ~slot_valid_r;
   end
 
   gyb_mshr_rr #(
       .WIDTH(NUM_PARTS)
   ) u_empty (
       .i_vec  (empty_want),
-      .i_last (empty_ptr_r),
-      .o_valid(empty_any),
+      .i_last (empty_last_r),
+      .o_valid(empty_valid),
       .o_idx  (empty_part)
   );
 
   always_comb begin
-    mshr_idx_t e;
-    mshr_idx_t r;
-    e              = wait_idx[empty_part];
-    r              = wait_idx[refill_part_r];
-    empty_rd.idx   = e;
-    empty_rd.gen   = i_gen[e];
-    empty_rd.addr  = i_addr[e];
-    refill_rd.idx  = r;
-    refill_rd.gen  = i_gen[r];
-    refill_rd.addr = i_addr[r];
-    refill_want    = wait_any[refill_part_r] && slot_valid_r[refill_part_r];
+    target_valid = empty_valid || pool_any[refill_part_r];
+    target       = empty_valid ? empty_part : refill_part_r;
+    for (int i = 0; i < NUM_MSHR; i++) pool_vec[i] = i_pool[i] && (i_part[i] == target);
   end
 
-  // LOST LINES
-  // A read is issued only while its line matches no lost-line record. A slot whose line becomes
-  // lost leaves it, and its MSHR completes with an error.
-  logic [NUM_PARTS-1:0] slot_lost;
+  gyb_mshr_rr #(
+      .WIDTH(NUM_MSHR)
+  ) u_pool (
+      .i_vec  (pool_vec),
+      .i_last (pool_last_r),
+      .o_valid(pool_valid),
+      .o_idx  (pool_idx)
+  );
+
+  assign o_port_want = target_valid && pool_valid;
+  assign o_port_idx  = pool_idx;
+
+  // The line read out is matched against the live table; a record that is new in this cycle
+  // is matched as well, so the slot needs no guard for it.
+  logic      port_lost;
+  lost_tab_t port_tab;
+  slot_rd_t  port_rd;
 
   always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      slot_lost[p] = slot_valid_r[p] &&
-          lost_match(i_lost[line_bank(slot_r[p].addr)], slot_r[p].addr);
+    port_rd.idx  = pool_idx;
+    port_rd.gen  = i_port_gen;
+    port_rd.addr = i_port_addr;
+    port_tab     = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      port_tab = port_tab | ({$bits(lost_tab_t){line_bank(i_port_addr) == bank_t'(b)}} & i_lost[b]);
     end
+    port_lost = lost_match(port_tab, i_port_addr);
   end
 
-  assign o_drop_valid = slot_lost;
+  // OFFER AND LOAD
+  logic [NUM_PARTS-1:0] popped;
+  logic [NUM_PARTS-1:0] slot_guard;
+  logic [NUM_PARTS-1:0] load_fresh;
+  logic [NUM_PARTS-1:0] load_port;
 
   always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) o_drop_idx[p] = slot_r[p].idx;
-  end
-
-  // OFFER AND RELOAD
-  logic     [NUM_PARTS-1:0] popped;
-  logic     [NUM_PARTS-1:0] free_end;
-  logic     [NUM_PARTS-1:0] load;
-  slot_rd_t [NUM_PARTS-1:0] load_rd;
-
-  always_comb begin
+    o_fresh_take  = '0;
+    o_fresh_load  = '0;
     o_issue_valid = 1'b0;
     o_issue_idx   = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      o_rd_valid[p] = slot_valid_r[p] ? !slot_lost[p] : fresh_any[p];
-      o_rd[p].id      = slot_valid_r[p] ? {slot_r[p].gen, slot_r[p].idx}
-                                        : {fresh_rd[fresh_bank[p]].gen, fresh_rd[fresh_bank[p]].idx};
-      o_rd[p].addr = slot_valid_r[p] ? slot_r[p].addr : fresh_rd[fresh_bank[p]].addr;
+      slot_guard[p] = guard[line_bank(slot_r[p].addr)];
+      o_rd_valid[p] = slot_valid_r[p] ? !slot_lost_r[p] && !slot_guard[p] : fresh_ok[p];
+      o_rd[p].id = slot_valid_r[p] ? {slot_r[p].gen, slot_r[p].idx}
+                                   : {fresh_pick.gen, fresh_pick.idx};
+      o_rd[p].addr = slot_valid_r[p] ? slot_r[p].addr : fresh_pick.addr;
       o_rd[p].part = part_t'(p);
       popped[p] = o_rd_valid[p] && i_rd_ready[p];
-      free_end[p]     = slot_valid_r[p] ? i_rd_ready[p] || slot_lost[p] : !fresh_any[p] || i_rd_ready[p];
-      load[p] = 1'b0;
-      load_rd[p] = fresh_rd[fresh_bank[p]];
-
-      // A shown request that was not taken stays in the slot unchanged
-      if (!slot_valid_r[p] && fresh_any[p] && !i_rd_ready[p]) begin
-        load[p] = 1'b1;
-      end else if (free_end[p]) begin
-        if (empty_any && empty_part == part_t'(p)) begin
-          load[p]    = 1'b1;
-          load_rd[p] = empty_rd;
-        end else if (refill_want && refill_part_r == part_t'(p)) begin
-          load[p]    = 1'b1;
-          load_rd[p] = refill_rd;
-        end else if (slot_valid_r[p] && fresh_any[p]) begin
-          load[p] = 1'b1;
-        end
-      end
-
+      o_slot_pop[p] = slot_valid_r[p] && popped[p];
+      o_slot_drop[p] = slot_valid_r[p] && slot_lost_r[p];
+      o_slot_flush[p] = slot_valid_r[p] && !slot_lost_r[p] && slot_guard[p];
+      load_fresh[p] = fresh_ok[p] && !i_rd_ready[p];
+      load_port[p] = i_port_grant && o_port_want && (target == part_t'(p)) && !load_fresh[p]
+                     && (!slot_valid_r[p] || popped[p]);
+      o_fresh_take = o_fresh_take | ({NUM_BANKS{fresh_ok[p] && i_rd_ready[p]}} & fresh_bank);
+      o_fresh_load = o_fresh_load | ({NUM_BANKS{fresh_ok[p] && !i_rd_ready[p]}} & fresh_bank);
       if (popped[p]) begin
         o_issue_valid = 1'b1;
-        o_issue_idx   = slot_valid_r[p] ? slot_r[p].idx : fresh_rd[fresh_bank[p]].idx;
+        o_issue_idx   = o_rd[p].id[MSHR_W-1:0];
       end
     end
   end
+
+  assign o_load_valid = |load_port;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r  <= '0;
-      empty_ptr_r   <= '0;
+      empty_last_r  <= '0;
       refill_part_r <= '0;
+      pool_last_r   <= '0;
     end else begin
       for (int p = 0; p < NUM_PARTS; p++) begin
-        if (load[p]) slot_valid_r[p] <= 1'b1;
-        else if (free_end[p]) slot_valid_r[p] <= 1'b0;
+        if (load_fresh[p] || load_port[p]) slot_valid_r[p] <= 1'b1;
+        else if (popped[p] || o_slot_drop[p] || o_slot_flush[p]) slot_valid_r[p] <= 1'b0;
+      end
+      if (o_load_valid) pool_last_r <= pool_idx;
+      if (o_load_valid && empty_valid) empty_last_r <= empty_part;
+      for (int p = 0; p < NUM_PARTS; p++) begin
         if (popped[p]) refill_part_r <= part_t'(p);
       end
-      if (empty_any) empty_ptr_r <= empty_part;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (load[p]) slot_r[p] <= load_rd[p];
+      if (load_fresh[p]) begin
+        slot_r[p]      <= fresh_pick;
+        slot_lost_r[p] <= 1'b0;
+      end else if (load_port[p]) begin
+        slot_r[p]      <= port_rd;
+        slot_lost_r[p] <= port_lost;
+      end
     end
   end
 
@@ -215,22 +236,23 @@ module gyb_mshr_rdq
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(popped));
 
+  // Nothing loads a slot that keeps its read
+  a_load_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((load_fresh | load_port) & slot_valid_r & ~popped) == '0);
+
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_check
-    // An offer stays until taken, unless its line has become lost
+    // A read is never offered while its bank shows a new lost-line record
+    a_guarded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_valid[p] |-> !guard[line_bank(o_rd[p].addr)]);
+
+    // A slot's offer stays until taken, unless its line has become lost
     a_rd_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid[p] && !i_rd_ready[p] ##1 !slot_lost[p] |-> o_rd_valid[p] && $stable(
+      o_rd_valid[p] && !i_rd_ready[p] && !slot_valid_r[p] |=> slot_valid_r[p] && $stable(
         o_rd[p]
     ));
-
-    a_slot_part :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_valid_r[p] |-> i_part[slot_r[p].idx] == part_t'(p));
-
-    a_slot_waits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_valid_r[p] |-> i_wait[slot_r[p].idx] && i_gen[slot_r[p].idx] == slot_r[p].gen
-                          && i_addr[slot_r[p].idx] == slot_r[p].addr);
   end
 `endif
 

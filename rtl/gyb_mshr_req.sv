@@ -9,23 +9,25 @@ module gyb_mshr_req
     input  logic       [NUM_BANKS-1:0]             i_alloc_valid,
     input  alloc_req_t [NUM_BANKS-1:0]             i_alloc,
     input  logic       [ NUM_MSHR-1:0]             i_busy,
+    input  logic       [ NUM_MSHR-1:0]             i_fresh,
+    input  logic       [NUM_BANKS-1:0]             i_fresh_valid,
+    input  line_addr_t [NUM_BANKS-1:0]             i_fresh_addr,
+    input  mshr_ref_t  [NUM_BANKS-1:0]             i_fresh_ref,
     input  logic       [ NUM_MSHR-1:0]             i_free,
     input  logic       [ NUM_MSHR-1:0]             i_held,
-    input  logic       [ NUM_MSHR-1:0]             i_install,
     input  line_addr_t [ NUM_MSHR-1:0]             i_addr,
-    input  set_t       [ NUM_MSHR-1:0]             i_set,
-    input  way_t       [ NUM_MSHR-1:0]             i_way,
     input  part_t      [ NUM_MSHR-1:0]             i_part,
     input  gen_t       [ NUM_MSHR-1:0]             i_gen,
-    input  gen_t       [ NUM_MSHR-1:0]             i_next_gen,
+    input  logic       [ NUM_MSHR-1:0][(1<<GEN_W)-1:0] i_orphan,
     input  logic                                   i_all_unusable,
-    input  logic       [NUM_BANKS-1:0]             i_release,
-    input  part_t      [NUM_BANKS-1:0]             i_release_part,
+    input  logic                                   i_release,
+    input  part_t                                  i_release_part,
     input  logic       [   NUM_WB-1:0]             i_wb_free,
     output logic       [NUM_BANKS-1:0]             o_grant,
     output mshr_idx_t  [NUM_BANKS-1:0]             o_grant_idx,
     output gen_t       [NUM_BANKS-1:0]             o_grant_gen,
     output mshr_idx_t  [          3:0]             o_cand,
+    output gen_t       [          3:0]             o_cand_gen,
     output logic       [          3:0]             o_take,
     output bank_t      [          3:0]             o_take_bank,
     output logic       [NUM_BANKS-1:0]             o_ans_valid,
@@ -34,46 +36,44 @@ module gyb_mshr_req
     output wb_open_t   [NUM_BANKS-1:0]             o_wb_open
 );
 
-  bank_t [NUM_MSHR-1:0] entry_bank;
-
-  always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) entry_bank[i] = line_bank(i_addr[i]);
-  end
-
   // LINE CAM
   // Each entry compares only against the request of its own bank, because the bank is part of
-  // the line address. An entry being released is still in the CAM.
-  logic      [ NUM_MSHR-1:0] cam_match;
-  logic      [ NUM_MSHR-1:0] victim_match;
-  logic      [NUM_BANKS-1:0] cam_hit;
-  logic      [NUM_BANKS-1:0] victim_hit;
-  mshr_ref_t [NUM_BANKS-1:0] cam_ref;
-  mshr_ref_t [NUM_BANKS-1:0] victim_ref;
+  // the line address. An entry being released is still in the CAM. An entry granted in the last
+  // cycle has not copied its line yet; it is the one its bank granted, so its bank's previous
+  // request stands for it. A request whose victim is pending looks up the victim's line, which
+  // its way holds for the MSHR that owns it.
+  logic       [ NUM_MSHR-1:0][NUM_BANKS-1:0] entry_bank;
+  logic       [ NUM_MSHR-1:0]                cam_match;
+  logic       [NUM_BANKS-1:0]                fresh_match;
+  logic       [NUM_BANKS-1:0]                cam_hit;
+  mshr_ref_t  [NUM_BANKS-1:0]                hit_ref;
+  line_addr_t [NUM_BANKS-1:0]                key;
 
   always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      cam_match[i] = i_busy[i] && i_alloc_valid[entry_bank[i]]
-                     && i_addr[i] == i_alloc[entry_bank[i]].addr;
-      victim_match[i] = i_busy[i] && i_install[i] && i_alloc_valid[entry_bank[i]]
-                        && i_set[i] == i_alloc[entry_bank[i]].set
-                        && i_way[i] == i_alloc[entry_bank[i]].way;
-    end
-    cam_hit    = '0;
-    victim_hit = '0;
-    cam_ref    = '0;
-    victim_ref = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
+      key[b] = (i_alloc[b].kind == ALLOC_VICPEND) ? i_alloc[b].victim_addr : i_alloc[b].addr;
+      fresh_match[b] = i_alloc_valid[b] && i_fresh_valid[b] && (i_fresh_addr[b] == key[b]);
+    end
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      logic [LINE_ADDR_W-1:BANK_W] req_tag;
+      logic                        req_valid;
+      req_tag   = '0;
+      req_valid = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        entry_bank[i][b] = line_bank(i_addr[i]) == bank_t'(b);
+        req_tag   = req_tag | ({TAG_W{entry_bank[i][b]}} & key[b][LINE_ADDR_W-1:BANK_W]);
+        req_valid = req_valid | (entry_bank[i][b] & i_alloc_valid[b]);
+      end
+      cam_match[i] = i_busy[i] && !i_fresh[i] && req_valid
+                     && (i_addr[i][LINE_ADDR_W-1:BANK_W] == req_tag);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      cam_hit[b] = fresh_match[b];
+      hit_ref[b] = {$bits(mshr_ref_t){fresh_match[b]}} & i_fresh_ref[b];
       for (int i = 0; i < NUM_MSHR; i++) begin
-        if (entry_bank[i] == bank_t'(b)) begin
-          if (cam_match[i]) begin
-            cam_hit[b] = 1'b1;
-            cam_ref[b] = cam_ref[b] | {mshr_idx_t'(i), i_gen[i]};
-          end
-          if (victim_match[i]) begin
-            victim_hit[b] = 1'b1;
-            victim_ref[b] = victim_ref[b] | {mshr_idx_t'(i), i_gen[i]};
-          end
-        end
+        cam_hit[b] = cam_hit[b] | (cam_match[i] & entry_bank[i][b]);
+        hit_ref[b] = hit_ref[b] | ({$bits(mshr_ref_t){cam_match[i] & entry_bank[i][b]}}
+                                   & {mshr_idx_t'(i), i_gen[i]});
       end
     end
   end
@@ -85,7 +85,6 @@ module gyb_mshr_req
   logic      [NUM_BANKS-1:0] maint;
   logic      [NUM_BANKS-1:0] park;
   logic      [NUM_BANKS-1:0] refuse_error;
-  mshr_ref_t [NUM_BANKS-1:0] park_ref;
 
   // Whether a request needs an MSHR or a writeback entry does not depend on the CAM, so the
   // allocation judges it while the CAM compares; only want waits for the CAM.
@@ -99,7 +98,6 @@ module gyb_mshr_req
       maint[b]        = i_alloc[b].kind == ALLOC_FULLW && !i_alloc[b].is_write;
       park[b]         = 1'b0;
       refuse_error[b] = 1'b0;
-      park_ref[b]     = cam_ref[b];
       case (i_alloc[b].kind)
         ALLOC_MISS, ALLOC_BYPASS_RD: begin
           park[b]         = cam_hit[b];
@@ -121,8 +119,7 @@ module gyb_mshr_req
           park[b] = cam_hit[b];
         end
         ALLOC_VICPEND: begin
-          park[b]     = victim_hit[b];
-          park_ref[b] = victim_ref[b];
+          park[b] = cam_hit[b];
         end
         default: ;
       endcase
@@ -172,9 +169,32 @@ module gyb_mshr_req
   assign o_grant = want & grant & need_mshr;
   assign wb_we   = want & grant & need_wb;
 
-  // Generation of each candidate, ahead of the grant
+  // Generation of each candidate, ahead of the grant: the one after its current generation
+  // that has no orphaned read
   always_comb begin
-    for (int j = 0; j < 4; j++) cand_gen[j] = i_next_gen[mshr_cand[j]];
+    for (int j = 0; j < 4; j++) begin
+      gen_t                  gen;
+      logic [(1<<GEN_W)-1:0] orphan;
+      logic                  found;
+      gen    = '0;
+      orphan = '0;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        logic hit;
+        hit    = mshr_cand[j] == mshr_idx_t'(i);
+        gen    = gen | ({GEN_W{hit}} & i_gen[i]);
+        orphan = orphan | ({(1 << GEN_W) {hit}} & i_orphan[i]);
+      end
+      found       = 1'b0;
+      cand_gen[j] = gen;
+      for (int s = 1; s <= (1 << GEN_W); s++) begin
+        gen_t g;
+        g = gen + gen_t'(s);
+        if (!found && !orphan[g]) begin
+          found       = 1'b1;
+          cand_gen[j] = g;
+        end
+      end
+    end
   end
 
   // ANSWERS
@@ -192,7 +212,7 @@ module gyb_mshr_req
       ans_nxt[b]   = '0;
       if (park[b]) begin
         ans_nxt[b].ans  = ANS_PARK;
-        ans_nxt[b].mref = park_ref[b];
+        ans_nxt[b].mref = hit_ref[b];
       end else if (refuse_error[b]) begin
         ans_nxt[b].ans = ANS_ERROR;
       end else if (want[b] && grant[b]) begin
@@ -234,6 +254,7 @@ module gyb_mshr_req
 
   assign o_grant_idx     = grant_mshr;
   assign o_cand          = mshr_cand;
+  assign o_cand_gen      = cand_gen;
   assign o_ans_valid     = ans_valid_r;
   assign o_ans           = ans_r;
   assign o_wb_open_valid = wb_open_valid_r;

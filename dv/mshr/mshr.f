@@ -9,5 +9,7 @@ rtl/gyb_mshr_query.sv
 rtl/gyb_mshr_req.sv
 rtl/gyb_mshr_beats.sv
 rtl/gyb_mshr_fill.sv
+rtl/gyb_mshr_record.sv
 rtl/gyb_mshr.sv
+dv/tb/gyb_cover_mshr.sv
 dv/mshr/tb_mshr.sv

@@ -6,19 +6,27 @@ module tb_mshr;
   localparam longint WATCHDOG_CYCLES = 600_000;
   localparam longint HANG_CYCLES = 40_000;
   localparam longint RD_WAIT_LIMIT = 400;  // an offered read of a served partition
+  localparam longint REQUERY_LIMIT = 2 * NUM_MSHR + 8;  // a done event to the query
   localparam int NUM_KINDS = 7;
-  localparam int RELEASE_DELAY = 3;  // fill grant to its MSHR's release, the fill's B2
-  localparam int FREE_DELAY = 4;  // fill grant to the bank's free pulse, the fill's B3
-  localparam int WAKE_DELAY = 6;  // fill grant to its wake leaving the bank, the fill's B5
+  localparam int RELEASE_DELAY = 3;  // fill issue to its MSHR's release, the fill's B2
+  localparam int FREE_DELAY = 4;  // fill issue to the bank's free pulse, the fill's B3
+  localparam int LINE_DELAY = FILL_LINE_DELAY;  // fill issue to its line on o_fill_line
+  localparam int WAKE_DELAY = 6;  // fill issue to its wake leaving the bank, the fill's B5
+  // The specification's MSHR lifetime with a 58-cycle DRAM round trip (AR handshake to the last
+  // beat): five cycles of overhead
+  localparam int ROUND_TRIP = 58;
+  localparam int LIFETIME_MAX = 63;
 
   // PHASES OF A MODEL ENTRY
   localparam int P_IDLE = 0;
-  localparam int P_QUERY = 1;  // forwarding query expected
-  localparam int P_AR = 2;
-  localparam int P_DRAM = 3;
-  localparam int P_FWD = 4;  // forwarded line on its way
-  localparam int P_DONE = 5;  // forwarded or held, fill expected
-  localparam int P_FILLED = 6;  // fill taken, free pending
+  localparam int P_WAIT = 1;  // a write of the line in flight, waits for a done event
+  localparam int P_REQ = 2;  // query expected
+  localparam int P_QSENT = 3;  // query sent, answer in the next cycle
+  localparam int P_AR = 4;
+  localparam int P_DRAM = 5;
+  localparam int P_FWD = 6;  // forwarded line on its way
+  localparam int P_DONE = 7;  // forwarded or held, fill expected
+  localparam int P_FILLED = 8;  // fill issued, release pending
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -38,13 +46,17 @@ module tb_mshr;
   logic          [   NUM_WB-1:0] wb_free;
   logic          [NUM_BANKS-1:0] mshr_free_valid;
   mshr_idx_t     [NUM_BANKS-1:0] mshr_free_idx;
+  logic          [NUM_BANKS-1:0] fill_slot;
   logic          [NUM_BANKS-1:0] fill_valid;
-  fill_op_t      [NUM_BANKS-1:0] fill;
-  logic          [NUM_BANKS-1:0] fill_ready;
+  fill_op_t                      fill;
   logic          [NUM_PORTS-1:0] fill_ports;
-  logic          [NUM_BANKS-1:0] fwdq_valid;
-  fwd_query_t    [NUM_BANKS-1:0] fwdq;
+  line_t                         fill_line;
+  logic          [NUM_PORTS-1:0] port_offer;
+  logic          [NUM_PORTS-1:0] port_grant;
   fwd_ans_e      [NUM_BANKS-1:0] fwd_ans;
+  logic                          fwdq_valid;
+  fwd_query_t                    fwdq;
+  fwd_ans_e                      fwdq_ans;
   logic                          fwd_valid;
   fwd_line_t                     fwd;
   logic                          wb_done;
@@ -52,6 +64,7 @@ module tb_mshr;
   dram_rd_t      [NUM_PARTS-1:0] rd;
   logic          [NUM_PARTS-1:0] rd_ready;
   lost_tab_t     [NUM_BANKS-1:0] lost;
+  logic          [NUM_BANKS-1:0] lost_new;
   logic                          rbeat_valid;
   dram_rbeat_t                   rbeat;
   logic                          free_evt;
@@ -75,17 +88,22 @@ module tb_mshr;
       .i_wb_free        (wb_free),
       .i_mshr_free_valid(mshr_free_valid),
       .i_mshr_free_idx  (mshr_free_idx),
+      .i_fill_slot      (fill_slot),
       .o_fill_valid     (fill_valid),
       .o_fill           (fill),
       .o_fill_ports     (fill_ports),
-      .i_fill_ready     (fill_ready),
+      .o_fill_line      (fill_line),
+      .i_port_offer     (port_offer),
+      .i_port_grant     (port_grant),
+      .i_fwd_ans        (fwd_ans),
       .o_fwdq_valid     (fwdq_valid),
       .o_fwdq           (fwdq),
-      .i_fwd_ans        (fwd_ans),
+      .i_fwdq_ans       (fwdq_ans),
       .i_fwd_valid      (fwd_valid),
       .i_fwd            (fwd),
       .i_wb_done        (wb_done),
       .i_lost           (lost),
+      .i_lost_new       (lost_new),
       .o_rd_valid       (rd_valid),
       .o_rd             (rd),
       .i_rd_ready       (rd_ready),
@@ -154,14 +172,18 @@ module tb_mshr;
   int flood_part;  // -1: off; otherwise the partition that floods
   int flood_other_pct;
   int fwd_w[4];  // NONE, DATA, WAIT, HELD
-  int same_fwd_pct;
+  int same_fwd_pct;  // a forwarded line in the cycle of its DATA answer
   int fwd_delay_max;
   int fwd_poison_pct;
   bit wb_hold;  // writeback entries stay busy until released by the test
   int wb_done_pct;
   int wb_free_min;
   int wb_free_max;
-  int fill_ready_pct;
+  int slot_pct;  // a bank announces a fill slot
+  logic [NUM_BANKS-1:0] slot_force;  // banks announcing every slot whatever slot_pct
+  logic [NUM_BANKS-1:0] slot_block;  // banks announcing no slot
+  int offer_pct;  // an idle port starts an offer
+  int grant_pct;  // an offered, not withheld port is granted
   int ar_ready_pct;
   logic [NUM_PARTS-1:0] rd_blocked;  // partitions the regulator model never serves
   longint rd_wait_since[NUM_PARTS];
@@ -170,7 +192,7 @@ module tb_mshr;
   bit beats_in_order;  // both beats of the oldest due line first, no interleaving
   int beat_stay_pct;  // a started line's second beat follows at once with this chance
   int last_serial;
-  int lat_min;
+  int lat_min;  // AR handshake to the last beat of an in-order line
   int lat_max;
   int err_pct;
   int poison_pct;
@@ -198,21 +220,17 @@ module tb_mshr;
   bit m_held[NUM_MSHR];
   line_t m_fwd_data[NUM_MSHR];
   bit m_fwd_poison[NUM_MSHR];
-  longint m_grant_at[NUM_MSHR];
+  longint m_grant_at[NUM_MSHR];  // cycle of the answer
   longint m_ar_at[NUM_MSHR];
   bit m_complete[NUM_MSHR];
   longint m_complete_at[NUM_MSHR];
   bit m_exp_err[NUM_MSHR];
   bit m_exp_poison[NUM_MSHR];
   bit m_orphan[NUM_MSHR][8];
+  bit one_gen_prev[NUM_MSHR];  // every other generation orphaned, as of the last decision
   bit w_busy[NUM_WB];
   part_t w_part[NUM_WB];
   bit w_maint[NUM_WB];
-
-  // Error record seen for the current read of an MSHR
-  bit m_rec_valid[NUM_MSHR];
-  err_kind_e m_rec_kind[NUM_MSHR];
-  longint m_rec_at[NUM_MSHR];
 
   typedef struct {
     int serial;
@@ -245,21 +263,37 @@ module tb_mshr;
     longint due;
   } fwd_item_t;
 
+  // A fill's line on o_fill_line, and the error record of its MSHR
+  typedef struct {
+    longint due;
+    bit check;
+    line_t data;
+    int idx;
+  } line_check_t;
+
+  typedef struct {
+    int idx;
+    line_addr_t addr;
+    part_t part;
+    err_kind_e exp;
+    err_kind_e alt;
+    longint due;
+  } rec_check_t;
+
   dram_rsp_t                   rsp_q             [        $];
   due_t                        free_q            [NUM_BANKS]                                [$];
   due_t                        wb_free_q         [        $];
   fwd_item_t                   fwd_q             [        $];
+  line_check_t                 line_q            [        $];
+  rec_check_t                  rec_q             [        $];
   int                          next_serial;
   longint                      next_tag;
 
   // Events of one cycle, applied to the decision state one cycle later
-  int                          cur_mfree         [        $];
   int                          cur_wfree         [        $];
   orphan_evt_t                 cur_orphan        [        $];
-  orphan_evt_t                 dly_orphan        [        $];
   orphan_evt_t                 pend_orphan       [        $];
   bit                          cur_release;
-  int                          sav_mfree         [        $];
   int                          sav_wfree         [        $];
   orphan_evt_t                 sav_orphan        [        $];
   bit                          sav_release;
@@ -267,6 +301,8 @@ module tb_mshr;
   // Requests of the previous cycle and directed requests
   logic        [NUM_BANKS-1:0] req_prev_valid;
   alloc_req_t  [NUM_BANKS-1:0] req_prev;
+  lost_tab_t   [NUM_BANKS-1:0] lost_prev;
+  bit                          done_prev;
   bit                          prev_free_any;
   bit                          dir_valid         [NUM_BANKS];
   alloc_req_t                  dir_req           [NUM_BANKS];
@@ -274,12 +310,15 @@ module tb_mshr;
   alloc_ans_t                  last_ans          [NUM_BANKS];
 
   // Driven items
-  logic        [NUM_BANKS-1:0] fill_ready_en;
+  logic        [NUM_BANKS-1:0] slot_r;
+  logic        [NUM_BANKS-1:0] slot_prev;
+  logic        [NUM_PORTS-1:0] grant_en_r;
   logic                        rd_take_en;
   int                          rd_start_r;
   lost_tab_t   [NUM_BANKS-1:0] lost_cfg;
   int                          beat_script       [        $];  // response serials, -1 a gap
   fwd_ans_e    [NUM_BANKS-1:0] fwd_ans_r;
+  fwd_ans_e                    fwdq_ans_r;
   bit                          same_fwd_en_r;
   line_t                       same_fwd_line_r;
   bit                          same_fwd_poison_r;
@@ -287,7 +326,8 @@ module tb_mshr;
   fwd_line_t                   fwd_send_r;
   int                          drv_rsp_serial;
   int                          drv_rsp_beat;
-  int                          same_fwd_port;
+  int                          same_fwd_bank;
+  bit                          same_fwd_query;
 
   // STATISTICS
   int                          errors = 0;
@@ -302,7 +342,6 @@ module tb_mshr;
   int n_port_wb_refused_last;  // port requests refused with exactly one entry free
   int n_rec[err_kind_e];
   int n_fill_fwd_poison;
-  int n_rec_collision;
   err_kind_e rec_log_kind[$];
   longint rec_log_at[$];
   int n_error_after_release;
@@ -315,33 +354,43 @@ module tb_mshr;
   int ar_lat_n;
   int ar_lat_max;
   int ar_lat_min = 1 << 30;
-  int n_reuse_now;  // grants of an entry in the cycle of its free
-  int n_offer_dram;
-  int n_offer_next;  // offered in the cycle after the last beat
-  longint offer_lat_sum;
-  int offer_lat_max;
+  int n_reuse_now;  // grants of an entry in the cycle of its release
+  int n_fill_dram_ok;  // fills of lines read from DRAM whole and in time
+  int n_fill_next;  // issued in the cycle after the last beat
+  int n_fill_next_slot;  // of those whose bank announced a slot for that cycle
+  longint fill_lat_sum;
+  int fill_lat_max;
   longint life_sum;
   int life_n;
+  int life_max;
+  longint trip_sum;  // AR handshake to the last beat
+  int over_max;  // lifetime beyond the round trip
+  int last_life;
+  int last_trip;
   int n_fill_lost;
-  int n_ports_busy;  // cycles with an offer on every port
+  int n_fill_port_busy;  // fills whose primary's port was offering to another bank
+  int n_fill_back_to_back;  // fills in consecutive cycles
+  int n_fwd_with_beat_due;  // forwarded lines in a cycle a DRAM beat was due
+  int n_fwd_same_cycle;  // forwarded lines in the cycle of their DATA answer
+  int n_query;
+  int n_lost_guard;  // cycles with a new lost-line record
   bit m_lost_seen[NUM_MSHR];
-  longint m_offer_at[NUM_MSHR];
   longint m_fill_at[NUM_MSHR];
+  longint m_req_since[NUM_MSHR];  // asked to query again since
   int m_late_gen[NUM_MSHR];
   longint m_late_until[NUM_MSHR];
   longint m_last_grant_at[NUM_MSHR];  // decision cycle of the latest grant
-  int m_old_gen[NUM_MSHR];  // generation before the latest grant
+  bit withheld_r[NUM_PORTS];  // the port's offer was withheld and has not been granted since
+  bit port_busy_r[NUM_PORTS];
+  longint last_fill_at;
 
   task automatic fail(string msg);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cyc, msg);
   endtask
 
-  // READY OF FILLS AND READS
-  // The bank arbiter grants an offered fill and the regulator takes one offered read in the
-  // cycle of the offer, as the real units do.
-  assign fill_ready = fill_valid & fill_ready_en;
-
+  // READY OF READS
+  // The regulator takes one offered read in the cycle of the offer.
   always_comb begin
     rd_ready = '0;
     if (rd_take_en) begin
@@ -356,21 +405,41 @@ module tb_mshr;
     end
   end
 
-  // FORWARD ANSWER AND SAME-CYCLE LINE
+  // PORTS
+  // An offer stays until granted. A port is never granted in a cycle it is withheld.
+  assign fill_slot  = slot_r;
+  assign port_grant = port_offer & ~fill_ports & grant_en_r;
+
+  // FORWARDED LINES
+  // A line follows its DATA answer later, or in the same cycle.
+  int qans_due_idx;  // MSHR whose re-query is answered in this cycle
+  bit qans_due_valid;
+
   always_comb begin
-    fwd_ans       = fwd_ans_r;
-    fwd_valid     = fwd_send_valid_r;
-    fwd           = fwd_send_r;
-    same_fwd_port = -1;
+    fwd_ans        = fwd_ans_r;
+    fwdq_ans       = fwdq_ans_r;
+    fwd_valid      = fwd_send_valid_r;
+    fwd            = fwd_send_r;
+    same_fwd_bank  = -1;
+    same_fwd_query = 1'b0;
     if (!fwd_send_valid_r && same_fwd_en_r) begin
       /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
-        if (same_fwd_port < 0 && fwdq_valid[b] && fwd_ans_r[b] == FWD_DATA) begin
-          same_fwd_port = b;
+        if (same_fwd_bank < 0 && ans_valid[b] && ans[b].ans == ANS_GRANT && req_prev_valid[b]
+            && (req_prev[b].kind inside {ALLOC_MISS, ALLOC_BYPASS_RD})
+            && fwd_ans_r[b] == FWD_DATA) begin
+          same_fwd_bank = b;
           fwd_valid     = 1'b1;
-          fwd.idx       = fwdq[b].idx;
+          fwd.idx       = ans[b].mref.idx;
           fwd.data      = same_fwd_line_r;
           fwd.poison    = same_fwd_poison_r;
         end
+      end
+      if (same_fwd_bank < 0 && qans_due_valid && fwdq_ans_r == FWD_DATA) begin
+        same_fwd_query = 1'b1;
+        fwd_valid      = 1'b1;
+        fwd.idx        = mshr_idx_t'(qans_due_idx);
+        fwd.data       = same_fwd_line_r;
+        fwd.poison     = same_fwd_poison_r;
       end
     end
   end
@@ -416,7 +485,7 @@ module tb_mshr;
   endfunction
 
   // A read answered after its deadline may have timed out in the unit just before; its ID is
-  // then orphaned until two cycles after the last beat, which the unit takes registered.
+  // then orphaned until the cycle after the last beat.
   function automatic bit late_orphan(int i, int g);
     return g == m_late_gen[i] && cyc <= m_late_until[i];
   endfunction
@@ -449,6 +518,51 @@ module tb_mshr;
     if (rsp_q[k].serial == serial) return k;
     return -1;
   endfunction
+
+  // FORWARDING ANSWERS
+  // The answer to a fresh grant comes with the grant's answer; the answer to a re-query in the
+  // cycle after the query. A done event in the cycle the buffer looked the line up or in the
+  // answer's cycle sends a WAIT answer back to ask again.
+  task automatic apply_fwd_answer(int i, fwd_ans_e a, bit fresh, bit same_line, int b);
+    case (a)
+      FWD_NONE: begin
+        // A line shown lost in the grant cycle is never read
+        if (fresh && lost_match(lost_prev[b], m_line[i])) begin
+          m_phase[i] = P_DONE;
+          m_held[i]  = 1'b1;
+          n_fill_lost++;
+        end else begin
+          m_phase[i] = P_AR;
+        end
+      end
+      FWD_DATA: begin
+        if (same_line) begin
+          m_phase[i]      = P_DONE;
+          m_fwd_data[i]   = fwd.data;
+          m_fwd_poison[i] = fwd.poison;
+          n_fwd_same_cycle++;
+        end else begin
+          fwd_item_t item;
+          item.idx        = i;
+          item.data       = random_line();
+          item.poison     = chance(fwd_poison_pct);
+          item.due        = cyc + longint'(range(1, fwd_delay_max));
+          m_fwd_data[i]   = item.data;
+          m_fwd_poison[i] = item.poison;
+          m_phase[i]      = P_FWD;
+          fwd_q.push_back(item);
+        end
+      end
+      FWD_WAIT: begin
+        m_phase[i] = (done_prev || wb_done) ? P_REQ : P_WAIT;
+        m_req_since[i] = cyc;
+      end
+      default: begin
+        m_phase[i] = P_DONE;
+        m_held[i]  = 1'b1;
+      end
+    endcase
+  endtask
 
   // ANSWERS
   // Every request gets one answer the next cycle. Grants are checked for the rule as a whole
@@ -514,12 +628,14 @@ module tb_mshr;
     // The CAM is looked up before any grant of the cycle replaces a released entry
     /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
       cam_of[b] = cam_find(req_prev[b].addr);
-      vic_of[b] = way_find(b, req_prev[b].set, req_prev[b].way);
+      // A pending victim's request looks up the victim's line
+      vic_of[b] = cam_find(req_prev[b].victim_addr);
     end
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) gen_of[i] = m_gen[i];
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_busy[i] && !released_now[i]) held_m[m_part[i]]++;
-      else if (fully_orphaned(i) || (wake_pend[i] && next_gen_model(i) == m_gen[i]))
+      else if (fully_orphaned(i) || (wake_pend[i] && (next_gen_model(i) == m_gen[i]
+                                                       || one_gen_prev[i])))
         taken_m[i] = 1'b1;
       else free_m++;
       if (!fully_orphaned(i)) lo = 1'b0;
@@ -652,10 +768,8 @@ module tb_mshr;
                 fail($sformatf("MSHR %0d reused in its release cycle under its old generation", i));
             end
             m_last_grant_at[i] = cyc - 1;
-            m_old_gen[i]       = m_gen[i];
             m_lost_seen[i]     = 1'b0;
             m_busy[i]          = 1'b1;
-            m_phase[i]         = P_QUERY;
             m_line[i]          = r.addr;
             m_gen[i]           = int'(a.mref.gen);
             m_part[i]          = r.part;
@@ -669,7 +783,8 @@ module tb_mshr;
             m_held[i]          = 1'b0;
             m_grant_at[i]      = cyc;
             m_complete[i]      = 1'b0;
-            m_rec_valid[i]     = 1'b0;
+            if (lost_match(lost_prev[b], r.addr)) m_lost_seen[i] = 1'b1;
+            apply_fwd_answer(i, fwd_ans[b], 1'b1, same_fwd_bank == b, b);
           end
           if (a.wb_valid != rneed_w[b]) begin
             fail($sformatf("bank %0d writeback entry %0b, want %0b", b, a.wb_valid, rneed_w[b]));
@@ -748,23 +863,18 @@ module tb_mshr;
         ok_w = !rneed_w[b] || (free_w > keep && (unused_w[p] - g_w[p] > 0 || slack_w > keep));
         if (ok_m && ok_w) begin
           fail($sformatf("bank %0d RETRY although entries were left", b));
-          if (debug) begin
-            $display("  free_m %0d slack_m %0d free_w %0d slack_w %0d need %0b%0b", free_m,
-                     slack_m, free_w, slack_w, rneed_m[b], rneed_w[b]);
-            /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++)
-            if (!m_busy[i] || released_now[i])
-              $display(
-                  "  MSHR %0d busy %0b phase %0d fill_at %0d gen %0d next %0d",
-                  i,
-                  m_busy[i],
-                  m_phase[i],
-                  m_fill_at[i],
-                  m_gen[i],
-                  next_gen_model(
-                      i
-                  )
-              );
-          end
+          $display("  kind %s part %0d need %0b%0b free_m %0d slack_m %0d unused %0d g %0d free_w %0d slack_w %0d",
+                   req_prev[b].kind.name(), p, rneed_m[b], rneed_w[b], free_m, slack_m, unused_m[p],
+                   g_m[p], free_w, slack_w);
+          $display("  unit free %b held %b", dbg_free_r, dbg_held_r);
+          /*verilator unroll_disable*/ for (int k = 0; k < NUM_BANKS; k++)
+            $display("  bank %0d valid %0b kind %s part %0d ans %s", k, req_prev_valid[k],
+                     req_prev[k].kind.name(), req_prev[k].part, ans[k].ans.name());
+          /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++)
+            if (!m_busy[i] || released_now[i] || taken_m[i])
+              $display("  MSHR %0d busy %0b phase %0d released %0b taken %0b fill_at %0d gen %0d next %0d orphans %p",
+                       i, m_busy[i], m_phase[i], released_now[i], taken_m[i], m_fill_at[i], m_gen[i],
+                       next_gen_model(i), m_orphan[i]);
         end
         if (rneed_m[b] && unused_m[p] - g_m[p] > 0 && free_m > 0
             && (!rneed_w[b] || (unused_w[p] - g_w[p] > 0 && free_w > keep))) begin
@@ -772,6 +882,13 @@ module tb_mshr;
         end
         if (rneed_w[b] && !rmaint[b] && free_w == 1) n_port_wb_refused_last++;
       end
+    end
+
+    // The unit decides from a registered view whether all other generations of an entry are
+    // orphaned, so one that is freed while its fill's wake is pending waits a cycle more
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      one_gen_prev[i] = 1'b1;
+      for (int g = 0; g < 8; g++) if (g != m_gen[i] && !m_orphan[i][g]) one_gen_prev[i] = 1'b0;
     end
 
     // Writeback entries opened with the answer
@@ -827,16 +944,15 @@ module tb_mshr;
 
   task automatic save_events();
     foreach (pend_orphan[k]) cur_orphan.push_back(pend_orphan[k]);
-    pend_orphan = dly_orphan;
-    dly_orphan.delete();
-    sav_mfree   = cur_mfree;
+    pend_orphan.delete();
     sav_wfree   = cur_wfree;
     sav_orphan  = cur_orphan;
     sav_release = cur_release;
-    cur_mfree.delete();
     cur_wfree.delete();
     cur_orphan.delete();
     cur_release = 1'b0;
+    lost_prev   = lost;
+    done_prev   = wb_done;
   endtask
 
   // STATUS OUTPUTS
@@ -857,19 +973,7 @@ module tb_mshr;
       if (busy[i] !== m_busy[i])
         fail($sformatf("o_busy[%0d] = %0b, model %0b", i, busy[i], m_busy[i]));
       if (fully_orphaned(i) && !unusable[i]) fail($sformatf("o_unusable[%0d] low", i));
-      if (unusable[i] && !unusable_hi(i)) begin
-        fail($sformatf("o_unusable[%0d] high", i));
-        if (debug)
-          $display(
-              "  orphans %p gen %0d phase %0d pending %0b",
-              m_orphan[i],
-              m_gen[i],
-              m_phase[i],
-              timeout_pending(
-                  i
-              )
-          );
-      end
+      if (unusable[i] && !unusable_hi(i)) fail($sformatf("o_unusable[%0d] high", i));
       if (unusable[i]) any_unusable = 1'b1;
       if (m_busy[i]) held_m[m_part[i]]++;
     end
@@ -893,63 +997,41 @@ module tb_mshr;
     if (!any_maint && sum_w > NUM_WB - 1) fail("the writeback entry kept for maintenance is taken");
   endtask
 
-  // FORWARDING QUERIES AND LINES
+  // RE-QUERIES AND FORWARDED LINES
   task automatic observe_queries();
-    bit seen[NUM_MSHR];
-    foreach (seen[i]) seen[i] = 1'b0;
-    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
+    // The answer to last cycle's query
+    if (qans_due_valid) begin
       int i;
-      if (!fwdq_valid[b]) continue;
-      i = int'(fwdq[b].idx);
-      if (seen[i]) fail($sformatf("two queries for MSHR %0d", i));
-      seen[i] = 1'b1;
-      if (!m_busy[i] || m_phase[i] != P_QUERY || fwdq[b].addr != m_line[i] || int'(line_bank(
-              m_line[i]
-          )) != b) begin
-        fail($sformatf("unexpected query port %0d MSHR %0d phase %0d", b, i, m_phase[i]));
-        continue;
-      end
-      case (fwd_ans[b])
-        FWD_NONE: begin
-          // A lost line is never read: the MSHR completes with an error
-          if (lost_match(lost[b], m_line[i])) begin
-            m_phase[i] = P_DONE;
-            m_held[i]  = 1'b1;
-            n_fill_lost++;
-          end else begin
-            m_phase[i] = P_AR;
-          end
-        end
-        FWD_DATA: begin
-          if (same_fwd_port == b) begin
-            m_phase[i]      = P_DONE;
-            m_fwd_data[i]   = fwd.data;
-            m_fwd_poison[i] = fwd.poison;
-          end else begin
-            fwd_item_t item;
-            item.idx        = i;
-            item.data       = random_line();
-            item.poison     = chance(fwd_poison_pct);
-            item.due        = cyc + longint'(range(1, fwd_delay_max));
-            m_fwd_data[i]   = item.data;
-            m_fwd_poison[i] = item.poison;
-            m_phase[i]      = P_FWD;
-            fwd_q.push_back(item);
-          end
-        end
-        FWD_WAIT: ;
-        default: begin
-          m_phase[i] = P_DONE;
-          m_held[i]  = 1'b1;
-        end
-      endcase
+      i = qans_due_idx;
+      if (!m_busy[i] || m_phase[i] != P_QSENT)
+        fail($sformatf("query answer for MSHR %0d in phase %0d", i, m_phase[i]));
+      else apply_fwd_answer(i, fwdq_ans, 1'b0, same_fwd_query, 0);
     end
+    // Lines forwarded after their answer
     if (fwd_send_valid_r) begin
       int i;
       i = int'(fwd_send_r.idx);
       if (m_phase[i] != P_FWD)
         fail($sformatf("forwarded line for MSHR %0d in phase %0d", i, m_phase[i]));
       m_phase[i] = P_DONE;
+    end
+    if (fwd_valid && rbeat_drv_valid) n_fwd_with_beat_due++;
+    // A done event lets every waiting MSHR ask again
+    if (wb_done) begin
+      /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+        if (m_busy[i] && m_phase[i] == P_WAIT) begin
+          m_phase[i]     = P_REQ;
+          m_req_since[i] = cyc;
+        end
+      end
+    end
+    if (fwdq_valid) begin
+      int i;
+      i = int'(fwdq.idx);
+      n_query++;
+      if (!m_busy[i] || m_phase[i] != P_REQ || fwdq.addr != m_line[i])
+        fail($sformatf("unexpected query for MSHR %0d in phase %0d", i, m_phase[i]));
+      else m_phase[i] = P_QSENT;
     end
   endtask
 
@@ -1008,16 +1090,17 @@ module tb_mshr;
     /*verilator unroll_disable*/ for (int k = 0; k < 2; k++) begin
       r.resp[k] = !r.err[k] ? RESP_OKAY : chance(50) ? RESP_SLVERR : RESP_DECERR;
     end
+    // The first beat is due one cycle before the last of a line sent in order
     if (r.drop || hold_new) r.ready_at = NEVER;
     else if (chance(late_pct))
       r.ready_at = cyc + longint'(int'(cfg.rd_timeout) + range(late_min, late_max));
-    else r.ready_at = cyc + longint'(range(lat_min, lat_max));
+    else r.ready_at = cyc + longint'(range(lat_min, lat_max)) - 1;
     m_exp_err[i]    = r.err[0] | r.err[1];
     m_exp_poison[i] = r.poison[0] | r.poison[1];
     rsp_q.push_back(r);
   endtask
 
-  // The beat driven this cycle
+  // The beat taken this cycle
   task automatic observe_beat();
     int k;
     int i;
@@ -1032,241 +1115,242 @@ module tb_mshr;
     i = rsp_q[k].idx;
     g = rsp_q[k].gen;
     last = drv_rsp_beat == 1;
+    rsp_q[k].sent++;
     if (m_busy[i] && m_gen[i] == g && m_phase[i] == P_DRAM) begin
       if (last) begin
         m_complete[i]    = 1'b1;
         m_complete_at[i] = cyc;
         if (cfg.rd_timeout != 0 && cyc > m_ar_at[i] + longint'(cfg.rd_timeout)) begin
           m_late_gen[i]   = g;
-          m_late_until[i] = cyc + 2;
+          m_late_until[i] = cyc + 1;
         end
       end
     end else begin
       n_late_beats++;
       if (last) begin
         if (!m_orphan[i][g]) fail($sformatf("late response %0d.%0d was not orphaned", i, g));
-        // The unit registers every beat first, so its orphan bit clears a cycle later
-        dly_orphan.push_back('{idx: i, gen: g, set: 1'b0});
+        cur_orphan.push_back('{idx: i, gen: g, set: 1'b0});
       end
     end
     if (last) rsp_q.delete(k);
   endtask
 
   // ERROR RECORDS
-  // A line's record comes two cycles after its last beat, a timeout's at least two cycles
-  // after the read's deadline. Either comes no later than the cycle after the fill's grant.
-  localparam longint REC_LATE_LIMIT = 100;
-
+  // Each fill of a line read from DRAM with an error or poison, or of a timed-out read, makes
+  // one record in the cycle after the fill.
   task automatic observe_err();
-    int i;
-    longint t;
-    if (!err_rec.valid) return;
-    rec_log_kind.push_back(err_rec.kind);
-    rec_log_at.push_back(cyc);
-    if (n_rec.exists(err_rec.kind)) n_rec[err_rec.kind]++;
-    else n_rec[err_rec.kind] = 1;
-    i = cam_find(err_rec.addr);
-    if (i < 0) begin
-      fail($sformatf("%s record for line %0h without an MSHR", err_rec.kind.name(), err_rec.addr));
-      return;
+    bit matched;
+    matched = 1'b0;
+    if (err_rec.valid) begin
+      rec_log_kind.push_back(err_rec.kind);
+      rec_log_at.push_back(cyc);
+      if (n_rec.exists(err_rec.kind)) n_rec[err_rec.kind]++;
+      else n_rec[err_rec.kind] = 1;
     end
-    if (err_rec.part != m_part[i]) fail($sformatf("record partition of MSHR %0d", i));
-    if (m_rec_valid[i]) fail($sformatf("two records for one read of MSHR %0d", i));
-    t = longint'(cfg.rd_timeout);
-    case (err_rec.kind)
-      ERR_FILL_RESP, ERR_FILL_POISON: begin
-        if (!(m_phase[i] inside {P_DRAM, P_FILLED}) || !m_complete[i]
-            || m_complete_at[i] != cyc - 2)
+    /*verilator unroll_disable*/ for (int k = rec_q.size() - 1; k >= 0; k--) begin
+      if (rec_q[k].due != cyc) continue;
+      if (!err_rec.valid) begin
+        fail($sformatf("missing %s record for MSHR %0d", rec_q[k].exp.name(), rec_q[k].idx));
+      end else begin
+        matched = 1'b1;
+        if (err_rec.kind != rec_q[k].exp && err_rec.kind != rec_q[k].alt)
           fail($sformatf(
-               "%s record of MSHR %0d not the cycle after its line", err_rec.kind.name(), i));
-        else if (err_rec.kind == ERR_FILL_RESP && !m_exp_err[i])
-          fail($sformatf("response record of MSHR %0d without an error response", i));
-        else if (err_rec.kind == ERR_FILL_POISON && (m_exp_err[i] || !m_exp_poison[i]))
-          fail($sformatf("poison record of MSHR %0d for a line without poison only", i));
+               "record %s for MSHR %0d, want %s", err_rec.kind.name(), rec_q[k].idx,
+               rec_q[k].exp.name()));
+        if (err_rec.addr != rec_q[k].addr || err_rec.part != rec_q[k].part)
+          fail($sformatf("record address or partition of MSHR %0d", rec_q[k].idx));
       end
-      ERR_RD_TIMEOUT: begin
-        if (m_phase[i] != P_DRAM || t == 0 || cyc < m_ar_at[i] + t + 2)
-          fail($sformatf("early timeout record of MSHR %0d", i));
-        else if (m_complete[i] && m_complete_at[i] <= cyc - 1)
-          fail($sformatf("timeout record of MSHR %0d after its line completed", i));
-        else if (cyc > m_ar_at[i] + t + 2 + REC_LATE_LIMIT)
-          fail($sformatf("timeout record of MSHR %0d %0d cycles late", i, cyc - m_ar_at[i] - t));
-      end
-      default: fail($sformatf("record kind %s from the MSHR unit", err_rec.kind.name()));
-    endcase
-    m_rec_valid[i] = 1'b1;
-    m_rec_kind[i]  = err_rec.kind;
-    m_rec_at[i]    = cyc;
-  endtask
-
-  task automatic check_record(int i, err_kind_e exp_rec, err_kind_e alt_rec);
-    if (exp_rec == ERR_NONE) begin
-      if (m_rec_valid[i])
-        fail($sformatf("%s record for MSHR %0d whose fill expects none", m_rec_kind[i].name(), i));
-    end else if (!m_rec_valid[i]) begin
-      fail($sformatf("missing %s record for MSHR %0d", exp_rec.name(), i));
-    end else if (m_rec_kind[i] != exp_rec && m_rec_kind[i] != alt_rec) begin
-      fail($sformatf("record %s for MSHR %0d, want %s", m_rec_kind[i].name(), i, exp_rec.name()));
+      rec_q.delete(k);
     end
-    m_rec_valid[i] = 1'b0;
+    if (err_rec.valid && !matched)
+      fail($sformatf("%s record for line %0h unexpected", err_rec.kind.name(), err_rec.addr));
+    if (rd_timeout_evt != (err_rec.valid && err_rec.kind == ERR_RD_TIMEOUT))
+      fail("timeout event without its record");
+    if (rd_error_evt != (err_rec.valid && err_rec.kind == ERR_FILL_RESP))
+      fail("error event without its record");
+    if (rd_timeout_evt) n_to_dut++;
+    if (rd_error_evt) n_err_dut++;
   endtask
 
   function automatic int rec_count(err_kind_e k);
     return n_rec.exists(k) ? n_rec[k] : 0;
   endfunction
 
+  // FILL LINES
+  // A fill's line is on o_fill_line in its B3, four cycles after the issue.
+  task automatic run_line_checks();
+    /*verilator unroll_disable*/ for (int k = line_q.size() - 1; k >= 0; k--) begin
+      if (line_q[k].due != cyc) continue;
+      if (line_q[k].check && fill_line !== line_q[k].data)
+        fail($sformatf("fill line of MSHR %0d is not its own", line_q[k].idx));
+      line_q.delete(k);
+    end
+  endtask
+
   // FILL OPS
+  // At most one fill per cycle, only into a bank that announced the slot a cycle before, and
+  // taken there at once. Its primary's port is withheld in that cycle.
   task automatic observe_fills();
-    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
-      fill_op_t f;
-      int i;
-      err_kind_e exp_rec;
-      err_kind_e alt_rec;
-      if (!(fill_valid[b] && fill_ready[b])) continue;
-      f = fill[b];
-      i = int'(f.mref.idx);
-      exp_rec = ERR_NONE;
-      alt_rec = ERR_NONE;
-      n_fill++;
-      if (cyc >= window_start && cyc < window_end) n_window_fills++;
-      if (!m_busy[i] || int'(f.mref.gen) != m_gen[i]) begin
-        fail($sformatf("fill for MSHR %0d.%0d that is not live", i, f.mref.gen));
-        continue;
-      end
-      if (f.addr != m_line[i] || int'(line_bank(
-              f.addr
-          )) != b || f.set != m_set[i] || f.way != m_way[i] || f.owner != m_part[i] ||
-              !f.prim_valid || f.prim_write != m_pwrite[i] || f.prim_port != m_pport[i] ||
-              f.prim_rtag != m_prtag[i] || f.prim_strb != m_pstrb[i])
-        fail($sformatf("fill fields of MSHR %0d", i));
-      case (m_phase[i])
-        P_DONE: begin
-          if (m_held[i]) begin
-            n_fill_held++;
-            if (f.resp != RESP_SLVERR || f.install) fail($sformatf("held fill of MSHR %0d", i));
-          end else begin
-            n_fill_fwd++;
-            if (f.resp != RESP_OKAY || f.install != m_install[i] || f.data != m_fwd_data[i]
-                || f.poison != m_fwd_poison[i])
-              fail($sformatf("forwarded fill of MSHR %0d", i));
-            if (m_fwd_poison[i] && f.poison) n_fill_fwd_poison++;
-          end
+    fill_op_t f;
+    int i;
+    int b;
+    err_kind_e exp_rec;
+    err_kind_e alt_rec;
+    line_check_t lc;
+    if (fill_ports !== (fill_valid != '0 ? (NUM_PORTS'(1) << fill.prim_port) : '0))
+      fail($sformatf("o_fill_ports %b for fill valid %b port %0d", fill_ports, fill_valid,
+                     fill.prim_port));
+    if (fill_valid == '0) return;
+    if (!$onehot(fill_valid)) fail($sformatf("fills into banks %b in one cycle", fill_valid));
+    if ((fill_valid & ~slot_prev) != '0)
+      fail($sformatf("fill into bank(s) %b without an announced slot", fill_valid & ~slot_prev));
+    b = 0;
+    /*verilator unroll_disable*/ for (int k = 0; k < NUM_BANKS; k++) if (fill_valid[k]) b = k;
+    f = fill;
+    i = int'(f.mref.idx);
+    exp_rec = ERR_NONE;
+    alt_rec = ERR_NONE;
+    n_fill++;
+    if (last_fill_at == cyc - 1) n_fill_back_to_back++;
+    last_fill_at = cyc;
+    if (cyc >= window_start && cyc < window_end) n_window_fills++;
+    if (!m_busy[i] || int'(f.mref.gen) != m_gen[i]) begin
+      fail($sformatf("fill for MSHR %0d.%0d that is not live", i, f.mref.gen));
+      return;
+    end
+    if (f.addr != m_line[i] || int'(line_bank(
+            f.addr
+        )) != b || f.set != m_set[i] || f.way != m_way[i] || f.owner != m_part[i] ||
+            !f.prim_valid || f.prim_write != m_pwrite[i] || f.prim_port != m_pport[i] ||
+            f.prim_rtag != m_prtag[i] || f.prim_strb != m_pstrb[i])
+      fail($sformatf("fill fields of MSHR %0d", i));
+    lc.due   = cyc + LINE_DELAY;
+    lc.check = 1'b0;
+    lc.data  = '0;
+    lc.idx   = i;
+    case (m_phase[i])
+      P_DONE: begin
+        if (m_held[i]) begin
+          n_fill_held++;
+          if (f.resp != RESP_SLVERR || f.install) fail($sformatf("held fill of MSHR %0d", i));
+        end else begin
+          n_fill_fwd++;
+          if (f.resp != RESP_OKAY || f.install != m_install[i] || f.poison != m_fwd_poison[i])
+            fail($sformatf("forwarded fill of MSHR %0d", i));
+          lc.check = 1'b1;
+          lc.data  = m_fwd_data[i];
+          if (m_fwd_poison[i] && f.poison) n_fill_fwd_poison++;
         end
-        P_DRAM: begin
-          n_fill_dram++;
-          if (f.resp == RESP_OKAY) begin
-            if (!m_complete[i] || m_exp_err[i])
-              fail($sformatf("fill of MSHR %0d before its data", i));
-            else if (f.data != mem_line(
-                    m_line[i]
-                ) || f.poison != m_exp_poison[i] || f.install != m_install[i])
-              fail($sformatf("fill data of MSHR %0d line %0h", i, m_line[i]));
+      end
+      P_DRAM: begin
+        n_fill_dram++;
+        if (f.resp == RESP_OKAY) begin
+          if (!m_complete[i] || m_exp_err[i]) begin
+            fail($sformatf("fill of MSHR %0d before its data", i));
+          end else begin
+            int lat;
+            if (f.poison != m_exp_poison[i] || f.install != m_install[i])
+              fail($sformatf("fill of MSHR %0d line %0h", i, m_line[i]));
+            lc.check = 1'b1;
+            lc.data  = mem_line(m_line[i]);
             if (m_exp_poison[i]) exp_rec = ERR_FILL_POISON;
-          end else if (f.resp == RESP_SLVERR) begin
-            int t;
-            bit timeout_ok;
-            bit error_ok;
-            t = int'(cfg.rd_timeout);
-            timeout_ok = t != 0 && cyc > m_ar_at[i] + t
-                         && (!m_complete[i] || m_complete_at[i] > m_ar_at[i] + t);
-            error_ok = m_complete[i] && m_exp_err[i];
-            if (f.install) fail($sformatf("error fill of MSHR %0d installs", i));
-            if (!timeout_ok && !error_ok) fail($sformatf("unexpected SLVERR fill of MSHR %0d", i));
-            else if (timeout_ok && error_ok) n_ambig++;
-            else if (timeout_ok) n_to_model++;
-            else n_err_model++;
-            if (error_ok) exp_rec = ERR_FILL_RESP;
-            if (timeout_ok) begin
-              if (error_ok) alt_rec = ERR_RD_TIMEOUT;
-              else exp_rec = ERR_RD_TIMEOUT;
+            lat = int'(cyc - m_complete_at[i]);
+            n_fill_dram_ok++;
+            fill_lat_sum += lat;
+            if (lat > fill_lat_max) fill_lat_max = lat;
+            if (lat < 1) fail($sformatf("fill of MSHR %0d issued with its last beat", i));
+            if (lat == 1) n_fill_next++;
+            if (slot_at_next(i)) n_fill_next_slot++;
+            // Lifetime from the grant to the release, where it may be granted again, and the
+            // part of it beyond the DRAM round trip
+            begin
+              int life;
+              int trip;
+              life = int'(cyc + RELEASE_DELAY - (m_grant_at[i] - 1));
+              trip = int'(m_complete_at[i] - m_ar_at[i]);
+              life_sum += life;
+              life_n++;
+              if (life > life_max) life_max = life;
+              trip_sum += trip;
+              if (life - trip > over_max) over_max = life - trip;
+              last_life = life;
+              last_trip = trip;
             end
-            if (timeout_ok && !m_complete[i]) begin
-              cur_orphan.push_back('{idx: i, gen: m_gen[i], set: 1'b1});
-            end
-          end else begin
-            fail($sformatf("fill of MSHR %0d with response %0d", i, f.resp));
           end
+        end else if (f.resp == RESP_SLVERR) begin
+          int t;
+          bit timeout_ok;
+          bit error_ok;
+          t = int'(cfg.rd_timeout);
+          timeout_ok = t != 0 && cyc > m_ar_at[i] + t
+                       && (!m_complete[i] || m_complete_at[i] > m_ar_at[i] + t);
+          error_ok = m_complete[i] && m_exp_err[i];
+          if (f.install) fail($sformatf("error fill of MSHR %0d installs", i));
+          if (!timeout_ok && !error_ok) fail($sformatf("unexpected SLVERR fill of MSHR %0d", i));
+          else if (timeout_ok && error_ok) n_ambig++;
+          else if (timeout_ok) n_to_model++;
+          else n_err_model++;
+          if (error_ok) exp_rec = ERR_FILL_RESP;
+          if (timeout_ok) begin
+            if (error_ok) alt_rec = ERR_RD_TIMEOUT;
+            else exp_rec = ERR_RD_TIMEOUT;
+          end
+          if (timeout_ok && !m_complete[i]) begin
+            cur_orphan.push_back('{idx: i, gen: m_gen[i], set: 1'b1});
+          end
+        end else begin
+          fail($sformatf("fill of MSHR %0d with response %0d", i, f.resp));
         end
-        P_AR: begin
-          // A read withdrawn because its line became lost
-          n_fill_lost++;
-          if (!m_lost_seen[i] || f.resp != RESP_SLVERR || f.install)
-            fail($sformatf("fill of MSHR %0d without its read", i));
-        end
-        default: fail($sformatf("fill of MSHR %0d in phase %0d", i, m_phase[i]));
-      endcase
-      rec_checks.push_back('{idx: i, exp: exp_rec, alt: alt_rec, due: cyc + 1});
-      m_phase[i] = P_FILLED;
-      // The answer comes a cycle after the grant
-      life_sum += cyc + RELEASE_DELAY - (m_grant_at[i] - 1);
-      life_n++;
-      m_fill_at[i] = cyc;
-      free_q[b].push_back('{idx: i, due: cyc + FREE_DELAY});
-    end
-  endtask
-
-  // A fill granted in the cycle after its last beat may come a cycle before its record
-  typedef struct {
-    int idx;
-    err_kind_e exp;
-    err_kind_e alt;
-    longint due;
-  } rec_check_t;
-
-  rec_check_t rec_checks[$];
-
-  task automatic run_record_checks();
-    /*verilator unroll_disable*/ for (int k = rec_checks.size() - 1; k >= 0; k--) begin
-      if (rec_checks[k].due <= cyc) begin
-        check_record(rec_checks[k].idx, rec_checks[k].exp, rec_checks[k].alt);
-        rec_checks.delete(k);
       end
-    end
+      P_AR: begin
+        // A read withdrawn because its line became lost
+        n_fill_lost++;
+        if (!m_lost_seen[i] || f.resp != RESP_SLVERR || f.install)
+          fail($sformatf("fill of MSHR %0d without its read", i));
+      end
+      default: fail($sformatf("fill of MSHR %0d in phase %0d", i, m_phase[i]));
+    endcase
+    if (exp_rec != ERR_NONE)
+      rec_q.push_back('{idx: i, addr: m_line[i], part: m_part[i], exp: exp_rec, alt: alt_rec,
+                        due: cyc + 1});
+    line_q.push_back(lc);
+    if (port_offer[f.prim_port]) n_fill_port_busy++;
+    m_phase[i]   = P_FILLED;
+    m_fill_at[i] = cyc;
+    free_q[b].push_back('{idx: i, due: cyc + FREE_DELAY});
   endtask
 
-  // FILL OFFERS
-  // A fill read from DRAM is offered no earlier than the cycle after its last beat, and no two
-  // offers have their primary on one port. The port vector names exactly the offered ports.
-  bit        seen_offer[NUM_BANKS];
-  mshr_ref_t seen_ref  [NUM_BANKS];
+  // Slot announced for the cycle after the last beat of MSHR i
+  bit slot_hist[NUM_BANKS][longint];
 
-  task automatic observe_offers();
-    logic [NUM_PORTS-1:0] ports;
-    ports = '0;
+  function automatic bit slot_at_next(int i);
+    longint c;
+    int b;
+    c = m_complete_at[i] + 1;
+    b = int'(line_bank(m_line[i]));
+    return slot_hist[b].exists(c - 1) && slot_hist[b][c-1];
+  endfunction
+
+  // PORTS
+  // A port is withheld again only once the offer it withheld has been granted, or while it
+  // offers nothing.
+  task automatic observe_ports();
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PORTS; p++) begin
+      if (fill_ports[p] && port_offer[p]) begin
+        if (withheld_r[p]) fail($sformatf("port %0d withheld twice for one offer", p));
+      end
+      if (fill_ports[p] && port_grant[p]) fail($sformatf("withheld port %0d granted", p));
+      withheld_r[p] = port_offer[p] && !port_grant[p] && (withheld_r[p] || fill_ports[p]);
+    end
     /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
-      int i;
-      if (!fill_valid[b]) begin
-        seen_offer[b] = 1'b0;
-        continue;
-      end
-      if (ports[fill[b].prim_port])
-        fail($sformatf("two fills offered for port %0d", fill[b].prim_port));
-      ports[fill[b].prim_port] = 1'b1;
-      if (seen_offer[b] && seen_ref[b] == fill[b].mref) continue;
-      seen_offer[b] = 1'b1;
-      seen_ref[b] = fill[b].mref;
-      i = int'(fill[b].mref.idx);
-      m_offer_at[i] = cyc;
-      if (!m_busy[i] || int'(fill[b].mref.gen) != m_gen[i]) begin
-        fail($sformatf("offer for MSHR %0d.%0d that is not live", i, fill[b].mref.gen));
-      end else if (m_phase[i] == P_DRAM && m_complete[i]
-                   && (cfg.rd_timeout == 0 || m_complete_at[i] <= m_ar_at[i] + cfg.rd_timeout)) begin
-        int lat;
-        lat = int'(cyc - m_complete_at[i]);
-        n_offer_dram++;
-        offer_lat_sum += lat;
-        if (lat > offer_lat_max) offer_lat_max = lat;
-        if (lat < 1) fail($sformatf("fill of MSHR %0d offered with its last beat", i));
-        if (lat == 1) n_offer_next++;
-      end
+      slot_hist[b][cyc] = slot_r[b];
+      if (slot_hist[b].exists(cyc - 200)) slot_hist[b].delete(cyc - 200);
     end
-    if (fill_ports !== ports)
-      fail($sformatf("o_fill_ports %b, offers on ports %b", fill_ports, ports));
-    if (&ports) n_ports_busy++;
   endtask
 
   // Reads waiting for the regulator while their line becomes lost
   task automatic observe_lost();
+    if (lost_new != '0) n_lost_guard++;
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_busy[i] && m_phase[i] == P_AR && lost_match(lost[line_bank(m_line[i])], m_line[i]))
         m_lost_seen[i] = 1'b1;
@@ -1274,14 +1358,9 @@ module tb_mshr;
   endtask
 
   task automatic observe_frees();
-    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
-      if (mshr_free_valid[b]) cur_mfree.push_back(int'(mshr_free_idx[b]));
-    end
     /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++)
       if (wb_free[e]) cur_wfree.push_back(e);
     cur_release = cmd.release_rd_orphans;
-    if (rd_timeout_evt) n_to_dut++;
-    if (rd_error_evt) n_err_dut++;
   endtask
 
   task automatic hang_check();
@@ -1291,6 +1370,10 @@ module tb_mshr;
       if (m_busy[i] && cyc - m_grant_at[i] > HANG_CYCLES)
         fail($sformatf("MSHR %0d busy for %0d cycles", i, cyc - m_grant_at[i]));
       if (m_busy[i] && m_phase[i] == P_DRAM && !m_complete[i]) inflight++;
+      // A waiting MSHR asks again soon after a done event; the query port serves one a cycle
+      if (m_busy[i] && m_phase[i] == P_REQ && cyc - m_req_since[i] > REQUERY_LIMIT)
+        fail($sformatf("MSHR %0d has not asked again %0d cycles after a done event", i,
+                       cyc - m_req_since[i]));
     end
     if (cyc >= window_start && cyc < window_end) n_inflight_sum += inflight;
     if (cyc > WATCHDOG_CYCLES) begin
@@ -1360,9 +1443,10 @@ module tb_mshr;
         if (cand.size() > 0) begin
           int i;
           i = cand[below(cand.size())];
-          r.addr = m_line[i];
+          if (r.kind == ALLOC_SECONDARY) r.addr = m_line[i];
           r.set = m_set[i];
           r.way = m_way[i];
+          r.victim_addr = m_line[i];
         end
       end
     end
@@ -1378,14 +1462,19 @@ module tb_mshr;
     if (r.kind == ALLOC_BYPASS_WR) r.is_write = 1'b1;
     // Maintenance writeback of a dirty line, charged to its owner
     if (kind == 6) r = maint_req(b, r.addr, r.part);
-    // A bank never chooses a pending way as the victim of a miss
+    // A bank never chooses a pending way as the victim of a miss. The pending way holds the
+    // line of its MSHR, or of the miss ahead that claims it.
     if (r.kind == ALLOC_MISS) begin
-      bit pending;
-      pending = way_find(b, r.set, r.way) >= 0;
-      if (alloc_valid[b] && alloc[b].kind == ALLOC_MISS && alloc[b].set == r.set
-          && alloc[b].way == r.way)
-        pending = 1'b1;
-      if (pending) r.kind = ALLOC_VICPEND;
+      int vic;
+      vic = way_find(b, r.set, r.way);
+      if (vic >= 0) begin
+        r.kind = ALLOC_VICPEND;
+        r.victim_addr = m_line[vic];
+      end else if (alloc_valid[b] && alloc[b].kind == ALLOC_MISS && alloc[b].set == r.set
+                   && alloc[b].way == r.way) begin
+        r.kind = ALLOC_VICPEND;
+        r.victim_addr = alloc[b].addr;
+      end
     end
     return r;
   endfunction
@@ -1418,13 +1507,36 @@ module tb_mshr;
     return FWD_HELD;
   endfunction
 
+  // The error unit shows a record as new in the first cycle it shows it
+  function automatic bit lost_added(lost_tab_t now_t, lost_tab_t was);
+    if (now_t.overflow && !was.overflow) return 1'b1;
+    /*verilator unroll_disable*/ for (int r = 0; r < LOST_RECS; r++) begin
+      if (now_t.rec[r].valid && (!was.rec[r].valid || was.rec[r].mask != now_t.rec[r].mask
+                                 || was.rec[r].idx != now_t.rec[r].idx))
+        return 1'b1;
+    end
+    /*verilator unroll_disable*/ for (int r = 0; r < LOST_EXACT; r++) begin
+      if (now_t.exact[r].valid && (!was.exact[r].valid || was.exact[r].addr != now_t.exact[r].addr))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // NEXT INPUTS
+  logic rbeat_drv_valid;
+  dram_rbeat_t rbeat_drv;
+
+  // The master holds RREADY low in a cycle with a forwarded line
+  assign rbeat_valid = rbeat_drv_valid && !fwd_valid;
+  assign rbeat = rbeat_drv;
+
   task automatic drive_next();
     longint nxt;
     nxt = cyc + 1;
     req_prev_valid = alloc_valid;
     req_prev = alloc;
     prev_free_any = release_in(cyc) || |wb_free;
+    slot_prev = slot_r;
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (dir_valid[b]) begin
@@ -1454,18 +1566,30 @@ module tb_mshr;
         mshr_free_valid[b] <= 1'b0;
         mshr_free_idx[b]   <= '0;
       end
-      fill_ready_en[b] <= chance(fill_ready_pct);
+      slot_r[b] <= !slot_block[b] && (slot_force[b] || chance(slot_pct));
     end
-    if (chance(lost_flip_pct)) begin
-      int b;
-      int k;
-      b = below(NUM_BANKS);
-      k = below(LOST_RECS);
-      lost_cfg[b].rec[k].valid = !lost_cfg[b].rec[k].valid;
-      lost_cfg[b].rec[k].mask = chance(50) ? 8'hff : 8'h0f;
-      lost_cfg[b].rec[k].idx = set_t'(below(lines_per_bank)) & lost_cfg[b].rec[k].mask;
+
+    // Ports: an offer stays until granted
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!port_offer[p] || port_grant[p]) port_offer[p] <= chance(offer_pct);
+      grant_en_r[p] <= chance(grant_pct);
     end
-    lost <= lost_cfg;
+
+    begin
+      lost_tab_t [NUM_BANKS-1:0] was;
+      was = lost_cfg;
+      if (chance(lost_flip_pct)) begin
+        int b;
+        int k;
+        b = below(NUM_BANKS);
+        k = below(LOST_RECS);
+        lost_cfg[b].rec[k].valid = !lost_cfg[b].rec[k].valid;
+        lost_cfg[b].rec[k].mask = chance(50) ? 8'hff : 8'h0f;
+        lost_cfg[b].rec[k].idx = set_t'(below(lines_per_bank)) & lost_cfg[b].rec[k].mask;
+      end
+      lost <= lost_cfg;
+      for (int b = 0; b < NUM_BANKS; b++) lost_new[b] <= lost_added(lost_cfg[b], lost[b]);
+    end
 
     begin
       logic [NUM_WB-1:0] frees;
@@ -1480,6 +1604,9 @@ module tb_mshr;
     end
 
     for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= pick_fwd();
+    fwdq_ans_r        <= pick_fwd();
+    qans_due_valid    <= fwdq_valid;
+    qans_due_idx      <= int'(fwdq.idx);
     same_fwd_en_r     <= chance(same_fwd_pct);
     same_fwd_line_r   <= random_line();
     same_fwd_poison_r <= chance(fwd_poison_pct);
@@ -1505,10 +1632,11 @@ module tb_mshr;
     rd_take_en <= chance(ar_ready_pct);
     rd_start_r <= below(NUM_PARTS);
 
-    // Beats: a script of responses and gaps when a test gives one, else any due response
-    begin
+    // Beats: a beat not taken stays on R. Otherwise a script of responses and gaps when a test
+    // gives one, else any due response.
+    if (!(rbeat_drv_valid && !rbeat_valid)) begin
       int cand[$];
-      rbeat_valid <= 1'b0;
+      rbeat_drv_valid <= 1'b0;
       if (beat_script.size() > 0) begin
         int serial;
         serial = beat_script.pop_front();
@@ -1534,16 +1662,15 @@ module tb_mshr;
         k = cand[below(cand.size())];
         data = mem_line(rsp_q[k].addr);
         beat = rsp_q[k].sent;
-        rsp_q[k].sent++;
         drv_rsp_serial = rsp_q[k].serial;
         last_serial    = rsp_q[k].serial;
         drv_rsp_beat   = beat;
-        rbeat_valid  <= 1'b1;
-        rbeat.id     <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
-        rbeat.data   <= data[beat*M_DATA_W+:M_DATA_W];
-        rbeat.resp   <= rsp_q[k].resp[beat];
-        rbeat.last   <= beat == 1;
-        rbeat.poison <= rsp_q[k].poison[beat];
+        rbeat_drv_valid  <= 1'b1;
+        rbeat_drv.id     <= {gen_t'(rsp_q[k].gen), mshr_idx_t'(rsp_q[k].idx)};
+        rbeat_drv.data   <= data[beat*M_DATA_W+:M_DATA_W];
+        rbeat_drv.resp   <= rsp_q[k].resp[beat];
+        rbeat_drv.last   <= beat == 1;
+        rbeat_drv.poison <= rsp_q[k].poison[beat];
       end
     end
 
@@ -1554,6 +1681,15 @@ module tb_mshr;
 
   // CYCLE
   bit debug;
+  logic [NUM_MSHR-1:0] dbg_free_r;
+  logic [NUM_MSHR-1:0] dbg_held_r;
+
+  // The unit's view of free and held entries in the decision cycle, printed when a check fails
+  always @(posedge clk) begin
+    dbg_free_r <= u_dut.usable_free;
+    dbg_held_r <= u_dut.busy & ~u_dut.freeing_r;
+  end
+
   initial debug = $test$plusargs("debug");
 
   always @(posedge clk) begin
@@ -1563,13 +1699,15 @@ module tb_mshr;
           $display("%0d req b%0d %s %h", cyc, b, alloc[b].kind.name(), alloc[b].addr);
         if (ans_valid[b])
           $display(
-              "%0d ans b%0d %s %0d.%0d", cyc, b, ans[b].ans.name(), ans[b].mref.idx, ans[b].mref.gen
+              "%0d ans b%0d %s %0d.%0d fwd %s", cyc, b, ans[b].ans.name(), ans[b].mref.idx,
+              ans[b].mref.gen, fwd_ans[b].name()
           );
-        if (fwdq_valid[b])
-          $display("%0d query b%0d %0d %s", cyc, b, fwdq[b].idx, fwd_ans[b].name());
-        if (fill_valid[b] && fill_ready[b]) $display("%0d fill b%0d %0d", cyc, b, fill[b].mref.idx);
+        if (fill_valid[b]) $display("%0d fill b%0d %0d", cyc, b, fill.mref.idx);
         if (mshr_free_valid[b]) $display("%0d free b%0d %0d", cyc, b, mshr_free_idx[b]);
       end
+      if (fwdq_valid) $display("%0d query %0d", cyc, fwdq.idx);
+      if (qans_due_valid) $display("%0d query answer %0d %s", cyc, qans_due_idx, fwdq_ans.name());
+      if (fwd_valid) $display("%0d forward %0d", cyc, fwd.idx);
       if (rbeat_valid)
         $display(
             "%0d beat %0d.%0d last %0b",
@@ -1578,6 +1716,9 @@ module tb_mshr;
             rbeat.id[M_ID_W-1:MSHR_W],
             rbeat.last
         );
+      /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
+        if (rd_valid[p] && rd_ready[p]) $display("%0d read %0h", cyc, rd[p].id);
+      end
       if (cmd.release_rd_orphans) $display("%0d release", cyc);
       $display("%0d busy %h unusable %h", cyc, busy, unusable);
     end
@@ -1591,9 +1732,15 @@ module tb_mshr;
     wb_free <= '0;
     mshr_free_valid <= '0;
     mshr_free_idx <= '0;
-    fill_ready_en <= '0;
+    slot_r <= '0;
+    port_offer <= '0;
+    grant_en_r <= '0;
     lost <= '0;
+    lost_new <= '0;
     for (int b = 0; b < NUM_BANKS; b++) fwd_ans_r[b] <= FWD_NONE;
+    fwdq_ans_r <= FWD_NONE;
+    qans_due_valid <= 1'b0;
+    qans_due_idx <= 0;
     same_fwd_en_r <= 1'b0;
     same_fwd_line_r <= '0;
     same_fwd_poison_r <= 1'b0;
@@ -1602,16 +1749,15 @@ module tb_mshr;
     wb_done <= 1'b0;
     rd_take_en <= 1'b0;
     rd_start_r <= 0;
-    rbeat_valid <= 1'b0;
-    rbeat <= '0;
+    rbeat_drv_valid <= 1'b0;
+    rbeat_drv <= '0;
     cmd <= '0;
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.u_beats.timeout_found && u_dut.u_beats.line_record) n_rec_collision++;
       observe_err();
-      run_record_checks();
+      run_line_checks();
       check_answers();
       apply_releases();
       apply_events();
@@ -1620,8 +1766,8 @@ module tb_mshr;
       observe_lost();
       observe_ar();
       observe_beat();
-      observe_offers();
       observe_fills();
+      observe_ports();
       observe_frees();
       hang_check();
       save_events();
@@ -1650,7 +1796,11 @@ module tb_mshr;
     wb_done_pct = 8;
     wb_free_min = 5;
     wb_free_max = 60;
-    fill_ready_pct = 60;
+    slot_pct = 60;
+    slot_force = '0;
+    slot_block = '0;
+    offer_pct = 50;
+    grant_pct = 60;
     ar_ready_pct = 80;
     rd_blocked = '0;
     lost_cfg = '0;
@@ -1673,6 +1823,7 @@ module tb_mshr;
     cfg.rd_timeout = 16'd800;
     window_start = NEVER;
     window_end = NEVER;
+    last_fill_at = -10;
   endtask
 
   task automatic reset_all();
@@ -1688,33 +1839,33 @@ module tb_mshr;
       w_maint[e] = 1'b0;
     end
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
-      m_rec_valid[i] = 1'b0;
-      m_late_gen[i]  = -1;
-      m_fill_at[i]   = -1000;
+      m_late_gen[i] = -1;
+      m_fill_at[i]  = -1000;
+      m_lost_seen[i] = 1'b0;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       free_q[b].delete();
       dir_valid[b] = 1'b0;
       last_ans_new[b] = 1'b0;
     end
+    for (int p = 0; p < NUM_PORTS; p++) withheld_r[p] = 1'b0;
     rsp_q.delete();
     wb_free_q.delete();
     fwd_q.delete();
-    rec_checks.delete();
+    line_q.delete();
+    rec_q.delete();
     beat_script.delete();
-    foreach (seen_offer[b]) seen_offer[b] = 1'b0;
-    foreach (m_lost_seen[i]) m_lost_seen[i] = 1'b0;
-    cur_mfree.delete();
     cur_wfree.delete();
     cur_orphan.delete();
-    dly_orphan.delete();
     pend_orphan.delete();
-    sav_mfree.delete();
     sav_wfree.delete();
     sav_orphan.delete();
     cur_release = 1'b0;
     sav_release = 1'b0;
     req_prev_valid = '0;
+    slot_prev = '0;
+    lost_prev = '0;
+    done_prev = 1'b0;
     prev_free_any = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -1832,7 +1983,7 @@ module tb_mshr;
         break;
       end
     end
-    repeat (4) @(negedge clk);
+    repeat (6) @(negedge clk);
   endtask
 
   // TESTS
@@ -1846,7 +1997,7 @@ module tb_mshr;
     kind_w = '{50, 8, 20, 10, 8, 4, 4};
     lines_per_bank = 4;
     req_pct = 70;
-    fill_ready_pct = 50;
+    slot_pct = 50;
     run_random(30000);
     if (n_park < 1000) fail($sformatf("only %0d PARK answers", n_park));
   endtask
@@ -1866,7 +2017,7 @@ module tb_mshr;
     err_pct = 0;
     wb_free_min = 80;
     wb_free_max = 200;
-    fill_ready_pct = 80;
+    slot_pct = 80;
     run_random(20000);
     $display("partition 1: %0d grants, %0d retries; partition 2: %0d grants, %0d retries",
              n_part_grant[1], n_part_retry[1], n_part_grant[2], n_part_retry[2]);
@@ -1880,7 +2031,7 @@ module tb_mshr;
     longint tag;
     cfg.rd_timeout = 16'd100;
     fwd_w = '{100, 0, 0, 0};
-    fill_ready_pct = 100;
+    slot_pct = 100;
     err_pct = 0;
     poison_pct = 0;
     r_pct = 100;
@@ -1958,7 +2109,7 @@ module tb_mshr;
     lines_per_bank = 0;
     req_pct = 60;
     err_pct = 0;
-    fill_ready_pct = 100;
+    slot_pct = 100;
     traffic_on = 1'b1;
     waited = 0;
     while (!(&unusable) || n_error_ans < 20) begin
@@ -1985,6 +2136,7 @@ module tb_mshr;
         break;
       end
     end
+    repeat (4) @(negedge clk);
     if (n_to_dut != n_to_model)
       fail($sformatf("%0d timeout events, model %0d", n_to_dut, n_to_model));
     if (n_to_model < NUM_MSHR * 8) fail("fewer timeouts than generations");
@@ -2029,73 +2181,129 @@ module tb_mshr;
     if (n_error_after_release != 0) fail("ERROR answers after the release");
   endtask
 
-  task automatic test_bandwidth();
-    kind_w = '{100, 0, 0, 0, 0, 0, 0};
-    lines_per_bank = 0;
-    req_pct = 100;
-    wb_pct = 0;
-    part_count = 1;
-    fwd_w = '{100, 0, 0, 0};
-    fill_ready_pct = 100;
-    ar_ready_pct = 100;
-    r_pct = 100;
-    beats_in_order = 1'b1;
-    lat_min = 58;
-    lat_max = 58;
-    err_pct = 0;
-    poison_pct = 0;
-    window_start = cyc + 1000;
-    window_end = cyc + 5000;
-    traffic_on = 1'b1;
-    repeat (1000) @(negedge clk);
-    life_sum = 0;
-    life_n   = 0;
-    repeat (4000) @(negedge clk);
-    bandwidth_report("in order", 0.5, 64.0);
-
-    // The same stream with the beats of different reads interleaved at random
-    beats_in_order = 1'b0;
-    repeat (1000) @(negedge clk);
-    window_start = cyc;
-    window_end = cyc + 4000;
+  // MISS BANDWIDTH AND LIFETIME
+  // An MSHR lives from its grant to the cycle it may be granted again: the read is taken in the
+  // cycle after the grant, the DRAM round trip runs from that AR to the last beat, the fill is
+  // issued in the next cycle and its MSHR is released in the fill's B2, three cycles later,
+  // where it is granted again. That is five cycles beyond the round trip, 63 cycles with a
+  // 58-cycle round trip, so 32 MSHRs keep up with one line per two cycles. At that rate DRAM's
+  // R channel is busy in every cycle, and a line waiting for it lengthens its own round trip.
+  task automatic clear_fill_stats();
     n_window_fills = 0;
     n_inflight_sum = 0;
     life_sum = 0;
     life_n = 0;
-    repeat (4000) @(negedge clk);
-    bandwidth_report("interleaved", 0.0, 0.0);
-    drain();
-    $display("MEASURE mshr_answer_to_ar min %0d avg %0.2f max %0d cycles", ar_lat_min,
-             real'(ar_lat_sum) / real'(ar_lat_n), ar_lat_max);
-    $display(
-        "MEASURE mshr_offer_after_last_beat %0d of %0d fills in the next cycle, avg %0.2f max %0d",
-        n_offer_next, n_offer_dram, real'(offer_lat_sum) / real'(n_offer_dram), offer_lat_max);
-    $display("MEASURE mshr_reuse_in_release_cycle %0d grants", n_reuse_now);
+    life_max = 0;
+    trip_sum = 0;
+    over_max = 0;
+    n_fill_dram_ok = 0;
+    n_fill_next = 0;
+    n_fill_next_slot = 0;
+    fill_lat_sum = 0;
+    fill_lat_max = 0;
+    ar_lat_sum = 0;
+    ar_lat_n = 0;
+    ar_lat_max = 0;
+    ar_lat_min = 1 << 30;
   endtask
 
-  // With a 58-cycle round trip an MSHR lives at most 64 cycles (grant, read taken in the next
-  // cycle, 58 cycles to the first beat, the second beat, the fill offered and granted in the
-  // next cycle, three cycles to its release in the fill's B2 and a grant in that cycle), so 32
-  // of them fill half a line per cycle.
-  task automatic bandwidth_report(string what, real min_rate, real max_life);
+  task automatic bandwidth_window(string what, real min_rate, int max_life, int max_over);
     real rate;
     real life;
+    real trip;
+    clear_fill_stats();
+    window_start = cyc;
+    window_end = cyc + 4000;
+    repeat (4000) @(negedge clk);
     rate = real'(n_window_fills) / real'(window_end - window_start);
-    life = real'(life_sum) / real'(life_n);
+    life = life_n > 0 ? real'(life_sum) / real'(life_n) : 0.0;
+    trip = life_n > 0 ? real'(trip_sum) / real'(life_n) : 0.0;
     $display("MEASURE mshr_fill_rate %s %0.3f lines/cycle", what, rate);
     $display("MEASURE mshr_reads_in_flight %s %0.1f", what,
              real'(n_inflight_sum) / real'(window_end - window_start));
-    $display("MEASURE mshr_lifetime %s %0.2f cycles", what, life);
+    $display(
+        "MEASURE mshr_lifetime %s avg %0.2f max %0d cycles, round trip avg %0.2f, beyond it at most %0d (%0d fills)",
+        what, life, life_max, trip, over_max, life_n);
+    $display("MEASURE mshr_answer_to_ar %s min %0d avg %0.2f max %0d cycles", what, ar_lat_min,
+             real'(ar_lat_sum) / real'(ar_lat_n), ar_lat_max);
+    $display("MEASURE mshr_fill_after_last_beat %s %0d of %0d fills in the next cycle, max %0d",
+             what, n_fill_next, n_fill_dram_ok, fill_lat_max);
     if (min_rate > 0.0 && rate < min_rate)
-      fail($sformatf("fill rate %0.3f below %0.3f", rate, min_rate));
-    if (max_life > 0.0 && life > max_life)
-      fail($sformatf("MSHR lifetime %0.2f above %0.2f", life, max_life));
+      fail($sformatf("%s: fill rate %0.3f below %0.3f", what, rate, min_rate));
+    if (max_life > 0 && life_max > max_life)
+      fail($sformatf("%s: MSHR lifetime up to %0d, above %0d", what, life_max, max_life));
+    if (max_over > 0 && over_max > max_over)
+      fail($sformatf("%s: MSHR lifetime beyond the round trip up to %0d, above %0d", what,
+                     over_max, max_over));
   endtask
 
+  task automatic test_bandwidth();
+    kind_w = '{100, 0, 0, 0, 0, 0, 0};
+    lines_per_bank = 0;
+    wb_pct = 0;
+    part_count = 1;
+    fwd_w = '{100, 0, 0, 0};
+    slot_pct = 100;
+    offer_pct = 0;
+    ar_ready_pct = 100;
+    r_pct = 100;
+    beats_in_order = 1'b1;
+    lat_min = ROUND_TRIP;
+    lat_max = ROUND_TRIP;
+    err_pct = 0;
+    poison_pct = 0;
+
+    // One read at a time in each bank: the bare lifetime
+    /*verilator unroll_disable*/ for (int k = 0; k < 8; k++) begin
+      alloc_ans_t a;
+      request(k % NUM_BANKS, miss_req(k % NUM_BANKS, 8000 + k, ALLOC_MISS), a);
+      if (a.ans != ANS_GRANT) begin
+        fail("single read not granted");
+      end else begin
+        wait_idle(int'(a.mref.idx), 200);
+        if (k == 0) $display("MEASURE mshr_lifetime single read %0d cycles, round trip %0d",
+                             last_life, last_trip);
+        if (last_trip != ROUND_TRIP || last_life > LIFETIME_MAX)
+          fail($sformatf("single read: lifetime %0d with a round trip of %0d", last_life,
+                         last_trip));
+      end
+    end
+
+    // Some reads at random, up to four in a cycle
+    req_pct = 10;
+    traffic_on = 1'b1;
+    repeat (500) @(negedge clk);
+    bandwidth_window("light", 0.0, 0, 0);
+
+    // Every bank requesting in every cycle
+    req_pct = 100;
+    repeat (1000) @(negedge clk);
+    bandwidth_window("in order", 0.5, 0, LIFETIME_MAX - ROUND_TRIP);
+
+    // Ports offering half of the time and granted at once: a fill may wait for its port
+    offer_pct = 50;
+    grant_pct = 100;
+    repeat (500) @(negedge clk);
+    bandwidth_window("in order, ports offering", 0.0, 0, 0);
+
+    // Slots announced three times in four
+    offer_pct = 0;
+    slot_pct = 75;
+    repeat (500) @(negedge clk);
+    bandwidth_window("in order, slots 75%", 0.0, 0, 0);
+
+    // The beats of different reads interleaved at random
+    slot_pct = 100;
+    beats_in_order = 1'b0;
+    repeat (1000) @(negedge clk);
+    bandwidth_window("interleaved", 0.0, 0, 0);
+    drain();
+    $display("MEASURE mshr_reuse_in_release_cycle %0d grants", n_reuse_now);
+  endtask
 
   // INTERLEAVED AND STALLED BEATS
   // Two reads whose beats interleave, with R idle between a line's beats, an error response on
-  // the second beat of one and poison on the second beat of the other. Each fill is offered in
+  // the second beat of one and poison on the second beat of the other. Each fill is issued in
   // the cycle after its own last beat, with the response and poison of both beats.
   task automatic two_reads(int b0, longint t0, port_t p0, int b1, longint t1, port_t p1,
                            output int ma, output int mb);
@@ -2123,11 +2331,30 @@ module tb_mshr;
     wait_phase(mb, P_DRAM, 50);
   endtask
 
-  task automatic expect_next_cycle_offer(string what, int m);
-    if (m_offer_at[m] != m_complete_at[m] + 1)
+  task automatic expect_next_cycle_fill(string what, int m);
+    if (m_fill_at[m] != m_complete_at[m] + 1)
       fail($sformatf(
-           "%s: MSHR %0d offered at %0d, last beat at %0d", what, m, m_offer_at[m], m_complete_at[m]
+           "%s: MSHR %0d issued at %0d, last beat at %0d", what, m, m_fill_at[m], m_complete_at[m]
            ));
+  endtask
+
+  task automatic expect_records(string what, int resp, int poison, int timeout, int base[3]);
+    int got[3];
+    got[0] = rec_count(ERR_FILL_RESP) - base[0];
+    got[1] = rec_count(ERR_FILL_POISON) - base[1];
+    got[2] = rec_count(ERR_RD_TIMEOUT) - base[2];
+    if (got[0] != resp || got[1] != poison || got[2] != timeout)
+      fail($sformatf(
+           "%s: records resp %0d poison %0d timeout %0d, want %0d %0d %0d",
+           what,
+           got[0],
+           got[1],
+           got[2],
+           resp,
+           poison,
+           timeout
+           ));
+    $display("%s: records resp %0d poison %0d timeout %0d", what, got[0], got[1], got[2]);
   endtask
 
   task automatic test_beats_interleave();
@@ -2141,14 +2368,16 @@ module tb_mshr;
     fwd_w = '{100, 0, 0, 0};
     err_pct = 0;
     poison_pct = 0;
-    fill_ready_pct = 100;
+    slot_pct = 100;
+    offer_pct = 0;
     repeat (4) @(negedge clk);
 
     /*verilator unroll_disable*/ for (int round = 0; round < 4; round++) begin
-      // Rounds 2 and 3 put both primaries on one port, and round 3 holds the first offer
+      // Rounds 2 and 3 put both primaries on one port, and round 3 keeps bank 0 from
+      // announcing slots until the second line has been issued
       int bb;
       port_t pb;
-      bb   = round % 2 == 0 ? 1 : 0;
+      bb   = round % 2 == 0 ? 1 : 2;
       pb   = round >= 2 ? port_t'(0) : port_t'(1);
       base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
       two_reads(0, 4000 + 2 * round, port_t'(0), bb, 4001 + 2 * round, pb, ma, mb);
@@ -2157,31 +2386,25 @@ module tb_mshr;
       sb = rsp_of(mb, m_gen[mb]);
       set_rsp(sa, RESP_OKAY, round % 2 == 0 ? RESP_SLVERR : RESP_DECERR, 1'b0, 1'b0);
       set_rsp(sb, RESP_OKAY, RESP_OKAY, 1'b0, 1'b1);
-      if (round == 3) fill_ready_pct = 0;
+      if (round == 3) slot_block[0] = 1'b1;
       beat_script = '{sa, sb, -1, -1, sa, -1, -1, -1, sb};
-      repeat (12) @(negedge clk);
+      repeat (14) @(negedge clk);
       if (round == 3) begin
-        // The held offer keeps the second fill of the port out
-        if (!fill_valid[0] || fill[0].mref.idx != mshr_idx_t'(ma)) fail("first offer not held");
-        /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++)
-        if (fill_valid[b] && fill[b].mref.idx == mshr_idx_t'(mb))
-          fail("second fill of the port offered");
-        repeat (5) @(negedge clk);
-        fill_ready_pct = 100;
+        if (m_phase[ma] == P_FILLED) fail("fill issued into a bank with no slot");
+        if (m_phase[mb] != P_FILLED && m_busy[mb]) fail("second fill held behind the first");
+        slot_block[0] = 1'b0;
       end
       wait_idle(ma, 200);
       wait_idle(mb, 200);
       repeat (4) @(negedge clk);
-      if (round != 3) begin
-        expect_next_cycle_offer("error on the second beat", ma);
-        expect_next_cycle_offer("poison on the second beat", mb);
-      end
+      if (round != 3) expect_next_cycle_fill("error on the second beat", ma);
+      expect_next_cycle_fill("poison on the second beat", mb);
       expect_records("second-beat error and poison", 1, 1, 0, base);
     end
 
-    // Random traffic with errors and poison on any beat. Like the DRAM controller model, a
-    // started line's second beat follows at once half of the time and R is never idle while a
-    // beat is due, and the banks take every fill at once, as they serve fills first.
+    // Random traffic with errors and poison on any beat, slots always announced and ports
+    // offering nothing: every line is issued in the cycle after its last beat, as a line
+    // completes at most once per cycle.
     hold_new = 1'b0;
     kind_w = '{70, 5, 5, 5, 15, 0, 0};
     lines_per_bank = 0;
@@ -2192,30 +2415,23 @@ module tb_mshr;
     lat_max = 90;
     err_pct = 10;
     poison_pct = 10;
-    fill_ready_pct = 100;
-    n_offer_next = 0;
-    n_offer_dram = 0;
-    offer_lat_max = 0;
+    clear_fill_stats();
     run_random(20000);
-    $display(
-        "MEASURE mshr_offer_after_last_beat stay 50%% %0d of %0d fills in the next cycle, max %0d",
-        n_offer_next, n_offer_dram, offer_lat_max);
-    if (n_offer_next < n_offer_dram * 9 / 10)
-      fail("fewer than nine in ten fills offered in the cycle after the last beat");
+    $display("MEASURE mshr_fill_after_last_beat stay 50%% %0d of %0d fills in the next cycle, max %0d",
+             n_fill_next, n_fill_dram_ok, fill_lat_max);
+    if (n_fill_next != n_fill_dram_ok) fail("a line was not issued in the cycle after its last beat");
 
-    // Every beat from any due line, R idle more than half of the time and banks that take a
-    // fill seven times in ten: reported only, since more lines are then half in than there are
-    // first-half slots, and such lines complete through the fill buffer
+    // Every beat from any due line, R idle more than half of the time, slots announced seven
+    // times in ten and ports offering: reported only
     beat_stay_pct = 0;
     r_pct = 45;
-    fill_ready_pct = 70;
-    n_offer_next = 0;
-    n_offer_dram = 0;
-    offer_lat_max = 0;
+    slot_pct = 70;
+    offer_pct = 50;
+    clear_fill_stats();
     run_random(20000);
     $display(
-        "MEASURE mshr_offer_after_last_beat uniform %0d of %0d fills in the next cycle, max %0d",
-        n_offer_next, n_offer_dram, offer_lat_max);
+        "MEASURE mshr_fill_after_last_beat uniform %0d of %0d fills in the next cycle (%0d with a slot), max %0d",
+        n_fill_next, n_fill_dram_ok, n_fill_next_slot, fill_lat_max);
   endtask
 
   // REUSE IN THE RELEASE CYCLE
@@ -2225,14 +2441,13 @@ module tb_mshr;
     alloc_ans_t a;
     int m;
     int g;
-    int serial;
     longint rel;
     kind_w = '{60, 0, 25, 15, 0, 0, 0};
     lines_per_bank = 0;
     req_pct = 100;
     wb_pct = 0;
     fwd_w = '{100, 0, 0, 0};
-    fill_ready_pct = 100;
+    slot_pct = 100;
     r_pct = 100;
     lat_min = 30;
     lat_max = 60;
@@ -2290,7 +2505,7 @@ module tb_mshr;
   endtask
 
   // LOST LINES AND HELD LINES
-  // A read whose line matches a lost-line record is never issued: at its forwarding answer, or
+  // A read whose line matches a lost-line record is never issued: in its grant cycle, or
   // while it waits for the regulator, it completes with an error. A line held after a failed
   // write completes every MSHR that waits for it with an error.
   function automatic lost_tab_t one_record(line_addr_t l, set_t mask);
@@ -2310,7 +2525,7 @@ module tb_mshr;
     fwd_w = '{100, 0, 0, 0};
     err_pct = 0;
     poison_pct = 0;
-    fill_ready_pct = 100;
+    slot_pct = 100;
     repeat (4) @(negedge clk);
 
     // Exact record, then a masked one, then the overflow flag
@@ -2359,6 +2574,24 @@ module tb_mshr;
     rd_blocked = '0;
     if (n_fill_lost - lost_before != 4) fail("a waiting lost read was issued");
 
+    // A record shown in the cycle after the grant, beside the forwarding answer
+    begin
+      alloc_ans_t a2;
+      r = miss_req(0, 7005, ALLOC_MISS);
+      @(negedge clk);
+      dir_valid[0] = 1'b1;
+      dir_req[0] = r;
+      last_ans_new[0] = 1'b0;
+      @(negedge clk);
+      lost_cfg[0] = one_record(r.addr, 8'hff);
+      while (!last_ans_new[0]) @(negedge clk);
+      a2 = last_ans[0];
+      if (a2.ans != ANS_GRANT) fail("miss before a new record not granted");
+      else wait_idle(int'(a2.mref.idx), 200);
+      lost_cfg[0] = '0;
+      if (n_fill_lost - lost_before != 5) fail("a read was issued beside a new record");
+    end
+
     // A line whose write is in flight, then held
     fwd_w = '{0, 0, 100, 0};
     wb_done_pct = 0;
@@ -2369,7 +2602,7 @@ module tb_mshr;
     end else begin
       m = int'(a.mref.idx);
       repeat (10) @(negedge clk);
-      if (!m_busy[m] || m_phase[m] != P_QUERY) fail("miss did not wait for the write");
+      if (!m_busy[m] || m_phase[m] != P_WAIT) fail("miss did not wait for the write");
       fwd_w = '{0, 0, 0, 100};
       wb_done_pct = 100;
       wait_idle(m, 100);
@@ -2388,7 +2621,8 @@ module tb_mshr;
     run_random(20000);
     lost_flip_pct = 0;
     lost_cfg = '0;
-    $display("lost-line completions %0d", n_fill_lost - lost_before);
+    $display("lost-line completions %0d, cycles with a new record %0d", n_fill_lost - lost_before,
+             n_lost_guard);
     if (n_fill_lost - lost_before < 30) fail("too few lost-line completions in random traffic");
   endtask
 
@@ -2402,7 +2636,7 @@ module tb_mshr;
     part_count = 3;
     wb_pct = 0;
     fwd_w = '{100, 0, 0, 0};
-    fill_ready_pct = 100;
+    slot_pct = 100;
     lat_min = 20;
     lat_max = 60;
     err_pct = 0;
@@ -2435,12 +2669,14 @@ module tb_mshr;
     late_pct = 2;
     late_min = 100;
     late_max = 400;
-    fill_ready_pct = range(30, 100);
+    slot_pct = range(30, 100);
+    offer_pct = range(0, 90);
+    grant_pct = range(20, 100);
     ar_ready_pct = range(40, 100);
     run_random(40000);
   endtask
 
-  // ERROR RECORDS: DRAM RESPONSES, POISON, TIMEOUT AND TWO IN ONE CYCLE
+  // ERROR RECORDS: DRAM RESPONSES, POISON AND TIMEOUT
   task automatic set_rsp(int serial, axi_resp_e r0, axi_resp_e r1, bit p0, bit p1);
     int k;
     int i;
@@ -2482,25 +2718,6 @@ module tb_mshr;
     wait_idle(m, 1000);
   endtask
 
-  task automatic expect_records(string what, int resp, int poison, int timeout, int base[3]);
-    int got[3];
-    got[0] = rec_count(ERR_FILL_RESP) - base[0];
-    got[1] = rec_count(ERR_FILL_POISON) - base[1];
-    got[2] = rec_count(ERR_RD_TIMEOUT) - base[2];
-    if (got[0] != resp || got[1] != poison || got[2] != timeout)
-      fail($sformatf(
-           "%s: records resp %0d poison %0d timeout %0d, want %0d %0d %0d",
-           what,
-           got[0],
-           got[1],
-           got[2],
-           resp,
-           poison,
-           timeout
-           ));
-    $display("%s: records resp %0d poison %0d timeout %0d", what, got[0], got[1], got[2]);
-  endtask
-
   function automatic longint rec_at(err_kind_e k, longint from);
     foreach (rec_log_kind[j])
     if (rec_log_kind[j] == k && rec_log_at[j] >= from) return rec_log_at[j];
@@ -2514,9 +2731,6 @@ module tb_mshr;
     int mb;
     int fwd_before;
     longint t0;
-    longint ar_a;
-    longint target;
-    longint at_resp;
     longint at_timeout;
     alloc_ans_t a;
     cfg.rd_timeout = 16'd60;
@@ -2525,7 +2739,8 @@ module tb_mshr;
     err_pct = 0;
     poison_pct = 0;
     r_pct = 100;
-    fill_ready_pct = 100;
+    slot_pct = 100;
+    offer_pct = 0;
     repeat (4) @(negedge clk);
 
     // One record per failed or poisoned line, with its address and partition
@@ -2548,14 +2763,18 @@ module tb_mshr;
     one_read(1, 3005, 3'd0, ALLOC_MISS, RESP_OKAY, RESP_OKAY, 1'b0, 1'b0, 1'b0, m);
     expect_records("clean line", 0, 0, 0, base);
 
-    // Timeout record two cycles after the deadline
+    // A timeout is served two cycles after the deadline and its fill follows two cycles later
+    // with a free slot; the record comes in the cycle after the fill
     base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
     t0   = cyc;
     one_read(2, 3006, 3'd6, ALLOC_MISS, RESP_OKAY, RESP_OKAY, 1'b0, 1'b0, 1'b1, m);
     expect_records("read timeout", 0, 0, 1, base);
     at_timeout = rec_at(ERR_RD_TIMEOUT, t0);
-    if (at_timeout != m_ar_at[m] + longint'(cfg.rd_timeout) + 2)
-      fail($sformatf("timeout record at %0d, read issued at %0d", at_timeout, m_ar_at[m]));
+    $display("MEASURE mshr_timeout_record %0d cycles after the deadline",
+             at_timeout - m_ar_at[m] - longint'(cfg.rd_timeout));
+    if (at_timeout != m_fill_at[m] + 1 || at_timeout > m_ar_at[m] + longint'(cfg.rd_timeout) + 6)
+      fail($sformatf("timeout record at %0d, read issued at %0d, fill at %0d", at_timeout,
+                     m_ar_at[m], m_fill_at[m]));
 
     // Forwarded poisoned lines reach the fill op poisoned and make no record
     base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
@@ -2573,39 +2792,24 @@ module tb_mshr;
     fwd_w = '{100, 0, 0, 0};
     fwd_poison_pct = 10;
 
-    // A line's record is due in the cycle another read's timeout is served: both records, the
-    // failed line first and the timeout in the next cycle. The line's last beat comes two
-    // cycles before the timeout would be served.
+    // Two failed lines whose last beats come in consecutive cycles: their fills and records
+    // follow in consecutive cycles
     base = '{rec_count(ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT)};
-    request(0, miss_req(0, 3200, ALLOC_MISS), a);
-    if (a.ans != ANS_GRANT) fail("collision read A not granted");
-    ma = int'(a.mref.idx);
-    wait_phase(ma, P_DRAM, 50);
-    ar_a = m_ar_at[ma];
-    repeat (6) @(negedge clk);
-    request(1, miss_req(1, 3201, ALLOC_MISS), a);
-    if (a.ans != ANS_GRANT) fail("collision read B not granted");
-    mb = int'(a.mref.idx);
-    wait_phase(mb, P_DRAM, 50);
-    set_rsp(rsp_of(mb, int'(a.mref.gen)), RESP_SLVERR, RESP_OKAY, 1'b0, 1'b0);
-    target = ar_a + longint'(cfg.rd_timeout) + 1;
-    if (cyc >= target - 3) fail("collision set up too late");
-    foreach (rsp_q[k])
-      if (rsp_q[k].idx == mb && rsp_q[k].gen == m_gen[mb]) rsp_q[k].ready_at = target - 2;
-    wait_idle(ma, 1000);
-    wait_idle(mb, 1000);
-    expect_records("failed line and timeout in one cycle", 1, 0, 1, base);
-    at_resp = rec_at(ERR_FILL_RESP, target);
-    at_timeout = rec_at(ERR_RD_TIMEOUT, target);
-    if (at_resp != target + 1 || at_timeout != target + 2)
-      fail($sformatf(
-           "collision records at %0d and %0d, want %0d and %0d",
-           at_resp,
-           at_timeout,
-           target + 1,
-           target + 2
-           ));
-    if (n_rec_collision == 0) fail("no cycle with a timeout and a failed line");
+    two_reads(0, 3200, port_t'(0), 1, 3201, port_t'(1), ma, mb);
+    if (ma >= 0 && mb >= 0) begin
+      int sa;
+      int sb;
+      sa = rsp_of(ma, m_gen[ma]);
+      sb = rsp_of(mb, m_gen[mb]);
+      set_rsp(sa, RESP_SLVERR, RESP_OKAY, 1'b0, 1'b0);
+      set_rsp(sb, RESP_OKAY, RESP_OKAY, 1'b1, 1'b0);
+      beat_script = '{sa, sb, sa, sb};
+      wait_idle(ma, 200);
+      wait_idle(mb, 200);
+      repeat (4) @(negedge clk);
+      if (m_fill_at[mb] != m_fill_at[ma] + 1) fail("fills of consecutive lines not consecutive");
+      expect_records("records in consecutive cycles", 1, 1, 0, base);
+    end
     drain();
 
     // Random traffic with many failed, poisoned, late and lost responses
@@ -2623,9 +2827,11 @@ module tb_mshr;
     lat_min = 20;
     lat_max = 160;
     r_pct = 90;
+    slot_pct = 70;
+    offer_pct = 40;
     run_random(20000);
-    $display("records: resp %0d poison %0d timeout %0d, collisions %0d", rec_count(ERR_FILL_RESP),
-             rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT), n_rec_collision);
+    $display("records: resp %0d poison %0d timeout %0d", rec_count(ERR_FILL_RESP),
+             rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT));
     if (rec_count(
             ERR_FILL_RESP
         ) < 100 || rec_count(
@@ -2702,7 +2908,6 @@ module tb_mshr;
     alloc_ans_t a;
     alloc_ans_t a2;
     alloc_req_t r;
-    int e;
     fwd_w = '{100, 0, 0, 0};
     err_pct = 0;
     poison_pct = 0;
@@ -2779,6 +2984,158 @@ module tb_mshr;
     if (n_maint_grant < 500) fail("too few maintenance grants");
   endtask
 
+  // FILL ISSUE
+  // Lines complete while no bank announces a slot, as during tag init or the table-swap hold.
+  // Once the banks announce again, one fill is issued in every cycle, each bank in turn, and
+  // each fill's line is the one of its MSHR.
+  task automatic test_fill_issue();
+    alloc_ans_t a;
+    int ms[$];
+    longint open_at;
+    int back_before;
+    fwd_w = '{0, 100, 0, 0};
+    same_fwd_pct = 30;
+    offer_pct = 0;
+    slot_block = '1;
+    repeat (4) @(negedge clk);
+    /*verilator unroll_disable*/ for (int k = 0; k < 16; k++) begin
+      alloc_req_t r;
+      r = miss_req(k % NUM_BANKS, 9000 + k, ALLOC_MISS);
+      r.port = port_t'(k / NUM_BANKS);
+      request(k % NUM_BANKS, r, a);
+      if (a.ans != ANS_GRANT) fail("forwarded miss not granted");
+      else ms.push_back(int'(a.mref.idx));
+    end
+    foreach (ms[k]) wait_phase(ms[k], P_DONE, 100);
+    // As long as tag init keeps the banks from announcing slots
+    repeat (260) @(negedge clk);
+    back_before = n_fill_back_to_back;
+    open_at = cyc;
+    slot_block = '0;
+    slot_force = '1;
+    foreach (ms[k]) wait_idle(ms[k], 100);
+    $display("MEASURE mshr_fills_after_slots_open %0d fills, %0d back to back, first at +%0d",
+             ms.size(), n_fill_back_to_back - back_before, m_fill_at[ms[0]] - open_at);
+    if (n_fill_back_to_back - back_before < ms.size() - 1)
+      fail("fills not issued back to back once the banks announce slots");
+    // A one-cycle hole in every bank's slots, as the table-swap hold leaves, with lines
+    // completing around it: the fill goes into the first slot after the hole
+    slot_force = '0;
+    slot_pct = 100;
+    fwd_w = '{100, 0, 0, 0};
+    lat_min = 30;
+    lat_max = 30;
+    r_pct = 100;
+    /*verilator unroll_disable*/ for (int k = 0; k < 8; k++) begin
+      int m;
+      one_read_hole(k % NUM_BANKS, 9100 + k, k % 3, m);
+    end
+
+    // Random traffic with ports offering hard and granted late: a fill of a port is issued
+    // only while that port's offer is not withheld a second time
+    fwd_w = '{60, 20, 15, 5};
+    same_fwd_pct = 20;
+    kind_w = '{80, 5, 5, 5, 5, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 60;
+    slot_pct = 80;
+    offer_pct = 100;
+    grant_pct = 25;
+    lat_min = 20;
+    lat_max = 80;
+    run_random(20000);
+    $display("fills %0d, with the primary's port offering %0d, back to back %0d", n_fill,
+             n_fill_port_busy, n_fill_back_to_back);
+    if (n_fill_port_busy < 500) fail("too few fills while their port offers");
+    if (n_fill_back_to_back < 200) fail("too few fills back to back");
+  endtask
+
+  // A read whose line completes with a hole of hole cycles in every slot right after its last
+  // beat: its fill goes into the first slot after the hole
+  task automatic one_read_hole(int b, longint tag, int hole, output int m);
+    alloc_ans_t a;
+    longint last_at;
+    request(b, miss_req(b, tag, ALLOC_MISS), a);
+    m = -1;
+    if (a.ans != ANS_GRANT) begin
+      fail("read before a slot hole not granted");
+      return;
+    end
+    m = int'(a.mref.idx);
+    wait_phase(m, P_DRAM, 50);
+    while (!m_complete[m]) begin
+      @(negedge clk);
+      // The first beat is on R now, so the last beat comes in the next cycle
+      if (hole > 0 && rbeat_drv_valid && drv_rsp_serial == rsp_of(m, m_gen[m])
+          && drv_rsp_beat == 0) begin
+        slot_block = '1;
+        repeat (hole) @(negedge clk);
+        slot_block = '0;
+        hole = -hole;
+      end
+    end
+    last_at = m_complete_at[m];
+    wait_phase(m, P_FILLED, 20);
+    if (hole < 0 && m_fill_at[m] != last_at + longint'(-hole) + 1)
+      fail($sformatf("fill after a %0d-cycle slot hole at +%0d", -hole, m_fill_at[m] - last_at));
+    wait_idle(m, 20);
+  endtask
+
+  // FORWARDING
+  // Forwarded lines in the cycle of their answer and later, waits for writes with done events
+  // around the lookup, re-queries, held lines, and forwarded lines meeting DRAM beats (R is
+  // held in their cycle).
+  task automatic test_forward();
+    fwd_w = '{40, 30, 25, 5};
+    same_fwd_pct = 40;
+    fwd_delay_max = 6;
+    wb_done_pct = 20;
+    kind_w = '{80, 5, 5, 5, 5, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 70;
+    r_pct = 100;
+    lat_min = 10;
+    lat_max = 40;
+    slot_pct = 80;
+    offer_pct = 30;
+    grant_pct = 70;
+    run_random(30000);
+    $display("forwarded %0d (%0d in the answer cycle), re-queries %0d, held %0d, forwards beside a due beat %0d",
+             n_fill_fwd, n_fwd_same_cycle, n_query, n_fill_held, n_fwd_with_beat_due);
+    if (n_fill_fwd < 1000 || n_fwd_same_cycle < 100 || n_query < 500 || n_fill_held < 50
+        || n_fwd_with_beat_due < 50)
+      fail("forwarding cases not all reached");
+
+    // Rare done events: a done event in the cycle the buffer looks the line up or answers
+    // must not be missed
+    wb_done_pct = 3;
+    fwd_w = '{30, 10, 55, 5};
+    run_random(10000);
+
+    // Done events in every cycle: every WAIT answer asks again at once
+    wb_done_pct = 100;
+    fwd_w = '{20, 20, 55, 5};
+    run_random(5000);
+    wb_done_pct = 0;
+    fwd_w = '{0, 0, 100, 0};
+    traffic_on = 1'b1;
+    repeat (200) @(negedge clk);
+    traffic_on = 1'b0;
+    repeat (20) @(negedge clk);
+    begin
+      int waiting;
+      waiting = 0;
+      /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++)
+        if (m_busy[i] && m_phase[i] != P_WAIT) fail($sformatf("MSHR %0d not waiting", i));
+        else if (m_busy[i]) waiting++;
+      $display("waiting for writes with no done event: %0d", waiting);
+      if (waiting < 8) fail("too few waiting MSHRs");
+    end
+    fwd_w = '{100, 0, 0, 0};
+    wb_done_pct = 10;
+    drain();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mshr_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2799,6 +3156,8 @@ module tb_mshr;
       "mshr_beats_interleave": test_beats_interleave();
       "mshr_reuse": test_reuse();
       "mshr_lost": test_lost();
+      "mshr_fill_issue": test_fill_issue();
+      "mshr_forward": test_forward();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_to_dut + n_err_dut != n_to_model + n_err_model + n_ambig || n_to_dut < n_to_model
@@ -2811,9 +3170,7 @@ module tb_mshr;
            n_err_model,
            n_ambig
            ));
-    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
-      if (m_rec_valid[i]) fail($sformatf("record of MSHR %0d without its fill", i));
-    end
+    if (rec_q.size() != 0) fail($sformatf("%0d records still due", rec_q.size()));
     $display("records: resp %0d poison %0d timeout %0d, maintenance grants %0d", rec_count(
              ERR_FILL_RESP), rec_count(ERR_FILL_POISON), rec_count(ERR_RD_TIMEOUT), n_maint_grant);
     $display("%s seed %0d: %0d cycles, grant %0d, park %0d, retry %0d, error %0d", test_name, seed,
