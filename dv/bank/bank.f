@@ -16,4 +16,6 @@ rtl/gyb_bank_event.sv
 rtl/gyb_bank_lost.sv
 rtl/gyb_bank_stage.sv
 rtl/gyb_bank.sv
+rtl/gyb_rr_arb.sv
+rtl/gyb_bank_arb.sv
 dv/bank/tb_bank.sv

@@ -46,6 +46,8 @@ module tb_bank;
   maint_rsp_t  maint;
   line_t       fill_line;
   logic        inj_drop;
+  logic        bank_op_valid;
+  bank_op_t    bank_op;
 
   gyb_bank #(
       .BANK_INDEX(0)
@@ -53,8 +55,8 @@ module tb_bank;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .o_init_done      (init_done),
-      .i_op_valid       (op_valid),
-      .i_op             (op),
+      .i_op_valid       (bank_op_valid),
+      .i_op             (bank_op),
       .i_fill_line      (fill_line),
       .o_alloc_valid    (alloc_valid),
       .o_alloc          (alloc),
@@ -75,6 +77,48 @@ module tb_bank;
       .o_inj_drop       (inj_drop),
       .i_lost           (lost)
   );
+
+  // BANK ARBITER
+  // A test may issue through the bank's own arbiter instead of the bench's issue model: the
+  // ports then offer their requests and the fills go into the slots the arbiter announces.
+  bit                        arb_front;
+  cfg_t                      arb_cfg;
+  logic      [NUM_PORTS-1:0] arb_req_valid;
+  port_req_t [NUM_PORTS-1:0] arb_req;
+  logic                      arb_fill_slot;
+  logic                      arb_fill_valid;
+  fill_op_t                  arb_fill;
+  logic                      arb_op_valid;
+  bank_op_t                  arb_op;
+
+  gyb_bank_arb #(
+      .BANK_INDEX(0)
+  ) u_arb (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (arb_cfg),
+      .i_init_done  (init_done),
+      .i_req_valid  (arb_req_valid),
+      .i_req        (arb_req),
+      .o_req_grant  (),
+      .o_fill_slot  (arb_fill_slot),
+      .i_fill_valid (arb_fill_valid),
+      .i_fill       (arb_fill),
+      .i_port_held  ('0),
+      .i_maint_valid(1'b0),
+      .i_maint      ('0),
+      .o_maint_ready(),
+      .i_err_valid  (1'b0),
+      .i_err        ('0),
+      .o_err_ready  (),
+      .i_hold       (1'b0),
+      .i_restrict   ('0),
+      .o_op_valid   (arb_op_valid),
+      .o_op         (arb_op)
+  );
+
+  assign bank_op_valid = arb_front ? arb_op_valid : op_valid;
+  assign bank_op       = arb_front ? arb_op : op;
 
   // DATA UPSETS
   // No op writes a pending row, so a flip in the bytes that a write primary left there is made
@@ -538,9 +582,11 @@ module tb_bank;
           blocked = 1'b1;
         end
       end
-      if (!blocked && r.state inside {ST_NEW, ST_READY} && r.ready_at <= cyc && !set_held(
+      // Behind the arbiter the ports offer whatever is ready, and the arbiter keeps held sets.
+      if (!blocked && r.state inside {ST_NEW, ST_READY} && r.ready_at <= cyc &&
+          (arb_front || !set_held(
               line_index(r.line)
-          )) begin
+          ))) begin
         pick = r;
         return 1'b1;
       end
@@ -631,6 +677,132 @@ module tb_bank;
     if (best != null) issue_op(port_op(best), best, -1);
   endfunction
 
+  // ISSUE THROUGH THE ARBITER
+  // The op the arbiter granted in the cycle before is in B0 now and is tracked like an op the
+  // bench issued. A fill is picked in the cycle its slot is announced and offered in the next.
+  int arb_fill_next;
+  Req trig_req;  // request held back until the fill of trig_mshr is picked
+  int trig_mshr;
+  int trig_offset;  // cycles from that fill's grant to the request's first offer
+  int trig_at;  // cycle of that first offer
+
+  // Partition part allocates in the ways of mask in every set; every other one is pooled.
+  function automatic void arb_configure(part_t part, way_mask_t mask);
+    arb_cfg         = '0;
+    arb_cfg.pool_id = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      arb_cfg.table_active[p].base     = '0;
+      arb_cfg.table_active[p].size     = REGION_SIZE_W'(SET_W);
+      arb_cfg.table_active[p].way_mask = '1;
+      arb_cfg.table_active[p].pooled   = (p != int'(part));
+    end
+    arb_cfg.table_active[part].way_mask = mask;
+    arb_front = 1'b1;
+  endfunction
+
+  function automatic port_req_t arb_port_req(Req r);
+    port_req_t q;
+    q          = '0;
+    q.is_write = r.is_write;
+    q.port     = port_t'(r.port);
+    q.rtag     = r.rtag;
+    q.part     = r.part;
+    q.addr     = r.line;
+    q.replay   = r.replay;
+    q.full     = r.full;
+    q.strb     = r.strb;
+    q.data     = r.data;
+    return q;
+  endfunction
+
+  function automatic fill_op_t arb_fill_op(int m);
+    fill_op_t f;
+    f            = '0;
+    f.mref       = '{idx: mshr_idx_t'(m), gen: mshr[m].gen};
+    f.addr       = mshr[m].line;
+    f.set        = mshr[m].set;
+    f.way        = mshr[m].way;
+    f.owner      = mshr[m].owner;
+    f.install    = mshr[m].install;
+    f.poison     = dram_poison.exists(mshr[m].line) ? dram_poison[mshr[m].line] : 1'b0;
+    f.resp       = RESP_OKAY;
+    f.prim_valid = 1'b1;
+    f.prim_write = mshr[m].prim_write;
+    f.prim_port  = mshr[m].port;
+    f.prim_rtag  = mshr[m].rtag;
+    f.prim_strb  = mshr[m].strb;
+    return f;
+  endfunction
+
+  function automatic void arb_step();
+    int best_m;
+    Req r;
+
+    // Op in B0
+    if (arb_op_valid) begin
+      case (arb_op.op)
+        OP_FILL: begin
+          int m;
+          m = int'(arb_op.mref.idx);
+          fill_issue_cycle[m] = cyc;
+          issue_op(arb_op, null, m);
+          inflight[inflight.size()-1].fill_line = dram_get(mshr[m].line);
+        end
+        OP_READ, OP_WRITE: begin
+          r = null;
+          foreach (port_q[arb_op.port][i]) begin
+            if (port_q[arb_op.port][i].rtag == arb_op.rtag &&
+                port_q[arb_op.port][i].state inside {ST_NEW, ST_READY}) begin
+              r = port_q[arb_op.port][i];
+            end
+          end
+          if (r == null)
+            fail($sformatf("arbiter granted port %0d tag %0d, not offered", arb_op.port, arb_op.rtag
+                 ));
+          else issue_op(arb_op, r, -1);
+        end
+        default: fail($sformatf("arbiter granted an internal op %s", arb_op.op.name()));
+      endcase
+    end
+    op_valid = 1'b0;  // the bench's own op input is not used here
+    if (iop_q.size() != 0) fail("internal op queued behind the arbiter");
+
+    // Fill picked in the cycle before
+    arb_fill_valid = 1'b0;
+    if (arb_fill_next >= 0) begin
+      arb_fill_valid = 1'b1;
+      arb_fill       = arb_fill_op(arb_fill_next);
+      arb_fill_next  = -1;
+    end
+
+    // Fill for the slot announced now
+    if (arb_fill_slot) begin
+      best_m = -1;
+      for (int m = 0; m < NUM_MSHR; m++) begin
+        if (mshr[m].busy && !mshr[m].issued && !mshr[m].held && mshr[m].fill_at <= cyc + 1 &&
+            !wb_open_for(
+                mshr[m].line
+            ) && (best_m < 0 || mshr[m].fill_at < mshr[best_m].fill_at))
+          best_m = m;
+      end
+      if (best_m >= 0) begin
+        arb_fill_next = best_m;
+        mshr[best_m].issued = 1'b1;
+        if (trig_req != null && best_m == trig_mshr) begin
+          trig_req.ready_at = cyc + 1 + trig_offset;
+          trig_at = trig_req.ready_at;
+          trig_req = null;
+        end
+      end
+    end
+
+    // Each port offers its oldest ready request
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      arb_req_valid[p] = port_candidate(p, r);
+      arb_req[p]       = arb_req_valid[p] ? arb_port_req(r) : '0;
+    end
+  endfunction
+
   // ENVIRONMENT STEP, once per cycle at the falling edge
   bit         ans_next_valid;
   alloc_ans_t ans_next;
@@ -711,7 +883,8 @@ module tb_bank;
            ));
     end
 
-    issue_step();
+    if (arb_front) arb_step();
+    else issue_step();
 
     if (cyc > max_cycles) begin
       fail("cycle watchdog expired");
@@ -873,6 +1046,17 @@ module tb_bank;
     mctx            = '0;
     lost_delay      = 3;
     lost_mask_cfg   = '1;
+    arb_front       = 1'b0;
+    arb_cfg         = '0;
+    arb_req_valid   = '0;
+    arb_req         = '0;
+    arb_fill_valid  = 1'b0;
+    arb_fill        = '0;
+    arb_fill_next   = -1;
+    trig_req        = null;
+    trig_mshr       = -1;
+    trig_offset     = 0;
+    trig_at         = -1;
     for (int p = 0; p < NUM_PORTS; p++) rtag_busy[p] = '0;
     for (int m = 0; m < NUM_MSHR; m++) mshr[m] = '{default: '0};
     for (int e = 0; e < NUM_WB; e++) begin
@@ -926,6 +1110,7 @@ module tb_bank;
       "bank_err_tag_ce_fix_report": test_err_tag_ce_fix_report();
       "bank_err_tag_part": test_err_tag_part();
       "bank_err_fix_refill": test_err_fix_refill();
+      "bank_fill_merge_hold": test_fill_merge_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();

@@ -1709,3 +1709,70 @@ task automatic test_err_fix_refill();
               "M reads back corrected");
   expect_true(saw(mark, ERR_DATA_CE, S), "the injection landed in M");
 endtask
+
+// Protocol models: a fill of a write primary reads its row at B3 and writes the merged line in
+// its second slot, so it holds its set although it does not wait for a held set itself. Port 0's
+// partial write W misses into the only way of its set, where line V leaves its words beside W's
+// bytes. Port 1's read of the same line is first offered to the arbiter from the cycle before
+// the fill's grant to eight cycles after it. An offer right behind the fill would hit through
+// tag forwarding and read the row before the merge, so it must wait or retry. The model checks
+// that the read returns DRAM's line with W's bytes.
+task automatic test_fill_merge_hold();
+  localparam int S0 = 60;
+  localparam part_t P = 3'd1;
+  localparam way_mask_t ONE = way_mask_t'(16'h0001);
+  localparam int NEVER = 32'h7FFF_FFFF;
+  line_addr_t vl;
+  line_addr_t xl;
+  int m;
+  int f;
+  int g;
+  int grants[int];
+  string seen;
+  Req rv, w, r;
+  fill_lat_min = 2;
+  fill_lat_max = 2;
+  @(posedge clk);
+  arb_configure(P, ONE);
+  for (int d = -1; d <= 8; d++) begin
+    vl = mk_line(1, S0 + d);
+    xl = mk_line(2, S0 + d);
+    rv = rd(2, P, ONE, vl);
+    wait_done(rv);
+
+    hold_fills = 1'b1;
+    w = wr(0, P, ONE, xl, 1'b0);
+    wait_state(w, ST_WAITFILL);
+    expect_true(w.kind_log.size() == 1 && w.kind_log[0] == ALLOC_MISS && w.way_log[0] == 0,
+                "partial write misses into way 0");
+    m           = int'(w.wait_ref.idx);
+    r           = rd(1, P, ONE, xl);
+    r.ready_at  = NEVER;
+    trig_req    = r;
+    trig_mshr   = m;
+    trig_offset = d;
+    trig_at     = -1;
+    release_fills();
+    wait_done(w);
+    wait_done(r);
+    hold_fills = 1'b0;
+
+    // Grants counted from the fill's grant, the cycle before its B0
+    f = fill_issue_cycle[m] - 1;
+    g = r.issue_cycles[0] - 1;
+    grants[g-f] = 1;
+    seen = "";
+    foreach (r.res_log[i]) seen = {seen, " ", r.res_log[i].name()};
+    $display("read offered at fill grant %0d, granted at %0d, results%s", trig_at - f, g - f, seen);
+    expect_true(trig_at - f == d, $sformatf("read offered at offset %0d", d));
+    expect_true(golden_get(xl) == merge_bytes(dram_get(xl), w.data, w.strb),
+                "model expects DRAM's line with the write's bytes");
+    expect_true(r.final_resp == RESP_OKAY && r.res_log[r.res_log.size()-1] == RES_DONE, $sformatf(
+                "read at offset %0d answered with data", d));
+    expect_true(r.concl_hit, $sformatf("read at offset %0d hits", d));
+  end
+  seen = "";
+  foreach (grants[k]) seen = {seen, $sformatf(" %0d", k)};
+  $display("first grants of the read, from the fill's grant:%s", seen);
+  expect_true(grants.exists(-1), "a read granted in the cycle before the fill");
+endtask

@@ -1589,6 +1589,154 @@ task automatic test_err_op_refill();
   require_checks(112 * 4 * 64);
 endtask
 
+// PROTOCOL MODELS: A MISS AROUND THE B OF A PARTIAL BYPASS WRITE
+// The pool has no ways, so pooled partition 2 writes bypass: its partial write W of line X goes
+// to DRAM through a writeback entry and is answered once the entry is accepted. Port 1 then
+// reads X, as a bypass read of partition 2 or a caching read of partition 1, and misses while
+// W is out. The DRAM latency, which is also the B latency, is swept so that W's B lands from
+// FW_SPAN_LO to FW_SPAN_HI cycles after the read's AR handshake, and the read's forwarding query
+// is matched inside that span, since a lookup comes within the 12-cycle hit latency of its AR.
+// With B OKAY the read returns DRAM's X with W's bytes. With B SLVERR the line is held and the
+// read answers SLVERR, as no whole line of X is anywhere, and a write of all 64 bytes then ends
+// the hold. A read that is never answered fails its trial here, and the watchdog backs it up.
+localparam int FW_SPAN_LO = -4;
+localparam int FW_SPAN_HI = 16;
+localparam int unsigned FW_LAT_MAX = 32;
+localparam int unsigned FW_READ_DELAY = 12;
+localparam int unsigned FW_ANSWER_LIMIT = 2000;
+
+task automatic fl_wait_b_trial(int unsigned trial, int unsigned lat, bit fail, bit caching,
+                               output int delta, output bit stop);
+  bit [ADDR_W-1:0] l;
+  bit [ADDR_W-1:0] lo;
+  bit [ADDR_W-1:0] hi;
+  bit [LINE_W-1:0] stale;
+  bit [LINE_W-1:0] fresh;
+  bit [1:0] bresp;
+  gyb_axi_txn w;
+  gyb_axi_txn r;
+  gyb_axi_txn whole;
+  int b_at;
+  int unsigned seen;
+  string what;
+  string text;
+  stop = 1'b0;
+  delta = FW_SPAN_LO - 1;
+  what = $sformatf("%s B, %s read, latency %0d", fail ? "SLVERR" : "OKAY",
+                   caching ? "caching" : "bypass", lat);
+  l = line_addr(34_000 + trial, 8'h20 + trial % 64, trial % NUM_BANKS);
+  stale = fl_dram_line(l);
+  w = stim.make(1'b1, l + 20, 1, 2, 2'b01, 30, 2);
+  fresh = stale;
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < w.beats(); i++) begin
+    w.beat_bytes(i, lo, hi);
+    /*verilator unroll_disable*/ for (bit [ADDR_W-1:0] a = lo; a <= hi; a++)
+    if (w.wstrb[i][a[3:0]]) fresh[8*int'(a[OFFSET_W-1:0])+:8] = w.wdata[i][8*a[3:0]+:8];
+  end
+  if (fail) dram_err_wr_line[l[ADDR_W-1:OFFSET_W]] = 1'b1;
+  dram_lat_min = lat;
+  dram_lat_max = lat;
+
+  // W answered once its entry is accepted, then the read
+  push(0, w);
+  od_wait_port(0, FW_ANSWER_LIMIT, what);
+  od_expect_rsp(w, 2'b00, {what, ": partial bypass write"});
+  r = stim.line(1'b0, l, 31, caching ? 1 : 2);
+  r.delay = FW_READ_DELAY;
+  push(1, r);
+  od_wait_port(1, FW_ANSWER_LIMIT, what);
+  if (!r.done) begin
+    tb_error($sformatf("%s: read of %010h never answered", what, l));
+    stop = 1'b1;
+    return;
+  end
+
+  // Where the B landed, and what the read returned
+  fl_wait_event(FL_B, l, w.t_accept, FW_ANSWER_LIMIT, what, b_at);
+  if (b_at < 0) begin
+    stop = 1'b1;
+    return;
+  end
+  bresp = 2'b00;
+  foreach (fl_b[k])
+    if (fl_b[k].line == l[ADDR_W-1:OFFSET_W] && fl_b[k].at == b_at) bresp = fl_b[k].resp;
+  if (bresp != (fail ? 2'b10 : 2'b00)) tb_error($sformatf("%s: DRAM answered B %0d", what, bresp));
+  delta = b_at - int'(r.t_accept);
+  seen  = fl_outcome(r, fresh, stale, text);
+  tb_info($sformatf("%s: B %0d cycles after the read's AR, read %s", what, delta, text));
+  if (seen != (fail ? FL_SLVERR : FL_FRESH))
+    tb_error($sformatf(
+             "%s: B %0d cycles after the read's AR, read %s, expected %s",
+             what,
+             delta,
+             text,
+             fail ? "SLVERR" : "DRAM's line with the write's bytes"
+             ));
+  od_expect_hit(r, 1'b0, what);
+
+  // A whole line ends the hold
+  if (fail) begin
+    whole = stim.line(1'b1, l, 32, 2);
+    push(0, whole);
+    od_wait_port(0, FW_ANSWER_LIMIT, what);
+    od_expect_rsp(whole, 2'b00, {what, ": write of all 64 bytes"});
+  end
+  dram_quiet(what);
+endtask
+
+task automatic test_fwd_wait_b_race();
+  bit covered[int];
+  bit ok;
+  bit stop;
+  int delta;
+  int unsigned trial;
+  int unsigned wb_count;
+  err_begin(1'b1, ok);
+  if (!ok) return;
+  clocks(INIT_CYCLES + 16);
+  fl_capture = 1'b1;
+  fl_mon_clear();
+  if (!fl_running) begin
+    fl_running = 1'b1;
+    fork
+      fl_monitor();
+    join_none
+  end
+  stim.partial_pct = 0;
+  regs.set_partition(0, 1'b0, 8'h00, 7, 16'h0000, 0, 2, ok);
+  if (ok) regs.set_partition(1, 1'b0, 8'h80, 7, 16'hFFFF, 4, 2, ok);
+  if (ok) begin
+    fl_maint = new(regs);
+    fl_maint.commit(ok, wb_count);
+  end
+  if (!ok) begin
+    tb_error("bypass pool could not be configured");
+    return;
+  end
+  ref_model.clear_private();
+  trial = 0;
+  /*verilator unroll_disable*/ for (int unsigned v = 0; v < 4; v++) begin
+    covered.delete();
+    /*verilator unroll_disable*/ for (int unsigned lat = 1; lat <= FW_LAT_MAX; lat++) begin
+      fl_wait_b_trial(trial, lat, v[1], v[0], delta, stop);
+      if (stop) return;
+      covered[delta] = 1'b1;
+      trial++;
+    end
+    /*verilator unroll_disable*/ for (int d = FW_SPAN_LO; d <= FW_SPAN_HI; d++)
+    if (!covered.exists(d))
+      tb_error($sformatf(
+               "%s B, %s read: no trial put the B %0d cycles after the read's AR",
+               v[1] ? "SLVERR" : "OKAY",
+               v[0] ? "caching" : "bypass",
+               d
+               ));
+  end
+  dram_lat_min = 20;
+  dram_lat_max = 40;
+  require_checks(2 * FW_LAT_MAX * LINE_BYTES);
+endtask
+
 task automatic run_fill_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1603,6 +1751,7 @@ task automatic run_fill_test(input string name, output bit found);
     "test_hit_latency_fills": test_hit_latency_fills();
     "test_fill_b2b_primaries": test_fill_b2b_primaries();
     "test_err_op_refill": test_err_op_refill();
+    "test_fwd_wait_b_race": test_fwd_wait_b_race();
     default: found = 1'b0;
   endcase
 endtask
