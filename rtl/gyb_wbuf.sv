@@ -392,9 +392,11 @@ module gyb_wbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_rd_assert
+    // A read may be withdrawn (its bank showed a new lost-line record) but never changed while
+    // offered. A withdrawn offer costs no token, as tokens are charged on a taken read only.
     a_rd_request_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rd_valid[p] && !o_rd_ready[p]) |=> (i_rd_valid[p] && $stable(
+      (i_rd_valid[p] && !o_rd_ready[p]) |=> (!i_rd_valid[p] || $stable(
         i_rd[p]
     )));
 
