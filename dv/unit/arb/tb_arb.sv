@@ -382,6 +382,7 @@ module tb_arb;
   logic [NUM_PORTS-1:0] took_port;  // grants seen in the previous cycle
   logic took_maint;
   logic took_err;
+  bit last_internal_err;  // the last internal grant went to the error unit
   int unsigned grants_port = 0;
   int unsigned grants_fill = 0;
   int unsigned grants_internal = 0;
@@ -468,6 +469,11 @@ module tb_arb;
     end
     if (maint_ready && !maint_ok) fail("maint granted while not acceptable");
     if (err_ready && !err_ok) fail("err granted while not acceptable");
+    // Maintenance and error unit take turns when both wait, maintenance first after reset
+    if ((maint_ready || err_ready) && maint_ok && err_ok && (err_ready == last_internal_err)) begin
+      fail($sformatf("internal turn: %s granted twice in a row", err_ready ? "error unit" : "maint"));
+    end
+    if (maint_ready || err_ready) last_internal_err = err_ready;
 
     // an issued fill went into an announced slot that nothing could refuse
     if (fill_valid) begin
@@ -775,8 +781,12 @@ module tb_arb;
     end
     for (int i = 0; i < NUM_PORTS + 3; i++) stall[i] = 0;
     phase = phase_of(1);
+    last_internal_err = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    // The bank takes o_op_valid in the first cycle after reset
+    #1;
+    if (op_valid !== 1'b0) fail("o_op_valid set in the first cycle after reset");
 
     for (int unsigned n = 0; n < NUM_PHASES; n++) begin
       phase = phase_of(n);
