@@ -25,3 +25,9 @@ export MACRO_PLACE_HALO       = 2 2
 export GDS_ALLOW_EMPTY        = fake.*
 export CORE_UTILIZATION       = 50
 export PLACE_DENSITY          = 0.6
+
+# The maintenance engine's port count (about 3,600 pins) needs a longer die edge than its cell
+# area gives at 50%
+ifeq ($(DESIGN_NAME),gyb_maint)
+export CORE_UTILIZATION       = 35
+endif
