@@ -896,17 +896,20 @@ module gyb_mshr
         && buf_gen_r[stage_ref[RELEASE_STAGE].idx] == stage_ref[RELEASE_STAGE].gen);
 
   // Fills issued before a reset never reach their bank's B3
-  logic [$clog2(FILL_LINE_DELAY+1)-1:0] run_r;
+  localparam int unsigned RUN_W = $clog2(FILL_LINE_DELAY + 1);
+  localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(FILL_LINE_DELAY);
+
+  logic [RUN_W-1:0] run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) run_r <= '0;
-    else if (run_r != FILL_LINE_DELAY) run_r <= run_r + 1'b1;
+    else if (run_r != RUN_FULL) run_r <= run_r + 1'b1;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     // The bank frees the entry at the fill's B3, the cycle after its release
     a_bank_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || (run_r != FILL_LINE_DELAY))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || (run_r != RUN_FULL))
       i_mshr_free_valid[b] == $past(o_fill_valid[b], FILL_LINE_DELAY)
       && (!i_mshr_free_valid[b] || i_mshr_free_idx[b] == $past(o_fill.mref.idx, FILL_LINE_DELAY)));
 
