@@ -28,24 +28,26 @@ Units
        requests to the banks, re-issue after PARK and RETRY
    * - bank arbiter (gyb_bank_arb)
      - 4
-     - arbitration over fills, internal ops and the four ports, index translation, allocation
-       mask, set hold and second-slot bookkeeping
+     - arbitration over fills issued into announced slots, internal ops and the four ports, index
+       translation, allocation mask, set hold and second-slot bookkeeping
    * - bank (gyb_bank)
      - 4
      - tag read and SECDED, tag and PLRU forwarding, hit, pending and miss decision, victim
        choice, allocation request, data array, victim staging, tag init
    * - request and result routing (in gyb_l2_top)
      - 1
-     - each port's offer to the arbiter of its bank, hidden while a fill for the port is offered;
-       each bank's result to its port and its wake to every port, with no queue
+     - each port's offer to the arbiter of its bank, hidden in the cycle a fill for the port is
+       issued; the fill buffer's read data to every bank; each bank's result to its port and its
+       wake to every port, with no queue
    * - MSHR and fill unit (gyb_mshr)
      - 1
      - 32 MSHRs, line CAM, MSHR and writeback entry allocation for four banks per cycle with
-       reservations, forwarding queries, DRAM reads, fill assembly, fill ops, timeouts and orphan
-       IDs
+       reservations, DRAM reads, the fill buffer (DRAM beats and forwarded lines), fill issue
+       into announced slots, timeouts and orphan IDs
    * - writeback buffer and master (gyb_wbuf)
      - 1
-     - 16 entries, staging drain, forwarding answers, one write per line downstream, write
+     - 16 entries, staging drain, forwarding answers to the banks' allocation requests and to
+       re-queries, forwarded lines, one write per line downstream, write
        timeout, holds of failed or timed-out writes and their release, token-bucket regulator,
        AXI4 master
    * - registers and statistics (gyb_regs)
@@ -80,10 +82,12 @@ result leaves B5 at g + 6 and needs no reservation (see Results).
    * - stage
      - work
    * - arbitration
-     - fills first, then ports round-robin; an internal op (maintenance or error unit) goes when
-       no port request can be granted, or ahead of the ports once it has waited two cycles, and at
-       most one slot in two while ports wait; set hold and second-slot checks; domain, translated
-       set, index mask and allocation mask from the active table
+     - a fill issued into a slot the arbiter announced in the cycle before, without condition;
+       otherwise ports round-robin, with a port withheld for a fill keeping its turn; an internal
+       op (maintenance or error unit) goes when no port request can be granted, or ahead of the
+       ports once it has waited two cycles; non-port ops at most one slot in two while ports
+       wait; set hold (fills skip the wait) and second-slot checks; domain, translated set, index
+       mask and allocation mask from the active table
    * - B0
      - tag and PLRU RAM read of the translated set
    * - B1
@@ -93,10 +97,12 @@ result leaves B5 at g + 6 and needs no reservation (see Results).
        hit / pending hit / miss, lost-line check, masked victim choice, allocation request
        (registered)
    * - B3
-     - allocation decided in the MSHR unit; data array read (hit or victim) or write (fill of a
-       read primary)
+     - allocation decided in the MSHR unit, forwarding answer matched in the writeback buffer;
+       data array read (hit or victim) or write (fill of a read primary, with the fill buffer's
+       read data, which arrives in this cycle)
    * - B4
-     - allocation answer registered; data SECDED decode and correction; tag and PLRU write
+     - allocation and forwarding answers registered; a fill's line in the B4 register; data
+       SECDED decode and correction; tag and PLRU write
        (invalidated entries included); victim line into staging
    * - B5
      - second data slot (partial or full write, write-primary fill merge, correction, recheck and
@@ -127,9 +133,9 @@ Every op's record leaves B5 six cycles after its grant. The top level sends the 
 port ``rsp.port``, where read data is written into the reorder buffer in the same cycle, and the
 record's wake to all four ports, each of which takes up to four wakes per cycle. There is no queue
 and no ready. A port receives at most one result per cycle because its stream offers one request
-per cycle to one bank, and because a fill whose primary belongs to port p is offered only while
-port p's offer is hidden from every arbiter: the MSHR unit marks the ports of its offered fills,
-and the fill is granted first at its own bank. A fill's record carries the wake of its MSHR, and
+per cycle to one bank, and because a fill whose primary belongs to port p is issued only in a
+cycle in which port p's offer is hidden from every arbiter: the MSHR unit picks the fill a cycle
+ahead and registers its port, and the arbiter takes the fill without condition. A fill's record carries the wake of its MSHR, and
 the fill leaves B5 after every PARK on that MSHR of the same bank. A lookup that meets a tag
 single-bit error, and any other op that would need a second pass, answers RETRY instead of
 replaying, so the distance from grant to result never changes.
@@ -185,29 +191,41 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
      - GRANT of a non-installing MSHR, or of a partial writeback entry
 
 Partition p gets an entry when it holds fewer than its reservation, or when the free entries
-exceed the sum of the other partitions' unused reservations. In the cycle after a grant the MSHR
-asks the writeback buffer whether the line is buffered (data forwarded), in flight (wait for its
-B and ask again), held after a failed or timed-out write (complete with SLVERR) or absent. An
-absent line is offered to the regulator in that same cycle unless it matches the lost-line table
-of its bank (complete with SLVERR). A read that waits for the regulator is checked against the
-table in every cycle and completes with SLVERR, never issued, when its line becomes lost. Read IDs
+exceed the sum of the other partitions' unused reservations. The writeback buffer matches the same
+registered allocation request in B3 and registers its answer, so in the cycle after the grant the
+MSHR knows whether the line is buffered (the line is forwarded into the MSHR's fill buffer line),
+in flight as a partial write (wait for a later write-done event and ask again on the re-query
+channel, answered a cycle later), held after a failed or timed-out write (complete with SLVERR) or
+absent. An absent line is offered to the regulator in that same cycle unless it matched the
+lost-line table of its bank in the grant cycle (complete with SLVERR). The unit keeps a registered
+copy of the table and holds a read back in any cycle in which its bank shows a new record
+(``o_lost_new`` of the error unit); a waiting read is matched again when it enters its
+partition's slot, and an offered read whose bank shows a new record is withdrawn for a cycle and
+matched again. The regulator charges a read only when it is taken. Read IDs
 are {generation, MSHR index}. An ID whose read timed out is orphaned until its late response is
 dropped or firmware releases it, and an MSHR whose eight IDs are all orphaned leaves allocation.
 
-Every R beat is registered on entry. The first beat of a line is written to the fill buffer and,
-while one of four slots is free, kept with the line's fill op in a slot. When the last beat
-arrives its ID is compared with the slots and with the registered beat, and the fill op, with the
-RRESP and RUSER of both beats, is offered from the next cycle. A line whose first beat found no
-slot, or whose bank offer or port is taken, completes through the fill buffer three cycles later.
-Each bank has one offer register, and no two offers have their primary on one port;
-``o_fill_ports`` names the ports of the offered primaries and is registered with the offers.
+Every R beat is written into its MSHR's line of the fill buffer (one line per MSHR, two half-line
+register-file RAMs), and so is a forwarded line, both halves in one cycle; the master holds RREADY
+low in that cycle. Once both beats with their RRESP and RUSER are in, the fill is ready. Each bank
+arbiter announces from its registers a cycle ahead whether it takes a fill in the next cycle. The
+unit picks at most one ready fill per cycle over the four banks, only for an announced slot and
+only while its primary's port may be withheld, and registers the fill op and the port: in the
+next cycle the fill is issued, port p's offer is hidden from every arbiter, and the arbiter takes
+the fill. Port p is withheld again only after its current offer has been granted or while it
+offers nothing. The fill buffer is read three cycles after the issue, so its read data is on
+``o_fill_line`` in the fill's B3, where the bank writes it into the data array and into its B4
+register. The fields only a fill reads (set, way, the primary's tag and strobes) sit in a record
+RAM written once per cycle for all the grants of that cycle.
 
 A granted partial write miss writes its bytes into the allocated way in its second slot, and the
 MSHR keeps only the strobes. The fill of a write primary reads the row at B3 and writes the merge
-at B5. The MSHR counts its fill from the grant: the entry is released in the fill's B2, where the
-op just ahead of the fill may still park on it, so it stays in the CAM for that cycle but may be
-granted again in it. The grant replaces its line at the end of the cycle, and from B3 on no op of
-the bank can ask for the old line. The bank's free pulse at B3 is only checked against the count.
+at B5, and it holds its set like every op that uses the array twice (fills only skip the wait for
+a held set). The MSHR counts its fill from the issue: the entry is released in the fill's B2, the
+cycle its fill buffer line is read, where the op just ahead of the fill may still park on it, so
+it stays in the CAM for that cycle but may be granted again in it. The grant replaces its line at
+the end of the cycle, and from B3 on no op of the bank can ask for the old line. The bank's free
+pulse at B3 is only checked against the count.
 Until the fill's wake has left B5 the entry is granted only under a generation other than the
 wake's, which matters only when its other seven generations are orphaned.
 
@@ -220,24 +238,28 @@ wake's, which matters only when its other seven generations are orphaned.
    * - G
      - grant in the MSHR unit (the bank's B3)
    * - G + 1
-     - forwarding answer, read offered to the regulator and taken when the regulator's ready,
-       chosen one cycle ahead, is on the read's partition; the master's AR register puts
-       ARVALID out at G + 2
-   * - G + 60, G + 61
-     - first and last R beat at the MSHR unit (G + 59 and G + 60 with AR on the bus at G + 1)
-   * - G + 62
-     - fill offered and granted by the bank arbiter
-   * - G + 65
-     - release in the fill's B2, and a grant of the entry in the same cycle
+     - forwarding answer (registered in the writeback buffer), read offered to the regulator and
+       taken when the regulator's ready, chosen one cycle ahead, is on the read's partition
+   * - G + 1 + R
+     - last R beat into the fill buffer, R being the round trip from the read's offer
+   * - G + 2 + R
+     - fill issued into its bank's announced slot, picked and registered in the cycle before
+   * - G + 5 + R
+     - fill buffer read and release in the fill's B2, and a grant of the entry in the same cycle;
+       the line is written at B3 a cycle later
 
 Writeback buffer and master
 ===========================
 
 The 16 entries keep their line address, charged partition and state in flops. Line data and
 strobes sit in a 1R1W register-file RAM, written from victim staging one line per cycle. Open b
-and query port b carry lines of bank b only, so each entry compares its line with the open of its
-own bank, and a query meets only the open of its own port. A query is answered in its own cycle
-from the address matches and registered flags of the entries.
+and allocation request b carry lines of bank b only, so each entry compares its line with the open
+of its own bank, and a request meets only the open of its own bank. The answer to a bank's
+allocation request (B3) and to a re-query is registered: it is out in the next cycle, and events
+of the matched entries in the match cycle already count (a B OKAY then gives NONE, a failure
+HELD unless a full line is forwarded). A DATA answer pins its entry until the forward has read the
+line; a forward record is made in B4 from the MSHR unit's registered grant, and a refused request
+lets the pin go a cycle later. A full line is forwarded only while its write has not completed.
 
 The regulator chooses the grant of the next cycle from registered state: the buckets after this
 cycle's charge, the reads offered now and the writes that stay ready. The read ready is a
@@ -248,8 +270,8 @@ another partition waits one cycle in its MSHR slot.
 The master holds one line for W. The next line is read from the RAM while the last beat of the
 current one is on the bus, and it stays on the RAM output until that beat is accepted. A forward
 read granted in between overwrites it, and the line is read again. Forwards and W lines alternate
-on the read port. At most four forwards wait at once, one per forwarded-line slot of the MSHR
-unit (WB_FWD_MAX).
+on the read port. Each entry has one forward record, and the master's RREADY, a register, is low
+in every cycle in which a forwarded line goes to the fill buffer.
 
 Error unit
 ==========
@@ -279,7 +301,8 @@ keeps a retirement from starting in the setup phase of a locked register reads P
      - one per bank; holds OP_CORRECT (set, way, word) for each event with a correction request,
        OP_RECHECK (set, way, line address) for each event with a recheck request and OP_TAGFIX
        (set, way) for each tag fix request, then the scrub probe and the injection op, and offers
-       them to the bank arbiter one at a time
+       them to the bank arbiter one at a time. One tag fix place per bank holds a tag fix from its
+       offer until its event is back, so that each tag single-bit error is counted once
    * - lost-line table
      - four masked records and an overflow flag per bank; on an ERR_TAG_LOST event it computes the
        mask of the smallest domain holding the failing (set, way) under the active table and
@@ -291,7 +314,8 @@ keeps a retirement from starting in the setup phase of a locked register reads P
      - eight-entry FIFO with an overflow count, CE_COUNT and UE_COUNT, and one CE or UE pulse per
        event to the registers unit
    * - injection
-     - the INJ registers and one OP_INJECT at a time, busy until the bank arbiter accepts it
+     - the INJ registers and one OP_INJECT at a time, busy until it has been applied; a data
+       injection that its bank drops because the row is pending for a fill is offered again
    * - correction counts
      - a saturating 16-bit count per (bank, way) of corrected events; the count that reaches
        RETIRE_THRESH raises a retirement request, held until the registers unit starts a RETIRE
@@ -318,7 +342,9 @@ Error handling in the bank
      - Tag error decision, ignoring retired ways and ways whose entry is forwarded from an older
        op. A single-bit error answers a port op RETRY, with no PLRU touch and no statistic, and
        the op asks for OP_TAGFIX on the lowest single-bit way that it does not rewrite itself.
-       Only OP_TAGFIX writes the corrected entry, and it reports ERR_TAG_CE. A maintenance probe
+       Only OP_TAGFIX writes the corrected entry. The lookup reports ERR_TAG_CE with its fix
+       request when it has no other event to report, and the fix op reports it too; the error
+       unit keeps one of the reports. A maintenance probe
        sees the retry and repeats, and a maintenance writeback retries. A double-bit error with
        the pending shadow set leaves the way pending and matching nothing. With the dirty shadow
        set the way is written invalid at B4, the event is ERR_TAG_LOST, and the set enters a
