@@ -225,6 +225,7 @@ is laid out unit by unit.
 | gyb_regs | previous release | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
 | gyb_regs | 6593fdd | 19,553 (synthesis) | | | not routed | | +22 ps after clock tree synthesis | | not finished |
 | gyb_regs | a9a785a | 20,596 | 2,685 um2 | 52.4% | 19,945 of 19,945 | 0 | +14 / +42 ps | +282 / +46 ps | pass |
+| gyb_maint | 2b1e784 | 25,393 | 3,157 um2 | 37.4% | 24,782 of 24,782 | 0 | +433 / +47 ps | +1,070 / +47 ps | pass |
 | gyb_err | 6198639 (previous release) | | 5,621 um2 after clock tree synthesis | 53% | not routed | 15,991 after the first detailed routing pass | +77 ps after global routing | | not finished |
 
 The registers' first layout failed setup at WC on PADDR decode to the maintenance command. The
@@ -232,8 +233,9 @@ RTL now decodes the address in the setup phase and acts on the registered decode
 phase. The second layout of that RTL was stopped in global routing on a loaded machine; the third
 (`make pnr UNIT=gyb_regs`, four cores, 1 hour 40 minutes, gyb_regs unchanged since) passed every
 criterion. Its worst setup path at WC is PADDR through the retirement lock check to o_retire_ack
-(+14 ps). The flow gives the maintenance engine a 35% core (syn/config.mk), because its 3,600
-pins do not fit the edge of a 50% core. The AXI master's layout predates its one-line W register.
+(+14 ps). The maintenance engine's layout (`make pnr UNIT=gyb_maint`, four cores, its RTL
+unchanged since fd12ce8) passed every criterion at the first attempt with a 35% core
+(syn/config.mk), because its 3,600 pins do not fit the edge of a 50% core. The AXI master's layout predates its one-line W register.
 The error unit's layout (`make pnr UNIT=gyb_err`, three cores, on the previous release's RTL)
 placed at 53% utilization, met setup at WC after clock tree synthesis (hold repaired with 2,847
 buffers against the SDC's minimum input delays) and after global routing (+77 ps). It was in the
@@ -267,10 +269,10 @@ machine's 24 GB; a hierarchical build is the likely way.
   X or a top-level test.
 - Area: the bank (62,092), the port slice (41,637) and the bank arbiter (12,290) are above their
   estimates of 60,000, 40,000 and 10,000; the units add up to about the architecture's 650,000.
-- Layout: the AXI master and the registers pass every layout criterion. The maintenance engine's
-  layout was running when this was written, and the error unit, bank, bank arbiter, port slice,
-  MSHR unit and writeback buffer have not been laid out on this release's RTL. Release 1.0 is not
-  made.
+- Layout: the registers and the maintenance engine pass every layout criterion on this release's
+  RTL, and the AXI master did on an earlier release's (it has changed since). The error unit,
+  bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been laid out on this
+  release's RTL. Release 1.0 is not made.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.472 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.455 with the DRAM model reordering and
   interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.209 when every miss
