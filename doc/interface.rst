@@ -1082,7 +1082,9 @@ Where errors meet requests
        A read issued in the cycle a record enters the table (see Registers, Lost-line records),
        or later, is checked against it. The read may wait one cycle for that check.
    * - LOST_CLEAR against misses in flight
-     - a miss looked up after the clear takes effect is served normally
+     - A miss looked up after the clear takes effect is served normally. A miss whose read was
+       matched against the table in the cycle before the clear took effect can still answer
+       SLVERR.
    * - a release against a write of all 64 bytes of the same line
      - When the write ends the hold before the release takes the line, the line is not recorded.
        Otherwise the record is made, and the line answers SLVERR until firmware clears it, even
