@@ -186,7 +186,8 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
    * - ALLOC_SECONDARY
      - PARK on the MSHR of the line, or RETRY when no MSHR holds it
    * - ALLOC_VICPEND
-     - PARK on the MSHR that owns the pending victim way, or RETRY
+     - PARK on the MSHR that owns the pending victim way, found by the line CAM from the
+       request's victim address (the pending way's line), or RETRY
    * - ALLOC_BYPASS_RD / _WR
      - GRANT of a non-installing MSHR, or of a partial writeback entry
 
