@@ -198,6 +198,38 @@ Cover points
    * - ``fwd_held_line``
      - a miss's forwarding query finds a write hold and completes with SLVERR
      - test_wr_err_hold_bypass
+   * - ``fill_back_to_back``
+     - fills issued in consecutive cycles
+     - mshr_fill_issue, test_fill_back_to_back
+   * - ``fill_back_to_back_bank0``
+     - a fill into bank 0 in the cycle after another fill
+     - mshr_fill_issue, test_fill_back_to_back
+   * - ``fill_back_to_back_bank1``
+     - a fill into bank 1 in the cycle after another fill
+     - mshr_fill_issue, test_fill_back_to_back
+   * - ``fill_back_to_back_bank2``
+     - a fill into bank 2 in the cycle after another fill
+     - mshr_fill_issue, test_fill_back_to_back
+   * - ``fill_back_to_back_bank3``
+     - a fill into bank 3 in the cycle after another fill
+     - mshr_fill_issue, test_fill_back_to_back
+   * - ``fill_port_withheld_busy``
+     - a fill is issued while its primary's port offers a request, which is then for another bank
+     - mshr_fill_issue, test_fill_port_busy, test_fill_commit_hold
+   * - ``fill_after_slot_gap``
+     - the first slot after a cycle with no slot in any bank (as in the table-swap cycle) takes a
+       fill
+     - mshr_fill_issue, test_fill_commit_hold
+   * - ``fill_after_init``
+     - the first slot after 200 or more cycles with no slot (tag init) takes a fill
+     - mshr_fill_issue (at the top level no fill is ready for the first slot after tag init, so
+       test_fill_after_init does not hit it)
+   * - ``fwd_between_dram_beats``
+     - a forwarded line arrives between the two beats of another line
+     - mshr_forward, test_fwd_and_beat
+   * - ``mshr_reuse_at_read``
+     - an MSHR is granted again in the cycle its old line is read out of the fill buffer
+     - mshr_reuse, test_mshr_reuse_readout
    * - ``fill_beat_slverr``
      - a read beat arrives from DRAM with SLVERR
      - test_fill_beat_errors_s1, test_fill_beat_errors_s2, test_random_s1

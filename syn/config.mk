@@ -31,3 +31,8 @@ export PLACE_DENSITY          = 0.6
 ifeq ($(DESIGN_NAME),gyb_maint)
 export CORE_UTILIZATION       = 35
 endif
+
+# The AXI master has about 1,700 pins for about 4,000 cells
+ifeq ($(DESIGN_NAME),gyb_axi_master)
+export CORE_UTILIZATION       = 35
+endif
