@@ -94,28 +94,27 @@ The cover points are `cover property` statements in bind modules of the top-leve
 (dv/tb/gyb_cover_*.sv). dv/coverage.vlt lists what is left out (the testbench, the macro models,
 the simulator's library and the assertions' checker code), each with its reason.
 
-The figures below are from the last full `.ci/run` of the previous release (150 passing tests
-merged, the unit benches and the top level); the RTL changed since, and `make coverage` gives this
-release's figures. Every file met the goal. Over the RTL, lines are 99.7% (877 of 880) and
-branches 99.3% (1,140 of 1,148).
+The figures below are from the last full `.ci/run` (commit 49094fd, 156 passing unit and
+top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (920 of 921) and
+branches 99.3% (1,154 of 1,162).
 
 | unit | files | lines | branches |
 | --- | --- | --- | --- |
-| bank | 9 | 99.3% (140 of 141) | 98.5% (201 of 204) |
-| bank arbiter | 1 | 100.0% (21 of 21) | 100.0% (22 of 22) |
+| bank | 9 | 99.3% (140 of 141) | 98.6% (207 of 210) |
+| bank arbiter | 1 | 100.0% (20 of 20) | 100.0% (22 of 22) |
 | port slice | 5 | 100.0% (97 of 97) | 99.5% (191 of 192) |
-| MSHR and fill | 9 | 99.1% (218 of 220) | 100.0% (234 of 234) |
-| writeback buffer and master | 8 | 100.0% (88 of 88) | 99.5% (193 of 194) |
-| error unit | 7 | 100.0% (128 of 128) | 99.3% (133 of 134) |
+| MSHR and fill | 10 | 100.0% (222 of 222) | 99.5% (215 of 216) |
+| writeback buffer and master | 8 | 100.0% (109 of 109) | 99.5% (199 of 200) |
+| error unit | 7 | 100.0% (147 of 147) | 99.3% (151 of 152) |
 | maintenance | 3 | 100.0% (40 of 40) | 98.6% (71 of 72) |
 | registers | 4 | 100.0% (116 of 116) | 100.0% (70 of 70) |
 | top level | 1 | 100.0% (7 of 7) | none |
-| shared (round-robin arbiter, RAM wrappers, SECDED) | 5 | 100.0% (22 of 22) | 96.2% (25 of 26) |
+| shared (round-robin arbiter, RAM wrappers, SECDED) | 5 | 100.0% (22 of 22) | 100.0% (28 of 28) |
 
 The figures are Verilator's, where a line point is a block of statements. The one event line
-left in gyb_bank_event is the spill overflow, which an assertion rules out. Every cover point of
-the test plan was hit in the integration runs of this release (the unit benches hit the MSHR
-unit's and writeback buffer's fill and forwarding points), and dv/coverage_known.tsv lists none.
+left in gyb_bank_event is the spill overflow, which an assertion rules out. Cover points: all 74
+of the test plan are hit, and dv/coverage_known.tsv lists none. The MSHR unit's fill_after_init is
+hit by its unit bench only.
 
 `make formal` runs the SymbiYosys tasks, each with a CPU limit of 600 s:
 
@@ -226,6 +225,7 @@ is laid out unit by unit.
 | gyb_regs | 6593fdd | 19,553 (synthesis) | | | not routed | | +22 ps after clock tree synthesis | | not finished |
 | gyb_regs | a9a785a | 20,596 | 2,685 um2 | 52.4% | 19,945 of 19,945 | 0 | +14 / +42 ps | +282 / +46 ps | pass |
 | gyb_maint | 2b1e784 | 25,393 | 3,157 um2 | 37.4% | 24,782 of 24,782 | 0 | +433 / +47 ps | +1,070 / +47 ps | pass |
+| gyb_axi_master | 49094fd | 5,158 | 661 um2 | 39.6% | 5,703 of 5,703 | 0 | +240 / +20 ps | +392 / +51 ps | pass |
 | gyb_err | 6198639 (previous release) | | 5,621 um2 after clock tree synthesis | 53% | not routed | 15,991 after the first detailed routing pass | +77 ps after global routing | | not finished |
 
 The registers' first layout failed setup at WC on PADDR decode to the maintenance command. The
@@ -235,7 +235,8 @@ phase. The second layout of that RTL was stopped in global routing on a loaded m
 criterion. Its worst setup path at WC is PADDR through the retirement lock check to o_retire_ack
 (+14 ps). The maintenance engine's layout (`make pnr UNIT=gyb_maint`, four cores, its RTL
 unchanged since fd12ce8) passed every criterion at the first attempt with a 35% core
-(syn/config.mk), because its 3,600 pins do not fit the edge of a 50% core. The AXI master's layout predates its one-line W register.
+(syn/config.mk), because its 3,600 pins do not fit the edge of a 50% core. The AXI master, with
+its registered RREADY, passed again with a 35% core for its 1,700 pins. The AXI master's layout predates its one-line W register.
 The error unit's layout (`make pnr UNIT=gyb_err`, three cores, on the previous release's RTL)
 placed at 53% utilization, met setup at WC after clock tree synthesis (hold repaired with 2,847
 buffers against the SDC's minimum input delays) and after global routing (+77 ps). It was in the
@@ -269,10 +270,9 @@ machine's 24 GB; a hierarchical build is the likely way.
   X or a top-level test.
 - Area: the bank (62,092), the port slice (41,637) and the bank arbiter (12,290) are above their
   estimates of 60,000, 40,000 and 10,000; the units add up to about the architecture's 650,000.
-- Layout: the registers and the maintenance engine pass every layout criterion on this release's
-  RTL, and the AXI master did on an earlier release's (it has changed since). The error unit,
-  bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been laid out on this
-  release's RTL. Release 1.0 is not made.
+- Layout: the registers, the maintenance engine and the AXI master pass every layout criterion
+  on this release's RTL. The error unit, bank, bank arbiter, port slice, MSHR unit and writeback
+  buffer (the rest of it) have not been laid out on this release's RTL. Release 1.0 is not made.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.472 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.455 with the DRAM model reordering and
   interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.209 when every miss
@@ -342,9 +342,9 @@ machine's 24 GB; a hierarchical build is the likely way.
   the whole MSHR unit at four entries with its fill buffer replaced by free read data. The
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
-- CI's two-core time is not measured. The last full runs took about half an hour on eight
-  cores with about 105 CPU minutes, so two free cores need at least an hour, inside the two-hour
-  limit but not measured there.
+- CI's two-core time was measured on two dedicated cores of the eight-core machine (`taskset -c
+  6,7`, separate physical cores, empty HOME, cold compiler cache) while the other six cores ran
+  another CI run and a small layout, not on an idle machine: 40 minutes 48 seconds (see Running).
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
@@ -378,32 +378,28 @@ also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make e
 `make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
 (outside CI).
 
-The last full `.ci/run` (clean clone, empty HOME, cold compiler cache, eight cores shared with a
-full-design synthesis and a layout for part of its run) took 31 minutes 56 seconds, 99 CPU
-minutes of user time and 6 of system time: lint 48 s, unit and top-level tests 1,180 s (the
-top-level bench built in 5 minutes with coverage), coverage report 12 s, elaboration 48 s,
-proofs 310 s beside the tests, and mutants 628 s. It gave 249 passed and 3 failed; the three were
-test_wr_err_same_port_s1 to _s3, listed as known failures but passing after the port fix, and
-their marks are removed since. 37 of 39 mutants were killed and the two equivalent rows survived
-as known failures.
+The last full `.ci/run` (commit 49094fd, clean clone, empty HOME, cold compiler cache, on six
+cores that a two-core CI run left free and that a small layout also used) took 25 minutes 37
+seconds, 77 CPU minutes of user time and 5 of system time: lint 36 s, unit and top-level tests
+1,016 s, coverage report 8 s, elaboration 40 s, proofs 187 s beside the tests, and mutants 437 s.
+It gave 283 passed, 0 failed and 5 known failures: the three miss-bandwidth tests and the two
+mutant rows marked equivalent. 37 of the 39 mutants were killed.
 
-A run restricted to two cores of the same machine (`taskset -c 6,7`) on the previous release,
-which a full-design synthesis and a layout also used, gave these stage times before it was
-stopped:
+A run restricted to two cores (`taskset -c 6,7`, two separate physical cores; the other six ran
+the run above and a layout) of commit 4ea1c16, which differs from 49094fd only in documents, the
+test plan's rows for the MSHR unit's cover points and the flow configuration, took 40 minutes 48
+seconds with 73 CPU minutes of user time:
 
 | stage | wall time |
 | --- | --- |
-| lint | 38 s |
-| unit benches built and their tests run | 40 min |
-| top-level bench built (the last 15.5 min compiled its test program alone, at -O1) | 37 min |
-| top-level tests (81) and the error unit's bench | 30 min |
-| proofs, beside the tests (634 s of CPU) | 44 min |
-| mutants | not finished; the run was still in them after 150 min in all |
+| lint | 41 s |
+| unit and top-level tests, with the proofs beside them | 26 min 24 s |
+| coverage report | 7 s |
+| elaboration | 36 s |
+| proofs (beside the tests) | 399 s |
+| mutants | 780 s |
 
-Since then dv/run_tests.sh compiles generated files of over 50,000 lines at -O0, as it always
-meant to (make's command line had overridden the rule). The top-level bench's test program now
-compiles in 79 s of CPU instead of 1,137 s, and its tests take about 1.6 times the CPU time (two
-tests measured).
+It gave 282 passed and 1 failed, the cover-point check, which then lacked those plan rows.
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
