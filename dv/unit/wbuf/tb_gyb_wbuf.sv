@@ -2108,34 +2108,43 @@ module tb_gyb_wbuf;
       fail($sformatf("%s: line %h answered %s, expected %s", what, a, ans.name(), exp.name()));
   endtask
 
-  task automatic wait_until_b(int e, int limit);
+  // Waits up to limit cycles for one event of entry e
+  typedef enum {
+    EV_AW,
+    EV_W,
+    EV_B,
+    EV_TIMEOUT
+  } entry_event_e;
+
+  function automatic bit entry_seen(int e, entry_event_e ev);
+    case (ev)
+      EV_AW:   return ent[e].aw_done;
+      EV_W:    return ent[e].w_done;
+      EV_B:    return ent[e].b_done;
+      default: return ent[e].timed_out;
+    endcase
+  endfunction
+
+  task automatic wait_entry(int e, entry_event_e ev, int limit, string missing);
     int n;
     n = 0;
-    while (!ent[e].b_done && n < limit) begin
+    while (!entry_seen(e, ev) && n < limit) begin
       step();
       n++;
     end
-    if (!ent[e].b_done) fail($sformatf("B of entry %0d never came", e));
+    if (!entry_seen(e, ev)) fail($sformatf("%s of entry %0d %s", ev.name(), e, missing));
+  endtask
+
+  task automatic wait_until_b(int e, int limit);
+    wait_entry(e, EV_B, limit, "never came");
   endtask
 
   task automatic wait_until_aw(int e, int limit);
-    int n;
-    n = 0;
-    while (!ent[e].aw_done && n < limit) begin
-      step();
-      n++;
-    end
-    if (!ent[e].aw_done) fail($sformatf("write of entry %0d not issued", e));
+    wait_entry(e, EV_AW, limit, "not issued");
   endtask
 
   task automatic wait_until_timeout(int e, int limit);
-    int n;
-    n = 0;
-    while (!ent[e].timed_out && n < limit) begin
-      step();
-      n++;
-    end
-    if (!ent[e].timed_out) fail($sformatf("write of entry %0d did not time out", e));
+    wait_entry(e, EV_TIMEOUT, limit, "did not come");
   endtask
 
   task automatic wait_release_idle(int limit);
@@ -2500,13 +2509,7 @@ module tb_gyb_wbuf;
   endtask
 
   task automatic wait_w(int e, int limit);
-    int n;
-    n = 0;
-    while (!ent[e].w_done && n < limit) begin
-      step();
-      n++;
-    end
-    if (!ent[e].w_done) fail($sformatf("W of entry %0d not sent", e));
+    wait_entry(e, EV_W, limit, "not sent");
   endtask
 
   // The B of entry e comes in the next cycle
