@@ -55,9 +55,9 @@ included.
   low has no effect.
 * Registers, counters, status, MSHRs, buffers and queues reset. The cache arrays do not. The banks
   then spend 256 cycles writing every tag entry invalid and every PLRU bit to 0 (tag init).
-* The slave ports accept no transfer until tag init has finished in all four banks. The first
-  AR, AW or W handshake can happen no earlier than 256 cycles after the first cycle with i_rst_n
-  high. STATUS.INIT_DONE shows when the ports are open.
+* The slave ports accept no transfer until tag init has finished in all four banks. Counting the
+  first clock edge that samples i_rst_n high as edge 0, the first AR, AW or W handshake can be at
+  edge 256. STATUS.INIT_DONE shows when the ports are open.
 * The APB port is usable from the first cycle with i_rst_n high. Register writes made during tag
   init take effect as usual.
 * A reset in mid-traffic abandons every transaction in flight on every port. No response is given
@@ -245,7 +245,8 @@ another mapping, it allocates as usual without touching the PLRU.
 
 The statistics count one event per conclusive lookup, against the requesting partition (AxUSER):
 a hit, or a miss, and an eviction when a granted miss replaces a valid line. Rejected bursts count
-nothing. The counters are 48 bits and are described in Registers.
+nothing, and so do the lookups of fills, maintenance ops, scrub probes and correction and recheck
+ops. The counters are 48 bits and are described in Registers.
 
 Partitions
 ----------
@@ -544,9 +545,11 @@ poisoned (see Errors).
 Regulator
 ~~~~~~~~~
 
-Each partition has a guarantee bucket filled at reg_min lines per 256 cycles and a limit bucket
-filled at reg_rate lines per 256 cycles, reg_burst deep. Every downstream request costs one token
-of the charged partition. Partitions with guarantee tokens are served first, round-robin, then
+Each partition has a guarantee bucket filled at reg_min lines per 256 cycles, reg_min deep, and a
+limit bucket filled at reg_rate lines per 256 cycles, reg_burst deep (a reg_burst of 0 counts as
+1). Both buckets are empty after reset, and a commit keeps each bucket's tokens, cut to the new
+depth. Every downstream request costs one token of the charged partition. Partitions with
+guarantee tokens are served first, round-robin, then
 partitions within their limit. A rate of 0 means no limit.
 
 * Over any window of W cycles a partition with a nonzero rate issues at most
@@ -588,9 +591,14 @@ when its writes keep failing. While a line is held:
 * a miss that needs the line's data (a read or partial write miss), and every MSHR that waits for
   the line in the buffer (a read behind a bypass write of it), answers SLVERR, and a write answered
   so is not applied;
-* later writes of the line wait in the buffer, and still go out one at a time;
+* a later partial write of the line waits in the buffer until the hold ends and then goes out,
+  one write of the line at a time;
 * hits are served as usual. A full-line write miss installs the line without reading DRAM, so it
   is not affected either.
+
+A read or partial write miss answered SLVERR because its line is held is still a granted miss.
+Like any granted miss it evicts a valid victim (counted as an eviction) and touches the PLRU at its
+victim way, but it installs nothing and leaves that way free.
 
 The hold ends in one of two ways.
 
@@ -741,13 +749,21 @@ block can tell what an unreadable entry held.
      - [38:32]
      - check bits
 
+The code is a Hsiao SECDED code with seven check bits. Data bit j of a codeword (bits 38:0 of a
+tag entry, 31:0 of a data word) has as its check column the j-th 7-bit value of weight 3 in
+ascending order (07, 0B, 0D, 0E, 13 hex and so on), and after the 35 values of weight 3 come those
+of weight 5 (1F, 2F, 37, 3B hex for tag bits 35 to 38). Check bit i has the column 2^i. The check
+bits are the XOR of the columns of the data bits that are 1. The register header lists the data
+columns.
+
 Where errors are found
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A codeword is checked whenever the block reads it.
 
 * Every lookup checks the tag entries of all 16 ways of its set. Lookups are made by line
-  requests, maintenance probes and scrub probes. A retired way is not checked. Neither is a way
+  requests, fills, maintenance ops, scrub probes and correction and recheck ops. A retired way
+  is not checked. Neither is a way
   whose entry an older op still in the pipeline is rewriting, because the lookup uses that op's
   new entry.
 * A read hit and a partial write hit check all 16 words of the line. So do a dirty victim and a
@@ -807,7 +823,7 @@ these, and the others read 0.
      - the requester, or the line's owner for an internal op
    * - MSHR unit and writeback buffer events
      - [39:6]
-     - the partition of the access
+     - the partition charged for the DRAM request (its AxUSER)
 
 Domains whose regions share a set have disjoint way masks, and every line sits where its owner's
 domain places it, so a way of the lookup's own allocation mask holds a line of that domain. For

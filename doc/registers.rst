@@ -11,6 +11,7 @@ response are taken in the setup phase from the address, which APB holds stable, 
 takes effect at the end of its access phase. A read whose setup phase follows a write's access
 phase therefore returns the written value. PADDR[1:0] and PPROT are ignored. Writes honor PSTRB
 byte by byte, and bits that a register does not implement read as 0 and ignore writes.
+Write-only registers read 0.
 
 A transfer answered with PSLVERR changes nothing. PSLVERR is raised for:
 
@@ -58,7 +59,7 @@ Offset  Name              Access Reset        Description
 0x000   ID                RO     0x47594C32   ASCII "GYL2"
 0x004   VERSION           RO     0x00010000   major [31:16], minor [15:0]
 0x008   STATUS            RO     0x00000000   [0] INIT_DONE: tag init finished in all banks
-0x010   CMD               WO     0x00000000   command pulses, reads 0
+0x010   CMD               WO     0x00000000   command pulses
 0x014   RD_TIMEOUT        RW     0x00001000   [15:0] DRAM read timeout in cycles, 0 disables
 0x018   WR_TIMEOUT        RW     0x00001000   [15:0] DRAM write timeout in cycles, 0 disables
 0x020   POOL_ID           RW     0x00000000   [2:0] shadow pool entry, committed with the table
@@ -189,9 +190,10 @@ unit in cycle c sets CE or UE at the end of cycle c + 2, so a read whose setup p
 cycle c + 3 or later sees it. An event in the same cycle as
 the clearing write leaves its bit set. IRQ_ENABLE (0x404) has the same layout and resets to 0.
 We treat DRAM read errors, read timeouts and lost writes as uncorrectable, because each of
-them ends a request with SLVERR or loses data. o_irq_ce and o_irq_ue are levels, asserted in
-the cycle after a status bit and its enable are both set, and they fall in the cycle after the
-last such bit is cleared or disabled.
+them ends a request with SLVERR or loses data. o_irq_ce and o_irq_ue are registered levels.
+o_irq_ce (o_irq_ue) is high in cycle c + 1 exactly when a bit that the table gives to it is set in
+both IRQ_STATUS and IRQ_ENABLE during cycle c, so a write whose access phase is in cycle a changes
+it in cycle a + 2.
 
 Maintenance
 ~~~~~~~~~~~
@@ -303,7 +305,7 @@ Offset  Name              Access Reset        Description
                                               for its retirement, 0 never
 0x444   LOST_CLEAR        WO     --           [3:0] with PSTRB[0] set: clear the records and
                                               the overflow of each bank set
-0x448   LOST_STATUS       RO     0x00000000   [4b+3:4b] valid records of bank b,
+0x448   LOST_STATUS       RO     0x00000000   [4b+r] record r of bank b valid,
                                               [16+b] overflow of bank b
 0x44C   LOST_EXACT_STATUS RW     0x00000000   [4b+r] exact record r of bank b valid; write
                                               1 clears it
@@ -392,6 +394,11 @@ then read 0, and PART must not be taken as partition 0. An entry of the MSHR uni
 buffer holds the line address, the partition and the bank of that address, and reads 0 in
 SET, WAY, WORD, PART_UNKNOWN and LOG_SYNDROME.
 
+LOG_SYNDROME of a bank entry is the syndrome of the codeword that the entry names, the way's tag
+entry for a tag event and data word WORD for a data event. It is the XOR of the check columns of
+the codeword's flipped bits (see Errors), so one flipped bit gives its own column and two give a
+nonzero value of even weight.
+
 Error ops
 ^^^^^^^^^
 
@@ -460,9 +467,12 @@ command for that one bank and way in a cycle in which the maintenance engine is 
 firmware command or commit starts, and no transfer to MAINT_CMD, COMMIT, the shadow table,
 POOL_ID or a maintenance operand is in its setup phase (a setup phase checked against an idle
 engine must still find it idle in its access phase). The command
-runs as one started by firmware, with MAINT_STATUS and RETIREDb showing it. Requests wait in
-order of bank, then way, and a request whose way is retired meanwhile is withdrawn. Clearing a
-CORR_COUNT does not withdraw a request already made.
+runs as one started by firmware, with MAINT_STATUS and RETIREDb showing it. The first request
+made while none waits is served first (of several made in one cycle, the lowest bank, then way),
+and the requests made while it waits follow in order of bank, then way. For example, when (bank 3,
+way 2) asks first and (1, 5) and then (1, 1) ask while it waits, they retire in the order (3, 2),
+(1, 1), (1, 5). A request whose way is retired meanwhile is withdrawn. Clearing a CORR_COUNT does
+not withdraw a request already made.
 
 Lost-line records
 ^^^^^^^^^^^^^^^^^
@@ -488,7 +498,10 @@ access (HOLD_STATUS.HELD shows them). In that same cycle it drops the orphaned I
 timed-out write that holds no line, such as one that timed out after a full line of its line
 arrived, and frees its entry (HOLD_STATUS.ORPHANS counts the orphaned entries, held or not).
 The holds are sent to the error unit one at a time, lowest entry first, at most one every four
-cycles, and BUSY reads 1 until each has been answered. An entry whose hold ends by a full-line
+cycles, and BUSY reads 1 until each has been answered. For a CMD write whose access phase is in
+cycle a, a read whose setup phase is in cycle a + 1 or a + 2 still reads BUSY 0 while HELD shows
+the entries, and a read whose setup phase is in cycle a + 3 or later sees BUSY. Firmware therefore
+polls BUSY from the second transfer after the write on. An entry whose hold ends by a full-line
 write before its turn is skipped. For each line the error unit looks at
 the exact records of the line's bank: a valid record of the same line takes it again, a free record
 takes it, and otherwise the release is refused, the entry keeps its hold and REFUSED is set. An
