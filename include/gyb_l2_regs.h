@@ -278,6 +278,7 @@
 #define GYB_L2_LOST_CLEAR_BANKS_MASK   0x0000000Fu
 #define GYB_L2_LOST_STATUS             0x448u
 #define GYB_L2_LOST_STATUS_VALID_MASK(b)    (0xFu << (4u * (b)))
+#define GYB_L2_LOST_STATUS_REC_VALID_MASK(b, r) (0x1u << (4u * (b) + (r)))
 #define GYB_L2_LOST_STATUS_OVERFLOW_MASK(b) (0x10000u << (b))
 #define GYB_L2_LOST_REC(b, r)          (0x480u + 4u * (4u * (b) + (r)))
 #define GYB_L2_LOST_REC_IDX_SHIFT      0u
@@ -296,5 +297,20 @@
 #define GYB_L2_HOLD_STATUS_ORPHANS_SHIFT 18u
 #define GYB_L2_HOLD_STATUS_ORPHANS_MASK 0x007C0000u
 #define GYB_L2_LOST_EXACT(b, r)        (0x4C0u + 4u * (4u * (b) + (r)))
+
+/* Hsiao SECDED of tag entries and data words; a syndrome XORs the flipped bits' columns */
+#define GYB_L2_SECDED_CHECK_BITS       7u
+#define GYB_L2_SECDED_TAG_DATA_BITS    39u
+#define GYB_L2_SECDED_WORD_DATA_BITS   32u
+#define GYB_L2_SECDED_CHECK_COLUMN(i)  (1u << (i))
+
+/* Check column of data bit j, for j below GYB_L2_SECDED_TAG_DATA_BITS */
+static const unsigned char gyb_l2_secded_data_column[GYB_L2_SECDED_TAG_DATA_BITS] = {
+    0x07u, 0x0Bu, 0x0Du, 0x0Eu, 0x13u, 0x15u, 0x16u, 0x19u,
+    0x1Au, 0x1Cu, 0x23u, 0x25u, 0x26u, 0x29u, 0x2Au, 0x2Cu,
+    0x31u, 0x32u, 0x34u, 0x38u, 0x43u, 0x45u, 0x46u, 0x49u,
+    0x4Au, 0x4Cu, 0x51u, 0x52u, 0x54u, 0x58u, 0x61u, 0x62u,
+    0x64u, 0x68u, 0x70u, 0x1Fu, 0x2Fu, 0x37u, 0x3Bu
+};
 
 #endif
