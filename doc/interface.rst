@@ -361,8 +361,8 @@ commit is answered with PSLVERR, changes nothing and reports its reasons in COMM
   regions overlap must have disjoint way masks. Two regions overlap when one contains the other,
   because both are aligned powers of two.
 * The MSHR reservations of all eight entries sum to at most 31.
-* The writeback reservations of all eight entries sum to at most 15. One entry is always kept back
-  for maintenance.
+* The writeback reservations of all eight entries sum to at most 14. One entry is always kept back
+  for maintenance and one for partitions without a reservation.
 
 The new table takes effect at one clock edge for all four banks. Requests already past arbitration
 finish under the old table.

@@ -121,7 +121,7 @@ s with s >> SIZE = BASE >> SIZE. The commit passes when:
 - every entry, pooled or not, has SIZE at most 8;
 - any two domains whose regions share a set have disjoint way masks;
 - the MSHR reservations of all eight entries sum to at most 31;
-- the writeback reservations of all eight entries sum to at most 15.
+- the writeback reservations of all eight entries sum to at most 14.
 
 A passing commit starts the repartition sweep described under Maintenance, with
 MAINT_STATUS.BUSY and COMMIT set. When the sweep ends, the shadow table and POOL_ID are copied
@@ -138,7 +138,7 @@ Bits  COMMIT_STATUS  Meaning
 1     ERR_SIZE       an entry has SIZE above 8
 2     ERR_OVERLAP    two domains share a set and a way
 3     ERR_MSHR_SUM   MSHR reservations sum above 31
-4     ERR_WB_SUM     writeback reservations sum above 15
+4     ERR_WB_SUM     writeback reservations sum above 14
 15:8  SIZE_PARTS     bit p: entry p has SIZE above 8
 23:16 OVERLAP_PARTS  bit p: domain p shares a set and a way with another domain
 ===== ============== ===================================================================

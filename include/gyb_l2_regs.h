@@ -99,7 +99,7 @@
 #define GYB_L2_PART_RSV_MSHR_SUM_MAX     31u
 #define GYB_L2_PART_RSV_WB_SHIFT         8u
 #define GYB_L2_PART_RSV_WB_MASK          0x00000F00u
-#define GYB_L2_PART_RSV_WB_SUM_MAX       15u
+#define GYB_L2_PART_RSV_WB_SUM_MAX       14u
 #define GYB_L2_PART_REG_RATE_SHIFT       0u
 #define GYB_L2_PART_REG_RATE_MASK        0x000000FFu
 #define GYB_L2_PART_REG_BURST_SHIFT      8u

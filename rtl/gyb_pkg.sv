@@ -56,7 +56,7 @@ package gyb_pkg;
   localparam int unsigned WB_W = 4;
   localparam int unsigned STAGE_SLOTS = 2;  // victim staging lines per bank
   localparam int unsigned MSHR_RSV_MAX = NUM_MSHR - 1;  // reservation sum limit
-  localparam int unsigned WB_RSV_MAX = NUM_WB - 1;  // one entry kept for maintenance
+  localparam int unsigned WB_RSV_MAX = NUM_WB - 2;  // kept: one for maintenance, one unreserved
 
   // PIPELINE AND TIMING
   localparam int unsigned RETRY_FALLBACK_CYCLES = 32;

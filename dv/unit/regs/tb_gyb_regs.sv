@@ -317,7 +317,7 @@ module tb_gyb_regs;
     s[1] = |size_bad;
     s[2] = |overlap;
     s[3] = mshr_sum > 31;
-    s[4] = wb_sum > 15;
+    s[4] = wb_sum > 14;
     s[0] = !(s[1] || s[2] || s[3] || s[4]);
     s[15:8] = size_bad;
     s[23:16] = overlap;
@@ -841,10 +841,10 @@ module tb_gyb_regs;
     commit("MSHR sum 32");
     shadow_write(6, 2, 32'h0000_0000, 4'hF);
     shadow_write(1, 2, 32'h0000_0800, 4'hF);
-    shadow_write(2, 2, 32'h0000_0700, 4'hF);
-    commit("WB sum 15");
+    shadow_write(2, 2, 32'h0000_0600, 4'hF);
+    commit("WB sum 14");
     shadow_write(7, 2, 32'h0000_0100, 4'hF);
-    commit("WB sum 16");
+    commit("WB sum 15");
     shadow_write(7, 2, 32'h0000_0000, 4'hF);
     // every reason at once
     shadow_write(7, 0, 32'h0000_0F40, 4'hF);
@@ -861,6 +861,62 @@ module tb_gyb_regs;
     commit("unaligned base overlapping");
     shadow_write(7, 0, 32'h0000_0257, 4'hF);
     commit("unaligned base next to a region");
+  endtask
+
+  // Commit with the outcome stated, and check the bench model agrees with it.
+  task automatic commit_expect(input string what, input logic exp_err,
+                               input logic [31:0] exp_status);
+    logic [31:0] unused;
+    logic [31:0] modelled;
+    logic e;
+    modelled = ref_commit(shadow_m, pool_m);
+    if (modelled !== exp_status)
+      fail($sformatf(
+           "%s: bench model gives COMMIT_STATUS 0x%08h, stated 0x%08h", what, modelled, exp_status
+           ));
+    apb_xfer(1'b1, A_COMMIT, 32'h1, 4'h1, unused, e);
+    apb_idle();
+    apb_idle();
+    if (e !== exp_err) fail($sformatf("%s: COMMIT PSLVERR %0b, expected %0b", what, e, exp_err));
+    commit_status_m = exp_status;
+    if (!exp_err) begin
+      active_m = shadow_m;
+      pool_active_m = pool_m;
+    end
+    check_tables(what);
+  endtask
+
+  // Reservation sums at their limits, with an unreserved partition and with every partition
+  // reserved. One writeback entry is kept for maintenance and one for unreserved partitions, so
+  // the writeback limit is 14 of 16; the MSHR limit is 31 of 32.
+  task automatic test_commit_rsv_limit();
+    do_reset(3);
+    // writeback 2 for partitions 1 to 6, 3 for partition 7, none for partition 0
+    for (int p = 1; p < 7; p++) shadow_write(p, 2, 32'h0000_0200, 4'hF);
+    shadow_write(7, 2, 32'h0000_0300, 4'hF);
+    commit_expect("WB sum 15, partition 0 unreserved", 1'b1, 32'h0000_0010);
+    shadow_write(7, 2, 32'h0000_0200, 4'hF);
+    commit_expect("WB sum 14, partition 0 unreserved", 1'b0, 32'h0000_0001);
+    shadow_write(0, 2, 32'h0000_0100, 4'hF);
+    commit_expect("WB sum 15, every partition reserved", 1'b1, 32'h0000_0010);
+    shadow_write(7, 2, 32'h0000_0100, 4'hF);
+    commit_expect("WB sum 14, every partition reserved", 1'b0, 32'h0000_0001);
+    // MSHR 4 for every partition, writeback as above
+    shadow_write(0, 2, 32'h0000_0104, 4'hF);
+    for (int p = 1; p < 7; p++) shadow_write(p, 2, 32'h0000_0204, 4'hF);
+    shadow_write(7, 2, 32'h0000_0104, 4'hF);
+    commit_expect("MSHR sum 32, every partition reserved", 1'b1, 32'h0000_0008);
+    shadow_write(0, 2, 32'h0000_0103, 4'hF);
+    commit_expect("MSHR sum 31, every partition reserved", 1'b0, 32'h0000_0001);
+    shadow_write(0, 2, 32'h0000_0000, 4'hF);
+    shadow_write(7, 2, 32'h0000_0108, 4'hF);
+    commit_expect("MSHR sum 32, partition 0 unreserved", 1'b1, 32'h0000_0008);
+    shadow_write(7, 2, 32'h0000_0107, 4'hF);
+    commit_expect("MSHR sum 31, partition 0 unreserved", 1'b0, 32'h0000_0001);
+    shadow_write(7, 2, 32'h0000_0308, 4'hF);
+    commit_expect("both sums one over", 1'b1, 32'h0000_0018);
+    shadow_write(7, 2, 32'h0000_0F1F, 4'hF);
+    commit_expect("both sums at their field maxima", 1'b1, 32'h0000_0018);
   endtask
 
   task automatic test_commit_random();
@@ -1078,7 +1134,8 @@ module tb_gyb_regs;
 
   // MAIN
   initial begin
-    logic e;
+    logic  e;
+    string test_name;
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -1098,19 +1155,27 @@ module tb_gyb_regs;
     maint_status = '0;
     retire_valid = 1'b0;
     retire = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs_all";
     do_reset(4);
-    first_cycle_access("first reset");
-    check_reset_values("reset values");
-    test_registers();
-    test_commands();
-    test_slverr();
-    test_ereg();
-    test_retire();
-    test_commit_directed();
-    test_commit_random();
-    test_counters();
-    test_interrupts();
-    test_reset_midtraffic();
+    if (test_name == "regs_rsv_limit") begin
+      test_commit_rsv_limit();
+    end else if (test_name == "regs_all") begin
+      first_cycle_access("first reset");
+      check_reset_values("reset values");
+      test_registers();
+      test_commands();
+      test_slverr();
+      test_ereg();
+      test_retire();
+      test_commit_directed();
+      test_commit_rsv_limit();
+      test_commit_random();
+      test_counters();
+      test_interrupts();
+      test_reset_midtraffic();
+    end else begin
+      fail({"unknown test ", test_name});
+    end
     apb_idle();
     if (errors == 0) begin
       $display("PASS: tb_gyb_regs, %0d cycles", cycle);
