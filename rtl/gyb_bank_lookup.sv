@@ -492,8 +492,14 @@ module gyb_bank_lookup
 `ifndef SYNTHESIS
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && is_port |-> $onehot0(match));
+  // Injections and tag fixes do not mask double-bit ways, whose raw entry may decode as anything
+  way_mask_t raw_double;
+
+  assign raw_double = (is_inject || is_tagfix) ? (i_ram_double & ~fwd_way) : '0;
+
   a_state_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (valid_w & pending_w) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (valid_w & pending_w & ~raw_double) == '0);
   a_alloc_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ctl.claim |-> i_op.alloc_mask[o_ctl.way]);

@@ -1096,6 +1096,7 @@ module tb_bank;
       "bank_err_data_ue_dirty": test_err_data_ue_dirty();
       "bank_err_poison": test_err_poison();
       "bank_err_inject": test_err_inject();
+      "bank_err_inject_double": test_err_inject_double();
       "bank_err_scrub": test_err_scrub();
       "bank_err_write_ue": test_err_write_ue();
       "bank_err_poison_write_ce": test_err_poison_write_ce();

@@ -1226,6 +1226,58 @@ task automatic test_err_inject();
   wait_done(r2);
 endtask
 
+// Double-bit tag entries that decode valid and pending (bit 37 with 38, 3, 36 or 40) in way 1,
+// then an injection into way 2, or a tag fix op of way 2. Neither op looks at way 1, and the next
+// lookup reports it as TAG_UE and refetches its clean line.
+task automatic inject_double_case(int s, logic [TAG_CW_W-1:0] flip, bit tagfix);
+  line_addr_t a;
+  line_addr_t b;
+  line_addr_t c;
+  int mark;
+  Req r;
+  a = mk_line(1, s);
+  b = mk_line(2, s);
+  c = mk_line(3, s);
+  do_rd(0, a, r);
+  do_rd(0, b, r);
+  do_rd(0, c, r);
+  expect_true(way_of(a) == 0 && way_of(b) == 1 && way_of(c) == 2, "clean lines in ways 0 to 2");
+  mark = ev_log.size();
+  if (!tagfix) begin
+    run_iop(mk_iop(OP_INJECT, s, 1, 0, '0, 1'b1, flip));
+    flip_tag(c, 1);
+    expect_true(ev_log.size() == mark, "injections report nothing");
+  end else begin
+    flip_tag(c, 1);
+    iop_hold = 1'b1;
+    iop_q.push_back(mk_iop(OP_INJECT, s, 1, 0, '0, 1'b1, flip));
+    // A fix request the error unit has accepted and not counted
+    fix_open[s*NUM_WAYS+2] = 1'b0;
+    iop_q.push_back(mk_iop(OP_TAGFIX, s, 2, 0, '0, 1'b0, '0));
+    iop_hold = 1'b0;
+    wait_iops();
+    expect_true(count_ce(mark, s, 1'b1) == 1, "tag fix op reports its own way");
+    expect_true(count_ev(mark, ERR_TAG_UE, s) == 0, "tag fix op leaves the double-bit way");
+  end
+  mark = ev_log.size();
+  do_rd(1, b, r);
+  expect_true(count_ev(mark, ERR_TAG_UE, s) == 1, "double-bit way reported once");
+  expect_true(!r.concl_hit && r.final_resp == RESP_OKAY, "clean line refetched");
+  do_rd(1, a, r);
+  expect_true(r.concl_hit && r.final_resp == RESP_OKAY, "way 0 still hits");
+endtask
+
+task automatic test_err_inject_double();
+  localparam int S = 41;
+  int partner[4] = '{38, 3, 36, 40};
+  for (int i = 0; i < 4; i++) begin
+    logic [TAG_CW_W-1:0] flip;
+    flip = (TAG_CW_W'(1) << 37) | (TAG_CW_W'(1) << partner[i]);
+    inject_double_case(S + i, flip, 1'b0);
+    inject_double_case(S + 4 + i, flip, 1'b1);
+  end
+endtask
+
 // Scrub: reports, asks corrections and rechecks, gives no result and skips invalid ways.
 task automatic test_err_scrub();
   localparam int S = 23;
