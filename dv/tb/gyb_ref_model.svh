@@ -28,10 +28,13 @@ class gyb_ref_model;
   bit [SET_W-1:0] region_base[NUM_PARTS];
   int unsigned region_size[NUM_PARTS];
   bit [NUM_WAYS-1:0] way_mask[NUM_PARTS];
+  int pool_part = -1;  // predicted partition holding the pool's mapping, -1 when none
+  bit [NUM_WAYS-1:0] retired[NUM_BANKS];
 
   // CACHE STATE OF PREDICTED REGIONS
   bit [LINE_ADDR_W-1:0] way_line[NUM_BANKS][NUM_SETS][NUM_WAYS];
   bit way_valid[NUM_BANKS][NUM_SETS][NUM_WAYS];
+  int unsigned way_owner[NUM_BANKS][NUM_SETS][NUM_WAYS];
   bit [PLRU_W-1:0] plru[NUM_BANKS][NUM_SETS];
 
   // ERROR STATE OF PREDICTED REGIONS
@@ -65,6 +68,7 @@ class gyb_ref_model;
     foreach (way_dirty[b, s, w]) way_dirty[b][s][w] = 1'b0;
     foreach (way_poison[b, s, w]) way_poison[b][s][w] = 1'b0;
     foreach (lost_idx[b]) lost_clear(b);
+    foreach (retired[b]) retired[b] = '0;
   endfunction
 
   // Cache contents are discarded, so DRAM becomes the reference
@@ -441,6 +445,38 @@ class gyb_ref_model;
 
   function void clear_private();
     foreach (predict[p]) predict[p] = 1'b0;
+    pool_part = -1;
+  endfunction
+
+  // Domain of p in a bank under the given retired ways: p while it keeps a way there, else the
+  // pool; -1 when that has no way either, so every miss is bypass
+  function int domain_in(int unsigned p, int unsigned bank, bit [NUM_WAYS-1:0] gone);
+    if ((way_mask[p] & ~gone) != '0) return int'(p);
+    if (pool_part >= 0 && (way_mask[pool_part] & ~gone) != '0) return pool_part;
+    return -1;
+  endfunction
+
+  // Retirement and restore sweeps: every line that the new retired ways and domains do not keep
+  // is cleaned and invalidated, so its data stays as the shadow memory holds it. Only valid when
+  // no predicted request is in flight during the sweep.
+  function void set_retired(int unsigned bank, bit [NUM_WAYS-1:0] gone);
+    int d;
+    int unsigned o;
+    /*verilator unroll_disable*/ for (int unsigned s = 0; s < NUM_SETS; s++)
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (!way_valid[bank][s][w]) continue;
+      o = way_owner[bank][s][w];
+      d = domain_in(o, bank, gone);
+      if (d >= 0 && !gone[w] && way_mask[d][w] && translate(d, way_line[bank][s][w]) == s)
+        continue;
+      if (way_dirty[bank][s][w]) begin
+        if (way_poison[bank][s][w]) line_poison[way_line[bank][s][w]] = 1'b1;
+        else if (line_poison.exists(way_line[bank][s][w]))
+          line_poison.delete(way_line[bank][s][w]);
+      end
+      way_valid[bank][s][w] = 1'b0;
+    end
+    retired[bank] = gone;
   endfunction
 
   function int unsigned translate(int unsigned p, bit [LINE_ADDR_W-1:0] line);
@@ -493,11 +529,15 @@ class gyb_ref_model;
     int unsigned bank;
     int unsigned set;
     int victim;
+    int d;
+    bit [NUM_WAYS-1:0] alloc;
     bank = int'(line[BANK_W-1:0]);
-    set  = translate(p, line);
+    d = domain_in(p, bank, retired[bank]);
+    set = translate((d < 0) ? p : d, line);
+    alloc = (d < 0) ? '0 : way_mask[d] & ~retired[bank];
     last_rsp = RSP_OKAY;
     /*verilator unroll_disable*/ for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (way_valid[bank][set][w] && way_line[bank][set][w] == line) begin
+      if (way_valid[bank][set][w] && !retired[bank][w] && way_line[bank][set][w] == line) begin
         // A write covering all 64 bytes clears poison, a partial write keeps it
         if (wr) begin
           way_dirty[bank][set][w] = 1'b1;
@@ -516,11 +556,17 @@ class gyb_ref_model;
       predicted_misses++;
       return 1'b0;
     end
+    // Bypass: served from DRAM or written there, nothing installed
+    if (alloc == '0) begin
+      predicted_misses++;
+      if (!wr && line_poison.exists(line)) last_rsp = RSP_SLVERR;
+      return 1'b0;
+    end
     victim = -1;
     /*verilator unroll_disable*/ for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (way_mask[p][w] && !way_valid[bank][set][w]) victim = w;
+      if (alloc[w] && !way_valid[bank][set][w]) victim = w;
     end
-    if (victim < 0) victim = plru_victim(bank, set, way_mask[p]);
+    if (victim < 0) victim = plru_victim(bank, set, alloc);
     if (way_valid[bank][set][victim] && way_dirty[bank][set][victim]) begin
       if (way_poison[bank][set][victim]) line_poison[way_line[bank][set][victim]] = 1'b1;
       else if (line_poison.exists(way_line[bank][set][victim]))
@@ -528,6 +574,7 @@ class gyb_ref_model;
     end
     way_valid[bank][set][victim] = 1'b1;
     way_line[bank][set][victim] = line;
+    way_owner[bank][set][victim] = p;
     way_dirty[bank][set][victim] = wr;
     // A full-line write miss reads nothing from DRAM
     way_poison[bank][set][victim] = line_poison.exists(line) && !(wr && full);
