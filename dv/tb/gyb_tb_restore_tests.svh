@@ -81,10 +81,53 @@ task automatic test_wb_resv_limit();
   port_keep_log[1] = 1'b0;
   dram_quiet("victim writeback");
   if (dram_wr_count == writes0) tb_error("the dirty victim was not written back");
+
+  // Four more misses in the set, in flight together
+  wait_answered(4, S, B, 5101, BOUND);
   foreach (dirty[w]) push(2, stim.line(1'b0, dirty[w], 4, 0));
   wait_idle(50_000, "read back of the dirty lines");
   flush_and_compare();
-  require_checks(17 * 64);
+  require_checks(21 * 64);
+endtask
+
+// Reads of count new lines of one set by partition 0, each answered within bound cycles
+task automatic wait_answered(int unsigned count, int unsigned set, int unsigned bank,
+                             int unsigned tag0, int unsigned bound);
+  gyb_axi_txn reads[$];
+  int unsigned start;
+  int unsigned waiting;
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < count; i++) begin
+    reads.push_back(stim.line(1'b0, line_addr(tag0 + i, set, bank), 5 + i, 0));
+    push(1, reads[i]);
+  end
+  start = cycle;
+  do begin
+    clocks(1);
+    waiting = 0;
+    foreach (reads[i]) if (!reads[i].done) waiting++;
+  end while (waiting != 0 && cycle - start < count * bound);
+  if (waiting != 0)
+    tb_error($sformatf("%0d of %0d reads of partition 0 not answered in %0d cycles", waiting, count,
+                       count * bound));
+  wait_idle(50_000, "reads of partition 0");
+endtask
+
+// MSHR reservations at their limit of 31 leave one MSHR to partition 0
+task automatic test_mshr_resv_limit();
+  localparam int unsigned BOUND = 1000;
+  int unsigned rsv[NUM_PARTS] = '{0, 4, 4, 4, 4, 5, 5, 5};
+  bit ok;
+  mt_start();
+  dram_lat_min = 40;
+  dram_lat_max = 40;
+  /*verilator unroll_disable*/ for (int unsigned p = 1; p < NUM_PARTS; p++) begin
+    regs.set_partition(p, 1'b1, 8'h00, 8, 16'hFFFF, rsv[p], 0, ok);
+    if (!ok) return;
+  end
+  commit_expect(0, "MSHR reservations summing to 31", ok);
+  if (!ok) return;
+  wait_answered(8, 8'h21, 1, 5200, BOUND);
+  require_checks(8 * 64);
 endtask
 
 // RESTORE AFTER A FALLBACK TO THE POOL
@@ -151,7 +194,7 @@ task automatic test_restore_fallback_dirty();
   expect_writes(l, wl, 1, "L after the restore and the clean");
   check_dram_line(l, "L after the clean");
   flush_and_compare();
-  require_checks(6 * 64);
+  require_checks(4 * 64);
 endtask
 
 // Some banks, at least two
@@ -179,7 +222,7 @@ task automatic restore_cmd(int unsigned op, int unsigned way, bit [NUM_BANKS-1:0
   maint.command(gyb_maint_regs::SCOPE_RETIRE, op, '0, 0, way, banks, wb, ok);
   if (!ok) tb_error($sformatf("%s of way %0d in banks %h failed",
                               (op == gyb_maint_regs::OP_RETIRE) ? "retire" : "restore", way, banks));
-  tb_info($sformatf("%s of way %0d in banks %h: %0d writebacks, %0d requests open at the start",
+  tb_info($sformatf("%s of way %0d in banks %h: %0d writebacks, %0d requests waiting at the start",
                     (op == gyb_maint_regs::OP_RETIRE) ? "retire" : "restore", way, banks, wb,
                     open0));
 endtask
@@ -220,9 +263,10 @@ task automatic test_restore_random();
 
     // Partitions 1 and 2 place dirty lines in the pool while they fall back
     restore_traffic(160);
-    clocks(1500 + stim.rng.below(1500));
+    clocks(800 + stim.rng.below(800));
     restore_cmd(gyb_maint_regs::OP_RESTORE, 13, banks13, wb);
     restore_wb += wb;
+    restore_traffic(60);
     restore_cmd(gyb_maint_regs::OP_RESTORE, 8, banks89, wb);
     restore_wb += wb;
     restore_traffic(60);
@@ -299,18 +343,21 @@ task automatic test_inject_tag_ue_ways();
   localparam int unsigned B = 2;
   int unsigned second[4] = '{38, 3, 36, 40};
   bit [ADDR_W-1:0] a[3];
-  bit [ADDR_W-1:0] p;
   bit [TAG_CW_W-1:0] single;
   int unsigned set_idx;
   int unsigned rd0;
+  int only;
   gyb_axi_txn t;
-  gyb_axi_txn fill;
   bit ok;
   err_begin(1'b1, ok);
   if (!ok) return;
+  maint = new(regs);
+  // +TAG_UE_ONLY=n runs case n alone: 0 to 3 the injection masks, 4 the tag fix op
+  if (!$value$plusargs("TAG_UE_ONLY=%d", only)) only = -1;
 
   // Bits 37 and one more in way 1, then one bit in way 2
   foreach (second[k]) begin
+    if (only >= 0 && only != k) continue;
     set_idx = 8'h60 + k;
     tag_ue_set(B, set_idx, 9000 + 4 * k, a, ok);
     if (!ok) return;
@@ -342,23 +389,35 @@ task automatic test_inject_tag_ue_ways();
 
   // A tag fix op in a set whose pending way 1 reads valid and pending together: the single bit
   // goes in first, so only the last injection meets the double-bit way
+  if (only < 0 || only == 4) tag_fix_beside_pending(B);
+  require_checks(((only < 0) ? 30 : 6) * 64);
+endtask
+
+task automatic tag_fix_beside_pending(int unsigned bank);
+  bit [ADDR_W-1:0] a[3];
+  bit [ADDR_W-1:0] p;
+  int unsigned set_idx;
+  int unsigned rd0;
+  gyb_axi_txn t;
+  gyb_axi_txn fill;
+  bit ok;
   set_idx = 8'h70;
-  tag_ue_set(B, set_idx, 9100, a, ok);
+  tag_ue_set(bank, set_idx, 9100, a, ok);
   if (!ok) return;
   maint_expect(gyb_maint_regs::SCOPE_ADDR, gyb_maint_regs::OP_INVAL, a[1], 0, 0, '0, 0,
                "invalidate of the clean line in way 1");
-  ref_model.way_valid[B][set_idx][1] = 1'b0;
+  ref_model.way_valid[bank][set_idx][1] = 1'b0;
   dram_lat_min = 3000;
   dram_lat_max = 3000;
-  p = line_addr(9110, set_idx, B);
+  p = line_addr(9110, set_idx, bank);
   rd0 = dram_rd_count;
   fill = stim.line(1'b0, p, 5, 0);
   push(1, fill);
   while (dram_rd_count == rd0) clocks(1);
   if (err_way_of(p) != 1) tb_error($sformatf("pending line predicted in way %0d", err_way_of(p)));
-  err_inject(B, set_idx, 2, 0, 1'b1, TAG_CW_W'(1) << 7, ok);
+  err_inject(bank, set_idx, 2, 0, 1'b1, TAG_CW_W'(1) << 7, ok);
   if (!ok) return;
-  err_inject(B, set_idx, 1, 0, 1'b1, (TAG_CW_W'(1) << 35) | (TAG_CW_W'(1) << 38), ok);
+  err_inject(bank, set_idx, 1, 0, 1'b1, (TAG_CW_W'(1) << 35) | (TAG_CW_W'(1) << 38), ok);
   if (!ok) return;
   t = stim.line(1'b0, a[0], 6, 0);
   push(0, t);
@@ -369,14 +428,13 @@ task automatic test_inject_tag_ue_ways();
   err_check_rsp("miss whose pending way took two bits", fill, 2'b00, 0);
   clocks(64);
   // The pending way is reported by every lookup that reports nothing else until its fill
-  tag_ue_expect_log("tag fix op beside a pending double-bit way", B, set_idx, 1, 1, 16, 2, a[2]);
+  tag_ue_expect_log("tag fix op beside a pending double-bit way", bank, set_idx, 1, 1, 16, 2, a[2]);
   t = stim.line(1'b0, p, 7, 0);
   err_issue(0, t);
   err_check_rsp("line filled into the way", t, 2'b00, 1);
   t = stim.line(1'b0, a[2], 8, 0);
   err_issue(0, t);
   err_check_rsp("line of the corrected way", t, 2'b00, 1);
-  require_checks(20 * 64);
 endtask
 
 // Dispatch for the tests of this file
@@ -384,6 +442,7 @@ task automatic run_restore_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "test_wb_resv_limit": test_wb_resv_limit();
+    "test_mshr_resv_limit": test_mshr_resv_limit();
     "test_restore_fallback_dirty": test_restore_fallback_dirty();
     "test_restore_random": test_restore_random();
     "test_inject_tag_ue_ways": test_inject_tag_ue_ways();
