@@ -36,7 +36,7 @@ task automatic test_wb_resv_limit();
   end
   wait_idle(50_000, "dirty set");
 
-  // Sum 15 leaves no entry beyond the reservations and the one kept for maintenance
+  // Sum 15 is above the limit of 14
   wb_resv_table(3, ok);
   if (!ok) return;
   regs.write(gyb_reg_layer::COMMIT, 32'd1, slverr);
@@ -68,8 +68,6 @@ task automatic test_wb_resv_limit();
   // Partition 0 has no reservation; its miss with a dirty victim must still be answered
   n = line_addr(5100, S, B);
   writes0 = dram_wr_count;
-  port_keep_log[1] = 1'b1;
-  port_log[1].delete();
   t = stim.line(1'b0, n, 3, 0);
   push(1, t);
   start = cycle;
@@ -78,7 +76,6 @@ task automatic test_wb_resv_limit();
     tb_error($sformatf("read of partition 0 with a dirty victim not answered in %0d cycles", BOUND));
   else tb_info($sformatf("read with a dirty victim answered after %0d cycles", cycle - start));
   wait_idle(50_000, "read with a dirty victim");
-  port_keep_log[1] = 1'b0;
   dram_quiet("victim writeback");
   if (dram_wr_count == writes0) tb_error("the dirty victim was not written back");
 
@@ -252,7 +249,6 @@ task automatic test_restore_random();
   /*verilator unroll_disable*/ for (int unsigned round = 0; round < 3; round++) begin
     banks13 = restore_banks();
     banks89 = restore_banks();
-    foreach (want[b]) want[b] = '0;
     restore_traffic(120);
     clocks(200 + stim.rng.below(400));
     restore_cmd(gyb_maint_regs::OP_RETIRE, 13, banks13, wb);
@@ -272,7 +268,8 @@ task automatic test_restore_random();
     restore_traffic(60);
     restore_cmd(gyb_maint_regs::OP_RESTORE, 9, banks89, wb);
     restore_wb += wb;
-    foreach (want[b]) expect_retired(b, 16'h0000, "after the restores");
+    /*verilator unroll_disable*/ for (int unsigned b = 0; b < NUM_BANKS; b++)
+    expect_retired(b, 16'h0000, "after the restores");
     restore_traffic(80);
     wait_idle(400_000, "traffic after the restores");
 
@@ -285,6 +282,8 @@ task automatic test_restore_random();
     wait_idle(200_000, "read back");
   end
   tb_info($sformatf("restores wrote back %0d lines", restore_wb));
+  // Fallen-back partitions leave dirty lines in the pool, which a restore must move
+  if (restore_wb == 0) tb_error("no restore wrote back a line");
   flush_and_compare();
   require_checks(3 * 3 * 'h4000);
 endtask
