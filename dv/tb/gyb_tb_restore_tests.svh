@@ -353,6 +353,22 @@ task automatic test_inject_tag_ue_ways();
   maint = new(regs);
   // +TAG_UE_ONLY=n runs case n alone: 0 to 3 the injection masks, 4 the tag fix op
   if (!$value$plusargs("TAG_UE_ONLY=%d", only)) only = -1;
+  // +ERR_TRACE prints every op the bank arbiters grant, because a failing design assertion ends
+  // the run before the test could report it
+  if ($test$plusargs("ERR_TRACE")) begin
+    arb_log.delete();
+    arb_log_on = 1'b1;
+    fork
+      forever begin
+        clocks(1);
+        while (arb_log.size() > 0) begin
+          tb_info($sformatf("granted %s set %02h way %0d at %0t", arb_log[0].op.name(),
+                            arb_log[0].set, arb_log[0].way, $time));
+          void'(arb_log.pop_front());
+        end
+      end
+    join_none
+  end
 
   // Bits 37 and one more in way 1, then one bit in way 2
   foreach (second[k]) begin
