@@ -34,7 +34,8 @@ module gyb_maint
     ST_PLAN,
     ST_SETTLE,
     ST_RUN,
-    ST_SWAP
+    ST_SWAP,
+    ST_INIT
   } state_e;
 
   typedef logic [NUM_BANKS-1:0][NUM_WAYS-1:0] retired_t;
@@ -54,7 +55,7 @@ module gyb_maint
   retired_t                      cmd_ways;
   set_t                          start_set;
 
-  assign sweep = (cmd_r.kind == MCMD_COMMIT) || (cmd_r.kind == MCMD_RETIRE);
+  assign sweep = cmd_r.kind inside {MCMD_COMMIT, MCMD_RETIRE, MCMD_RESTORE};
 
   always_comb begin
     unique case (cmd_r.kind)
@@ -112,7 +113,9 @@ module gyb_maint
   set_t walk_first;
   set_t walk_last;
 
-  assign walk_start = (state_r == ST_SETTLE) && (settle_r == '0);
+  // A restore initializes the way's tags in a walk of its own, then sweeps in a second one.
+  assign walk_start = ((state_r == ST_SETTLE) && (settle_r == '0)) ||
+      ((state_r == ST_INIT) && (walk_busy == '0));
   assign walk_cmo   = sweep ? CMO_CLEANINV : cmd_r.cmo;
   assign walk_first = (cmd_r.kind == MCMD_CMO_ADDR) ? addr_set_r : '0;
   assign walk_last  = (cmd_r.kind == MCMD_CMO_ADDR) ? addr_set_r : set_t'(NUM_SETS - 1);
@@ -122,7 +125,7 @@ module gyb_maint
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_start    (walk_start && banks[b]),
-        .i_tinit    (cmd_r.kind == MCMD_RESTORE),
+        .i_tinit    (state_r == ST_INIT),
         .i_cmo      (walk_cmo),
         .i_way      (cmd_r.way),
         .i_part     (cmd_r.part),
@@ -166,7 +169,11 @@ module gyb_maint
             state_r         <= ST_PLAN;
             cmd_r           <= i_cmd;
             addr_set_r      <= start_set;
-            retired_new_r   <= (i_cmd.kind == MCMD_RETIRE) ? (retired_r | cmd_ways) : retired_r;
+            unique case (i_cmd.kind)
+              MCMD_RETIRE:  retired_new_r <= retired_r | cmd_ways;
+              MCMD_RESTORE: retired_new_r <= retired_r & ~cmd_ways;
+              default:      retired_new_r <= retired_r;
+            endcase
             status_r        <= '0;
             status_r.busy   <= 1'b1;
             status_r.commit <= (i_cmd.kind == MCMD_COMMIT);
@@ -180,19 +187,17 @@ module gyb_maint
         ST_SETTLE: begin
           settle_r <= settle_r - DELAY_W'(1);
           if (settle_r == '0) begin
+            state_r <= (cmd_r.kind == MCMD_RESTORE) ? ST_INIT : ST_RUN;
+          end
+        end
+        ST_INIT: begin
+          if (walk_busy == '0) begin
             state_r <= ST_RUN;
           end
         end
         ST_RUN: begin
           if (walk_busy == '0) begin
             state_r <= sweep ? ST_SWAP : ST_IDLE;
-            if (cmd_r.kind == MCMD_RESTORE) begin
-              for (int b = 0; b < NUM_BANKS; b++) begin
-                if (cmd_r.banks[b]) begin
-                  retired_r[b][cmd_r.way] <= 1'b0;
-                end
-              end
-            end
           end
         end
         default: begin
@@ -214,7 +219,9 @@ module gyb_maint
   end
 
   // OUTPUTS
-  // The swap cycle grants nothing in any bank, so every op sees one table or the other.
+  // The swap cycle grants nothing in any bank, so every op sees one table or the other. A
+  // restored way stays retired until the swap, so nothing allocates it or looks it up before its
+  // tags are written.
   assign o_hold    = (state_r == ST_SWAP);
   assign o_swap    = (state_r == ST_SWAP) && (cmd_r.kind == MCMD_COMMIT);
   assign o_retired = retired_r;
@@ -245,7 +252,8 @@ module gyb_maint
   a_busy_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) status_r.busy == (state_r != ST_IDLE));
   a_ops_only_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iop_valid != '0 |-> state_r == ST_RUN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_iop_valid != '0 |-> state_r inside {ST_INIT, ST_RUN});
   a_swap_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hold |-> restrict_on_r && (walk_busy == '0) && (o_iop_valid == '0));
@@ -256,8 +264,6 @@ module gyb_maint
       retired_r
   ) |-> $past(
       state_r == ST_SWAP
-  ) || $past(
-      state_r == ST_RUN
   ));
   a_shadow_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restrict_on_r && $past(
@@ -277,7 +283,7 @@ module gyb_maint
   logic in_window;
   logic [WB_COUNT_W:0] wb_seen_r;
 
-  assign in_window = (state_r == ST_SETTLE) || (state_r == ST_RUN) || (state_r == ST_SWAP);
+  assign in_window = state_r inside {ST_SETTLE, ST_INIT, ST_RUN, ST_SWAP};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,7 +296,8 @@ module gyb_maint
   end
 
   a_walk_in_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_busy != '0 |-> state_r == ST_RUN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_busy != '0 |-> state_r inside {ST_INIT, ST_RUN});
   a_limits_whole_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep && in_window |-> restrict_on_r);
   a_limits_before_walk :
@@ -308,6 +315,32 @@ module gyb_maint
   a_wb_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       status_r.busy && !wb_seen_r[WB_COUNT_W] |-> status_r.wb_count == wb_seen_r[WB_COUNT_W-1:0]);
+
+  // A restore writes every tag of its way before the sweep, and the sweep before the swap.
+  logic init_ran_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_ran_r <= 1'b0;
+    end else if ((state_r == ST_IDLE) && i_start) begin
+      init_ran_r <= 1'b0;
+    end else if ((state_r == ST_INIT) && (walk_busy == '0)) begin
+      init_ran_r <= 1'b1;
+    end
+  end
+
+  a_restore_init_before_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hold && (cmd_r.kind == MCMD_RESTORE) |-> init_ran_r);
+  a_init_only_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_INIT |-> cmd_r.kind == MCMD_RESTORE);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_op_checks
+    a_tinit_in_init :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_iop_valid[b] |-> (o_iop[b].op == OP_TINIT) == (state_r == ST_INIT));
+  end
 
   // A retired way is a legal place for no partition while its sweep runs.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_retire_checks

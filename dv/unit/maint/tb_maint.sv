@@ -126,6 +126,7 @@ module tb_maint;
 
   mline_t lines[NUM_BANKS][NUM_SETS][NUM_WAYS];
   int dram[longint];  // version written back per line address
+  int wb_times[longint];  // writebacks per line address
   int versions = 0;
   int wb_model = 0;
   bit poison_model = 0;
@@ -156,9 +157,28 @@ module tb_maint;
     return {l.tag, 2'(b)};
   endfunction
 
+  // Ordering of a restore: every tag of the way written before the bank's first probe.
+  logic [NUM_BANKS-1:0] restoring = '0;
+  way_t restore_way;
+  bit [NUM_SETS-1:0] inited[NUM_BANKS];
+  bit probed[NUM_BANKS];
+
+  function automatic void check_restore_order(int b, iop_t op);
+    if (op.op == OP_TINIT) begin
+      if (!restoring[b] || probed[b] || op.way != restore_way)
+        fail($sformatf("bank %0d: tag init of set %0d way %0d", b, op.set, op.way));
+      inited[b][op.set] = 1;
+    end else if (restoring[b]) begin
+      if (!probed[b] && inited[b] != '1)
+        fail($sformatf("bank %0d: restore sweeps before its way's tags are written", b));
+      probed[b] = 1;
+    end
+  endfunction
+
   // Atomic effect of one granted op, answered RSP_LATENCY cycles later.
   function automatic maint_rsp_t apply_op(int b, iop_t op);
     maint_rsp_t r;
+    check_restore_order(b, op);
     r     = '0;
     r.op  = op.op;
     r.set = op.set;
@@ -168,6 +188,7 @@ module tb_maint;
         /*verilator unroll_disable*/ for (int w = 0; w < NUM_WAYS; w++) begin
           mline_t l;
           l = lines[b][op.set][w];
+          if (ctx[b].retired[w]) continue;
           if (!(l.valid || l.pending) || !in_scope(b, op.set, w, l)) continue;
           if (l.pending) begin
             r.pend = 1'b1;
@@ -183,13 +204,14 @@ module tb_maint;
       OP_WBACK: begin
         mline_t l;
         l = lines[b][op.set][op.way];
-        if (l.valid && l.dirty && in_scope(b, op.set, op.way, l)) begin
+        if (l.valid && l.dirty && !ctx[b].retired[op.way] && in_scope(b, op.set, op.way, l)) begin
           if (rnd(100) < refuse_pct) begin
             r.retry = 1'b1;
           end else begin
             r.wb_done = 1'b1;
             r.poison = l.poison;
             dram[line_of(b, l)] = l.ver;
+            wb_times[line_of(b, l)]++;
             wb_model++;
             if (l.poison) poison_model = 1;
             lines[b][op.set][op.way].dirty = 0;
@@ -275,7 +297,8 @@ module tb_maint;
         s = rnd(NUM_SETS);
         w = rnd(NUM_WAYS);
         o = rnd(NUM_PARTS);
-        if (lines[b][s][w].valid && keep(
+        // a retired way is neither looked up nor allocated
+        if (!retired[b][w] && lines[b][s][w].valid && keep(
                 table_new, pool_new, retired_new[b], lines[b][s][w].owner, lines[b][s][w].tag, s, w
             )) begin
           lines[b][s][w].dirty = 1;
@@ -329,6 +352,7 @@ module tb_maint;
             l.poison = l.dirty && (rnd(50) == 0);
             l.ver    = ++versions;
           end
+          if (retired[b][w]) l = '{default: 0};
           lines[b][s][w] = l;
         end
       end
@@ -365,7 +389,6 @@ module tb_maint;
             MCMD_CMO_ADDR: scope = (l.tag == line_tag(c.addr));
             MCMD_CMO_PART: scope = (l.owner == c.part);
             MCMD_CMO_WAY: scope = (w == int'(c.way));
-            MCMD_RESTORE: scope = 0;
             default: scope = !keep(table_new, pool_new, retired_new[b], l.owner, l.tag, s, w);
           endcase
           bad = scope && ((c.kind inside {MCMD_CMO_ADDR, MCMD_CMO_PART, MCMD_CMO_WAY} &&
@@ -414,7 +437,7 @@ module tb_maint;
     int unsigned limited[NUM_BANKS];
     bit [NUM_BANKS-1:0][NUM_WAYS-1:0] retired_before;
 
-    sweep = c.kind inside {MCMD_COMMIT, MCMD_RETIRE};
+    sweep = c.kind inside {MCMD_COMMIT, MCMD_RETIRE, MCMD_RESTORE};
     banks = (c.kind == MCMD_COMMIT) ?
         '1 : (c.kind == MCMD_CMO_ADDR) ? NUM_BANKS'(1) << line_bank(c.addr) : c.banks;
     d = dom(table_active, pool_active, retired[line_bank(c.addr)], int'(c.part));
@@ -425,8 +448,9 @@ module tb_maint;
     table_new = (c.kind == MCMD_COMMIT) ? shadow : table_active;
     pool_new = (c.kind == MCMD_COMMIT) ? shadow_pool : pool_active;
     retired_new = retired;
-    if (c.kind == MCMD_RETIRE) begin
-      for (int b = 0; b < NUM_BANKS; b++) if (c.banks[b]) retired_new[b][c.way] = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (c.banks[b] && c.kind == MCMD_RETIRE) retired_new[b][c.way] = 1'b1;
+      if (c.banks[b] && c.kind == MCMD_RESTORE) retired_new[b][c.way] = 1'b0;
     end
     traffic_on = sweep;
     wb_model = 0;
@@ -445,6 +469,10 @@ module tb_maint;
 
     restrict_seen = 0;
     limited = '{default: 0};
+    inited = '{default: '0};
+    probed = '{default: 0};
+    restore_way = c.way;
+    restoring = (c.kind == MCMD_RESTORE) ? c.banks : '0;
     waited = 0;
     while (status.busy) begin
       @(negedge clk);
@@ -454,8 +482,6 @@ module tb_maint;
           if (!banks[b]) fail($sformatf("%s: op in unselected bank %0d", what, b));
           if (c.kind == MCMD_CMO_ADDR && int'(iop[b].set) != addr_set)
             fail($sformatf("%s: op to set %0d, address maps to %0d", what, iop[b].set, addr_set));
-          if ((c.kind == MCMD_RESTORE) != (iop[b].op == OP_TINIT))
-            fail($sformatf("%s: op %s", what, iop[b].op.name()));
           if (sweep && !restrict_out[b].active) fail({what, ": sweep op before allocation limits"});
           if (sweep && limited[b] < START_DELAY)
             fail($sformatf(
@@ -495,12 +521,15 @@ module tb_maint;
         end
       end
       if (hold && !sweep) fail({what, ": hold outside a sweep"});
+      if (status.busy && retired != retired_before)
+        fail({what, ": retired ways changed before the swap"});
       if (waited > CMD_TIMEOUT) begin
         fail({what, ": command never ends"});
         break;
       end
     end
     traffic_on = 0;
+    restoring = '0;
     cmds_run++;
 
     if (!status.done) fail({what, ": done not set"});
@@ -519,6 +548,8 @@ module tb_maint;
     if (c.kind == MCMD_RESTORE) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic [NUM_WAYS-1:0] expect_ret;
+        if (c.banks[b] && inited[b] != '1)
+          fail($sformatf("%s: bank %0d tags of the way not all written", what, b));
         expect_ret = retired_before[b];
         if (c.banks[b]) begin
           expect_ret[c.way] = 1'b0;
@@ -644,6 +675,87 @@ module tb_maint;
       run_cmd(c, "restore");
     end
     if (retired != '0) fail("ways still retired after restore");
+
+    // A dirty line placed in the pool by a partition whose only way is retired moves out when
+    // the way is restored: written back once, and read back by the partition's new mapping.
+    shadow = '{default: '{base: 0, size: 8, way_mask: 16'h00FF, pooled: 1, default: 0}};
+    shadow[0].pooled = 0;
+    shadow[1] = '{base: 8'hFE, size: 0, way_mask: 16'h2000, pooled: 0, default: 0};
+    shadow_pool = 0;
+    fill_random(50, 40, 4);
+    c = '0;
+    c.kind = MCMD_COMMIT;
+    c.cmo = CMO_CLEANINV;
+    c.banks = '1;
+    run_cmd(c, "commit partition 1 in way 13");
+    c = '0;
+    c.kind = MCMD_RETIRE;
+    c.cmo = CMO_CLEANINV;
+    c.banks = 4'b0001;
+    c.way = 4'd13;
+    run_cmd(c, "retire way 13 of bank 0");
+    if (dom(table_active, pool_active, retired[0], 1) != 0)
+      fail("partition 1 does not fall back to the pool");
+    begin
+      bit [31:0] tag;
+      longint    line;
+      int        ver;
+      int        set;
+      int        found;
+      int        seen;
+      fill_random(50, 40, 4);
+      // partition 1 writes line L (index 50 hex) whole, placed dirty in pool set 50 hex, way 2
+      tag = 32'hFFFF_FF50;  // above the range of fill_random
+      line = {tag, 2'd0};
+      set = int'(xlate(table_active, dom(table_active, pool_active, retired[0], 1), 8'h50));
+      lines[0][set][2] = '{
+          valid: 1,
+          dirty: 1,
+          pending: 0,
+          poison: 0,
+          owner: 3'd1,
+          tag: tag,
+          ver: ++versions,
+          fill_at: 0,
+          fill_dirty: 0
+      };
+      ver = versions;
+      // garbage in the retired way, which the restore must initialize
+      for (int s = 0; s < NUM_SETS; s += 17) begin
+        lines[0][s][13] = '{valid: 1, dirty: 1, owner: 3'd1, tag: 32'(s), ver: -1, default: 0};
+      end
+      dram.delete(line);
+      wb_times.delete(line);
+      c = '0;
+      c.kind = MCMD_RESTORE;
+      c.banks = 4'b0001;
+      c.way = 4'd13;
+      run_cmd(c, "restore way 13 after a fallback");
+      if (dom(table_active, pool_active, retired[0], 1) != 1)
+        fail("partition 1 has not its own domain after the restore");
+      // partition 1 reads L through its mapping after the restore: a hit in its own set and
+      // ways, otherwise DRAM
+      set = int'(xlate(table_active, 1, 8'h50));
+      found = -1;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (table_active[1].way_mask[w] && !retired[0][w] && lines[0][set][w].valid &&
+            lines[0][set][w].tag == tag)
+          found = lines[0][set][w].ver;
+      end
+      if (found < 0) found = dram.exists(line) ? dram[line] : 0;
+      if (found != ver)
+        fail($sformatf("read of L after restore returns version %0d, written %0d", found, ver));
+      seen = wb_times.exists(line) ? wb_times[line] : 0;
+      if (seen != 1) fail($sformatf("L written back %0d times by the restore", seen));
+      // no other copy of L is left for a later clean to write back
+      for (int s = 0; s < NUM_SETS; s++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if ((lines[0][s][w].valid || lines[0][s][w].pending) && lines[0][s][w].tag == tag)
+            fail($sformatf("copy of L left in set %0d way %0d", s, w));
+        end
+      end
+    end
+    if (retired != '0) fail("way 13 still retired after restore");
 
     // writebacks never refused, banks always ready
     refuse_pct = 0;
