@@ -383,6 +383,35 @@ forwarded line meeting a DRAM beat at the fill buffer's write port.
        cycle gives NONE, and the wait record takes the events of the next cycle.
      - wbuf_races, test_fwd_wait_b_race, make model
 
+Faults found after layout
+========================
+
+These faults were found against the specification and the requirements after some units had been
+laid out. Each was worked through as a concrete case and mended in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 28 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - 25
+     - Pool entry 0 has every set and ways 0 to 7, and partition 1 is private with base FE hex,
+       size 0 and way 13 only. After RETIRE of way 13 in bank 0, partition 1 falls back to the
+       pool there, and its write of line L (index 50 hex) is placed dirty in pool set 50 hex.
+       RESTORE of way 13 only wrote the way's tags and cleared its retired bit, so partition 1's
+       next read of L looks in set FE hex, misses and returns L as it was before the write, and a
+       later clean can write two copies of L back.
+     - high
+     - RESTORE sweeps like RETIRE, to the active table with the way removed from the retired
+       ways. The limits start with the command, the way's tags are written invalid before the
+       first probe, and the retired bit clears at the swap. Until then the way is neither
+       allocated nor looked up.
+     - maint_s1, maint_s2, make formal (gyb_fv_engine, gyb_fv_sweep)
+
 Error handling tests
 ====================
 

@@ -657,9 +657,9 @@ while port requests wait they get at most one slot in two. The lines a command a
      - every line owned by MAINT_PART, in every set of the banks in MAINT_BANKS
    * - by way
      - every line in way MAINT_WAY of every set of the banks in MAINT_BANKS
-   * - repartition or retirement sweep
+   * - repartition, retirement or restore sweep
      - every line that the new configuration does not keep (see below), in every bank for a
-       repartition and in the banks in MAINT_BANKS for a retirement
+       repartition and in the banks in MAINT_BANKS for a retirement or restore
 
 Clean writes an affected dirty line back and leaves it valid and clean. Invalidate drops every
 affected line, and the data of a dirty one is lost. Clean+invalidate writes an affected dirty line
@@ -676,7 +676,8 @@ that needs a line to stay out of the cache keeps the requesters away from it dur
 
 A repartition or retirement sweep moves the block from the active configuration to a new one: the
 shadow table and POOL_ID for a COMMIT, or the active table with the way added to the retired ways
-of the selected banks for RETIRE. A line of owner o in set s and way w of bank b is kept when the
+of the selected banks for RETIRE (removed from them for RESTORE). A line of owner o in set s and
+way w of bank b is kept when the
 new domain d of o in bank b translates the line's address (its tag holds addr[39:8], so
 addr[15:8] is known) to s, and w is in d's way mask and not retired in b. Every other valid line
 is cleaned and invalidated, and every other pending line is revisited after its fill. The sweep
@@ -692,7 +693,8 @@ runs as follows.
    the old limits is already visible to them.
 3. When every affected line is gone, the engine holds all four bank arbiters for one cycle, in
    which no request is granted. At the end of that cycle the new table and POOL_ID become active
-   (COMMIT) or the retired ways are updated (RETIRE), in all banks at once, and the limits end.
+   (COMMIT) or the retired ways are updated (RETIRE and RESTORE), in all banks at once, and the
+   limits end.
    BUSY falls and DONE rises in the next cycle.
 
 Requests granted before the swap finish under the old table and the old limits. Lines allocated
@@ -703,8 +705,13 @@ Way retirement removes one way in the banks of MAINT_BANKS. The error unit can a
 for one way of one bank (see Errors). A partition that loses its last usable
 way in a bank falls back to the pool there, and when the pool has none its misses in that bank
 are bypass. A retired way is never allocated, lookups ignore it, and tag errors in it are ignored.
-RESTORE writes every tag entry of the way invalid in the selected banks, 256 sets per bank, and
-then clears the way's retired bit there. It does not sweep, because a retired way holds no line.
+RESTORE returns the way to allocation in the selected banks with a sweep. After the settling
+delay of step 2 the engine writes every tag entry of the way invalid in those banks, 256 sets per
+bank, and only then starts the sweep's probes. The way stays retired until the swap, so it is not
+allocated, looked up or probed before its tags are written. A partition that had fallen back to
+the pool or to bypass there gets its own domain back at the swap, so the sweep writes back and
+invalidates the lines it placed in the pool, and its misses in those banks are bypass while the
+sweep runs (step 1).
 
 Errors
 ------

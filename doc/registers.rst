@@ -238,14 +238,15 @@ SCOPE OP    Command           Action
                               MAINT_BANKS
 3     0     RETIRE            retire way MAINT_WAY in the banks of MAINT_BANKS
 3     1     RESTORE           initialize the tags of way MAINT_WAY in the banks of
-                              MAINT_BANKS, then return the way to allocation
+                              MAINT_BANKS, sweep, then return the way to allocation
 ===== ===== ================= ================================================================
 
 A by-address command looks up the set that partition MAINT_PART's domain gives the address in
 its bank (addr[7:6]) under the active table, and ignores MAINT_BANKS. The by-partition and by-way
 commands visit all 256 sets of each selected bank. RETIRE is a repartition whose new
 configuration differs from the active one only in the retired ways, and its sweep follows the
-rules under Maintenance. RESTORE does not sweep. A RESTORE of a way that is not retired in a
+rules under Maintenance. RESTORE sweeps by the same rules, with the way cleared from the
+retired ways, after it has initialized the way's tags. A RESTORE of a way that is not retired in a
 selected bank rewrites that way's tags there as well, so it must be used only on retired ways.
 
 ===== ============== ===================================================================
