@@ -113,12 +113,13 @@ module gyb_maint
   set_t walk_first;
   set_t walk_last;
 
-  // A restore initializes the way's tags in a walk of its own, then sweeps in a second one.
+  assign walk_cmo = sweep ? CMO_CLEANINV : cmd_r.cmo;
+  assign walk_first = (cmd_r.kind == MCMD_CMO_ADDR) ? addr_set_r : '0;
+  assign walk_last = (cmd_r.kind == MCMD_CMO_ADDR) ? addr_set_r : set_t'(NUM_SETS - 1);
+
+  // A restore writes the way's tags in a walk of its own, then sweeps in a second one.
   assign walk_start = ((state_r == ST_SETTLE) && (settle_r == '0)) ||
       ((state_r == ST_INIT) && (walk_busy == '0));
-  assign walk_cmo   = sweep ? CMO_CLEANINV : cmd_r.cmo;
-  assign walk_first = (cmd_r.kind == MCMD_CMO_ADDR) ? addr_set_r : '0;
-  assign walk_last  = (cmd_r.kind == MCMD_CMO_ADDR) ? addr_set_r : set_t'(NUM_SETS - 1);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_walk
     gyb_maint_walk u_walk (
@@ -169,14 +170,14 @@ module gyb_maint
             state_r         <= ST_PLAN;
             cmd_r           <= i_cmd;
             addr_set_r      <= start_set;
+            status_r        <= '0;
+            status_r.busy   <= 1'b1;
+            status_r.commit <= (i_cmd.kind == MCMD_COMMIT);
             unique case (i_cmd.kind)
               MCMD_RETIRE:  retired_new_r <= retired_r | cmd_ways;
               MCMD_RESTORE: retired_new_r <= retired_r & ~cmd_ways;
               default:      retired_new_r <= retired_r;
             endcase
-            status_r        <= '0;
-            status_r.busy   <= 1'b1;
-            status_r.commit <= (i_cmd.kind == MCMD_COMMIT);
           end
         end
         ST_PLAN: begin

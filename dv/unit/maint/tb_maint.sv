@@ -529,7 +529,7 @@ module tb_maint;
       end
     end
     traffic_on = 0;
-    restoring = '0;
+    restoring  = '0;
     cmds_run++;
 
     if (!status.done) fail({what, ": done not set"});
@@ -697,12 +697,12 @@ module tb_maint;
     if (dom(table_active, pool_active, retired[0], 1) != 0)
       fail("partition 1 does not fall back to the pool");
     begin
-      bit [31:0] tag;
-      longint    line;
-      int        ver;
-      int        set;
-      int        found;
-      int        seen;
+      bit     [31:0] tag;
+      longint        line;
+      int            ver;
+      int            set;
+      int            found;
+      int            seen;
       fill_random(50, 40, 4);
       // partition 1 writes line L (index 50 hex) whole, placed dirty in pool set 50 hex, way 2
       tag = 32'hFFFF_FF50;  // above the range of fill_random
@@ -735,7 +735,7 @@ module tb_maint;
         fail("partition 1 has not its own domain after the restore");
       // partition 1 reads L through its mapping after the restore: a hit in its own set and
       // ways, otherwise DRAM
-      set = int'(xlate(table_active, 1, 8'h50));
+      set   = int'(xlate(table_active, 1, 8'h50));
       found = -1;
       for (int w = 0; w < NUM_WAYS; w++) begin
         if (table_active[1].way_mask[w] && !retired[0][w] && lines[0][set][w].valid &&
