@@ -22,6 +22,7 @@ module gyb_fv_engine
   localparam logic [2:0] ST_SETTLE = 3'd2;
   localparam logic [2:0] ST_RUN = 3'd3;
   localparam logic [2:0] ST_SWAP = 3'd4;
+  localparam logic [2:0] ST_INIT = 3'd5;
 
   // RESET
   logic init_r = 1'b1;
@@ -107,7 +108,7 @@ module gyb_fv_engine
   // COMMAND
   logic sweep;
 
-  assign sweep = (cmd_r.kind == MCMD_COMMIT) || (cmd_r.kind == MCMD_RETIRE);
+  assign sweep = cmd_r.kind inside {MCMD_COMMIT, MCMD_RETIRE, MCMD_RESTORE};
 
   // GHOSTS
   logic [AGE_W-1:0] restrict_age_r;  // cycles the limits have been on, saturating
@@ -116,12 +117,18 @@ module gyb_fv_engine
   logic walk_busy;
   logic [NUM_BANKS-1:0][NUM_WAYS-1:0] retired_q;
   logic [2:0] state_q;
+  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] retired_start_r;  // retired ways when the command started
+  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] retired_after;  // what the command leaves retired
+  logic init_ran_r;  // a restore's tag init walk has ended
 
   logic window_q;
   maint_place_t [NUM_BANKS-1:0][NUM_PARTS-1:0] place_q;
   maint_restrict_t [NUM_BANKS-1:0] restrict_q;
 
+  logic rst_q;
+
   always_ff @(posedge i_clk) begin
+    rst_q      <= rst_n;
     retired_q  <= retired;
     state_q    <= u_dut.state_r;
     window_q   <= window;
@@ -147,33 +154,60 @@ module gyb_fv_engine
       end else if (status.busy && !wb_seen_r[16]) begin
         wb_seen_r <= wb_seen_r + 17'($countones(u_dut.walk_wb_done));
       end
+      if (start) begin
+        retired_start_r <= retired;
+        init_ran_r      <= 1'b0;
+      end else if ((u_dut.state_r == ST_INIT) && !walk_busy) begin
+        init_ran_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      retired_after[b] = retired_start_r[b];
+      if (cmd_r.banks[b] && (cmd_r.kind == MCMD_RETIRE)) retired_after[b][cmd_r.way] = 1'b1;
+      if (cmd_r.banks[b] && (cmd_r.kind == MCMD_RESTORE)) retired_after[b][cmd_r.way] = 1'b0;
     end
   end
 
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
-      p_walk_in_run : assert (!walk_busy || (u_dut.state_r == ST_RUN));
+      p_walk_in_run :
+      assert (!walk_busy || (u_dut.state_r == ST_RUN) || (u_dut.state_r == ST_INIT));
       p_limits_whole_sweep : assert (!window || restrict_out[0].active);
       p_limits_before_walk :
       assert (!(u_dut.walk_start && sweep) || (32'(restrict_age_r) >= START_DELAY));
       p_plan_stable : assert (!(window && window_q) || (u_dut.plan_place == place_q));
       p_limits_stable : assert (!(window && window_q) || (u_dut.plan_restrict == restrict_q));
       p_swap_after_walk : assert (!hold || (!walk_busy && (iop_valid == '0)));
-      p_ops_in_run : assert ((iop_valid == '0) || (u_dut.state_r == ST_RUN));
-      p_retired_at_end :
-      assert (!(busy_r && status.busy) || (retired == retired_q) || (state_q == ST_SWAP) ||
-              (state_q == ST_RUN));
+      p_ops_in_run :
+      assert ((iop_valid == '0) || (u_dut.state_r == ST_RUN) || (u_dut.state_r == ST_INIT));
+      // Retired ways hold still while a command runs, so a restored way is allocated and looked
+      // up only after the swap, and change at the swap to the command's new configuration.
+      p_retired_while_busy : assert (!(busy_r && status.busy) || (retired == retired_q));
+      p_retired_at_swap : assert (!(rst_q && (state_q == ST_SWAP)) || (retired == retired_after));
+      p_restore_init_before_sweep :
+      assert (!((cmd_r.kind == MCMD_RESTORE) && (u_dut.state_r == ST_RUN)) || init_ran_r);
+      p_restore_init_before_swap : assert (!(hold && (cmd_r.kind == MCMD_RESTORE)) || init_ran_r);
       p_wb_count : assert (!status.busy || wb_seen_r[16] || (16'(wb_seen_r) == status.wb_count));
 
       // induction lemmas
       l_age :
       assert (!(sweep && (u_dut.state_r == ST_SETTLE)) ||
               ((32'(restrict_age_r) + 32'(u_dut.settle_r)) >= START_DELAY));
+      l_age_init :
+      assert (!(sweep && (u_dut.state_r == ST_INIT)) || (32'(restrict_age_r) >= START_DELAY));
       l_limits_flag : assert (restrict_out[0].active == u_dut.restrict_on_r);
       l_busy_state : assert (status.busy == (u_dut.state_r != ST_IDLE));
       l_cmd : assert (!status.busy || (u_dut.cmd_r == cmd_r));
-      l_state : assert (u_dut.state_r <= ST_SWAP);
+      l_state : assert (u_dut.state_r <= ST_INIT);
+      l_init_restore : assert (!(u_dut.state_r == ST_INIT) || (cmd_r.kind == MCMD_RESTORE));
+      l_init_ran :
+      assert (!((cmd_r.kind == MCMD_RESTORE) && (u_dut.state_r == ST_SWAP)) || init_ran_r);
+      l_retired_start : assert (!status.busy || (retired == retired_start_r));
+      l_retired_new : assert (!status.busy || (u_dut.retired_new_r == retired_after));
     end
   end
 
@@ -181,6 +215,12 @@ module gyb_fv_engine
     always_comb begin
       if (rst_n) begin
         l_walk_idle : assert (u_dut.g_walk[b].u_walk.busy_r || !u_dut.g_walk[b].u_walk.out_valid_r);
+        // tag init ops come from the init walk and probes from the sweep; the free banks here
+        // may answer ops that were never sent, so a writeback is not tied to either
+        p_tinit_in_init :
+        assert (!(iop_valid[b] && (iop[b].op == OP_TINIT)) || (u_dut.state_r == ST_INIT));
+        p_probe_in_run :
+        assert (!(iop_valid[b] && (iop[b].op == OP_PROBE)) || (u_dut.state_r == ST_RUN));
       end
     end
   end
@@ -190,6 +230,8 @@ module gyb_fv_engine
     if (rst_n) begin
       c_commit_walk : cover (walk_busy && (cmd_r.kind == MCMD_COMMIT) && (iop_valid != '0));
       c_retire_swap : cover (hold && (cmd_r.kind == MCMD_RETIRE));
+      c_restore_init : cover ((u_dut.state_r == ST_INIT) && (iop_valid != '0));
+      c_restore_swap : cover (hold && (cmd_r.kind == MCMD_RESTORE));
     end
   end
 

@@ -1,4 +1,5 @@
-// Sweep of one bank walker against an abstract bank that keeps one watched line.
+// Sweep of one bank walker against an abstract bank that keeps one watched line, with the tag
+// init walk of a restore ahead of it.
 module gyb_fv_sweep
   import gyb_pkg::*;
   import gyb_bank_pkg::*;
@@ -43,13 +44,19 @@ module gyb_fv_sweep
   set_t                         first;
   set_t                         last;
   maint_place_t [NUM_PARTS-1:0] place;
+  logic                         restore;  // a restore: tag init walk, then the sweep
+  way_t                         restore_way;  // retired until after the sweep
+  logic                         pre_inited;  // the restore's tag init walk has already run
 
   always_ff @(posedge i_clk) begin
-    watch_set <= watch_set;
-    watch_way <= watch_way;
-    first     <= first;
-    last      <= last;
-    place     <= place;
+    watch_set   <= watch_set;
+    watch_way   <= watch_way;
+    first       <= first;
+    last        <= last;
+    place       <= place;
+    restore     <= restore;
+    restore_way <= restore_way;
+    pre_inited  <= pre_inited;
   end
 
   always_comb begin
@@ -76,8 +83,17 @@ module gyb_fv_sweep
     return !(line.valid && line.pending) && !(line.dirty && !line.valid);
   endfunction
 
+  // The watched place is in the retired way: nothing is looked up, allocated or filled there,
+  // and before its tag init it holds whatever the array held.
+  logic hidden;
+
+  assign hidden = restore && (watch_way == restore_way);
+
   // WALKER
+  // A restore runs the tag init walk first; every later walk is a sweep.
   logic       start;
+  logic       tinit_r;
+  logic       inited_r;
   logic       busy;
   logic       iop_valid;
   iop_t       iop;
@@ -92,9 +108,9 @@ module gyb_fv_sweep
       .i_clk      (i_clk),
       .i_rst_n    (rst_n),
       .i_start    (start),
-      .i_tinit    (1'b0),
+      .i_tinit    (tinit_r),
       .i_cmo      (CMO_CLEANINV),
-      .i_way      ('0),
+      .i_way      (restore_way),
       .i_part     ('0),
       .i_addr     ('0),
       .i_first    (first),
@@ -166,6 +182,10 @@ module gyb_fv_sweep
     if (s_r[B2_STAGE].set == watch_set) begin
       view[watch_way] = line_r;
     end
+    // lookups ignore a retired way
+    if (restore) begin
+      view[restore_way] = '0;
+    end
   end
 
   // A claim of the watched place is an allocation, which the environment makes atomically.
@@ -225,15 +245,15 @@ module gyb_fv_sweep
     wb_saved   = 1'b0;
     probe_drop = 1'b0;
     if (at_watch) begin
-      if ((s_r[B2_STAGE].op == OP_PROBE) && bm_wmask[watch_way]) begin
+      if ((s_r[B2_STAGE].op inside {OP_PROBE, OP_TINIT}) && bm_wmask[watch_way]) begin
         line_nxt   = (bm_ctl.way == watch_way) ? bm_ent : '0;
-        probe_drop = present(line_r);
+        probe_drop = (s_r[B2_STAGE].op == OP_PROBE) && present(line_r);
       end
       if ((bm_ctl.act == ACT_WBACK) && (bm_ctl.way == watch_way) && i_grant) begin
         line_nxt = bm_ctl.claim_entry;
         wb_saved = line_r.valid && line_r.dirty;
       end
-    end else begin
+    end else if (!hidden) begin
       unique case (i_env)
         ENV_FILL: begin
           if (line_r.pending) begin
@@ -275,8 +295,9 @@ module gyb_fv_sweep
 
   always_comb begin
     if (init_r) begin
-      assume (well_formed(line_r));
-    end else begin
+      assume (hidden || well_formed(line_r));
+      assume (!(hidden && pre_inited) || (line_r == '0));
+    end else if (!hidden || inited_r) begin
       l_line_form : assert (well_formed(line_r));
     end
   end
@@ -289,7 +310,24 @@ module gyb_fv_sweep
   logic done;
   logic swept_r;  // the sweep wrote the watched line back
 
-  assign done = busy_r && !busy;
+  assign done = busy_r && !busy && !tinit_r;
+
+  // A restore sweep and its init walk take more steps together than the bound, so a run may also
+  // start after the init walk, with the way's tags written as p_restore_init_first shows it
+  // leaves them and with nothing in flight.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      tinit_r  <= 1'b0;
+      inited_r <= restore && pre_inited;
+    end else begin
+      if (start) begin
+        tinit_r <= restore && !inited_r;
+      end
+      if (busy_r && !busy && tinit_r) begin
+        inited_r <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -308,7 +346,9 @@ module gyb_fv_sweep
       busy_r <= busy;
       if (start) begin
         started_r <= 1'b1;
-        probed_r  <= 1'b0;
+      end
+      if (start && !(restore && !inited_r)) begin
+        probed_r <= 1'b0;
       end else if (at_watch && (s_r[B2_STAGE].op == OP_PROBE)) begin
         probed_r <= 1'b1;
       end
@@ -317,7 +357,7 @@ module gyb_fv_sweep
       end else if (take && (iop.op == OP_PROBE) && (iop.set == watch_set)) begin
         revisit_owed_r <= 1'b0;
       end
-      if (line_nxt.valid && line_nxt.dirty && !legal_ref(line_nxt)) begin
+      if (line_nxt.valid && line_nxt.dirty && !legal_ref(line_nxt) && !hidden) begin
         owe_wb_r <= 1'b1;
       end else if (wb_saved) begin
         owe_wb_r <= 1'b0;
@@ -333,7 +373,7 @@ module gyb_fv_sweep
   logic ahead;  // the first pass has not reached the watched set
   logic illegal;
 
-  assign illegal = present(line_r) && !legal_ref(line_r);
+  assign illegal = present(line_r) && !legal_ref(line_r) && !hidden;
   assign ahead   = busy && u_walk.scan_r && u_walk.first_pass_r && (u_walk.ptr_r <= watch_set);
 
   always_comb begin
@@ -424,10 +464,10 @@ module gyb_fv_sweep
   logic [3:0] wbacks_seen;
 
   always_comb begin
-    probes_seen = 4'(iop_valid && (iop.op == OP_PROBE));
+    probes_seen = 4'(iop_valid && (iop.op inside {OP_PROBE, OP_TINIT}));
     wbacks_seen = 4'(iop_valid && (iop.op == OP_WBACK));
     for (int k = 0; k < STAGES; k++) begin
-      probes_seen = probes_seen + 4'(s_r[k].valid && (s_r[k].op == OP_PROBE));
+      probes_seen = probes_seen + 4'(s_r[k].valid && (s_r[k].op inside {OP_PROBE, OP_TINIT}));
       wbacks_seen = wbacks_seen + 4'(s_r[k].valid && (s_r[k].op == OP_WBACK));
     end
   end
@@ -441,23 +481,26 @@ module gyb_fv_sweep
       p_done_no_skip : assert (!(done && !probed_r));
       p_done_revisited : assert (!(done && revisit_owed_r));
       p_probe_keeps_dirty : assert (!(probe_drop && line_r.valid && line_r.dirty));
+      // a restore's sweep starts with every tag of the way written invalid
+      p_restore_init_first : assert (!(start && hidden && inited_r) || (line_r == '0));
+      p_restore_init_kept : assert (!(done && hidden) || (line_r == '0));
 
 `ifdef GYB_FV_LEMMAS
       // induction lemmas: what still guarantees a visit to an illegal watched line
       l_cover_pending :
-      assert (!(busy && line_r.pending && illegal) || pre_probe || ahead ||
+      assert (!(busy && !tinit_r && line_r.pending && illegal) || pre_probe || ahead ||
                 u_walk.revisit_r[watch_set] || post_pend);
       l_cover_clean :
-      assert (!(busy && line_r.valid && !line_r.dirty && illegal) || pre_probe || ahead ||
+      assert (!(busy && !tinit_r && line_r.valid && !line_r.dirty && illegal) || pre_probe || ahead ||
                 u_walk.revisit_r[watch_set] || post_pend);
       l_cover_dirty :
-      assert (!(busy && line_r.valid && line_r.dirty && illegal) || pre_probe || ahead ||
+      assert (!(busy && !tinit_r && line_r.valid && line_r.dirty && illegal) || pre_probe || ahead ||
                 u_walk.revisit_r[watch_set] || post_pend || post_dirty || queued);
       l_wb_clearing : assert (!(wb_clearing && illegal));
       l_not_dirty_unlisted :
       assert (!(illegal && !(line_r.valid && line_r.dirty)) || (!queued && !wb_watch && !post_dirty));
       l_owe_dirty : assert (!owe_wb_r || (line_r.valid && line_r.dirty && illegal));
-      l_probed : assert (!(busy && !probed_r) || ahead || pre_probe);
+      l_probed : assert (!(busy && !tinit_r && !probed_r) || ahead || pre_probe);
       l_revisit_owed :
       assert (!revisit_owed_r || u_walk.revisit_r[watch_set] ||
                 (iop_valid && (iop.op == OP_PROBE) && (iop.set == watch_set)));
@@ -485,7 +528,7 @@ module gyb_fv_sweep
       assert ((rsp_valid == s_r[5].valid) && (!s_r[5].valid ||
               ((rsp.op == s_r[5].op) && (rsp.set == s_r[5].set) && (rsp.way == s_r[5].way))));
       l_started : assert (!busy || started_r);
-      l_out_op : assert (!iop_valid || (iop.op == OP_PROBE) || (iop.op == OP_WBACK));
+      l_out_op : assert (!iop_valid || (iop.op inside {OP_PROBE, OP_WBACK, OP_TINIT}));
       l_ptr_range : assert (!busy || ((u_walk.ptr_r >= first) && (u_walk.ptr_r <= last)));
 `endif
     end
@@ -499,10 +542,10 @@ module gyb_fv_sweep
   set_t [SLOTS-1:0] slot_set;
 
   always_comb begin
-    slot_probe[0] = iop_valid && (iop.op == OP_PROBE);
+    slot_probe[0] = iop_valid && (iop.op inside {OP_PROBE, OP_TINIT});
     slot_set[0]   = iop.set;
     for (int k = 0; k < STAGES; k++) begin
-      slot_probe[k+1] = s_r[k].valid && (s_r[k].op == OP_PROBE);
+      slot_probe[k+1] = s_r[k].valid && (s_r[k].op inside {OP_PROBE, OP_TINIT});
       slot_set[k+1]   = s_r[k].set;
     end
   end
@@ -537,7 +580,7 @@ module gyb_fv_sweep
   for (genvar k = 0; k < STAGES; k++) begin : g_stage_checks
     always_comb begin
       if (rst_n && !init_r && s_r[k].valid) begin
-        l_stage_op : assert ((s_r[k].op == OP_PROBE) || (s_r[k].op == OP_WBACK));
+        l_stage_op : assert (s_r[k].op inside {OP_PROBE, OP_WBACK, OP_TINIT});
       end
       if (rst_n && !init_r && s_r[k].valid && (s_r[k].op == OP_WBACK)) begin
         l_wb_stage_head :
@@ -555,6 +598,9 @@ module gyb_fv_sweep
       c_done_after_writeback : cover (done && swept_r);
       c_revisit : cover (take && (iop.op == OP_PROBE) && (iop.set == watch_set) && revisit_owed_r);
       c_done_after_revisit : cover (done && probed_r && u_walk.first_pass_r == 1'b0);
+      c_restore_init_walk : cover (start && hidden && inited_r && !pre_inited);
+      c_restore_done : cover (done && hidden && inited_r);
+      c_restore_writeback : cover (done && restore && inited_r && swept_r);
     end
   end
 
