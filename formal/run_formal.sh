@@ -34,7 +34,7 @@ run_one() {
   if grep -q 'DONE (PASS' "$log"; then
     case "$mode" in
       bmc) result="no assertion fails in $depth steps (bounded)" ;;
-      cover) result="$(grep -c 'summary: *reached cover statement' "$log") cover statements reached in at most $depth steps" ;;
+      cover) result="$(grep -c 'Reached cover statement in step' "$log") cover statements reached in at most $depth steps" ;;
       prove)
         if grep -q 'successful proof by k-induction' "$log"; then
           result="proved by k-induction, depth $depth"

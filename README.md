@@ -120,10 +120,10 @@ hit by its unit bench only.
 
 | task | property | result |
 | --- | --- | --- |
-| gyb_fv_sweep bmc | a finished sweep leaves no dirty line illegal and unwritten | no failure in 24 steps (bounded) |
-| gyb_fv_sweep cover | sweeps finish within the bound | 3 covers reached in 24 steps |
-| gyb_fv_engine prove | allocation limits held through the sweep and ahead of it, swap only after idle walkers | proved by k-induction, depth 4 |
-| gyb_fv_engine cover | | 2 covers reached in 24 steps |
+| gyb_fv_sweep bmc | a finished sweep leaves no dirty line illegal and unwritten; a restore's sweep starts after its init walk has written the way's tags and keeps them | no failure in 24 steps (bounded) |
+| gyb_fv_sweep cover | sweeps finish within the bound, a restore's among them | 6 covers reached in 24 steps |
+| gyb_fv_engine prove | allocation limits held through the sweep and ahead of it, swap only after idle walkers, retired ways changed only at the swap, a restore's sweep and swap only after its tag init walk | proved by k-induction, depth 4 |
+| gyb_fv_engine cover | | 4 covers reached in 24 steps |
 | gyb_fv_plan | the plan's places | proved unbounded (abc pdr) |
 | gyb_fv_mshr prove | at most one MSHR per line, across timeouts, late responses and reuse (four entries) | proved by k-induction, depth 8 |
 | gyb_fv_mshr cover | two live lines, a grant in the release cycle, a timeout, fills and forwards | 6 covers reached within 7 steps |
