@@ -705,13 +705,13 @@ Way retirement removes one way in the banks of MAINT_BANKS. The error unit can a
 for one way of one bank (see Errors). A partition that loses its last usable
 way in a bank falls back to the pool there, and when the pool has none its misses in that bank
 are bypass. A retired way is never allocated, lookups ignore it, and tag errors in it are ignored.
-RESTORE returns the way to allocation in the selected banks with a sweep. After the settling
-delay of step 2 the engine writes every tag entry of the way invalid in those banks, 256 sets per
-bank, and only then starts the sweep's probes. The way stays retired until the swap, so it is not
-allocated, looked up or probed before its tags are written. A partition that had fallen back to
-the pool or to bypass there gets its own domain back at the swap, so the sweep writes back and
-invalidates the lines it placed in the pool, and its misses in those banks are bypass while the
-sweep runs (step 1).
+RESTORE returns the way to allocation in the selected banks with a sweep. The limits of step 1
+start as for any sweep. The engine then writes every tag entry of the way invalid in those banks,
+256 sets per bank, and only after that starts the sweep's probes. The way stays retired until the
+swap, so it is not allocated, looked up or probed before its tags are written. A partition that
+had fallen back to the pool or to bypass there gets its own domain back at the swap, so the sweep
+writes back and invalidates the lines it placed in the pool, and its misses in those banks are
+bypass while the sweep runs (step 1).
 
 Errors
 ------
