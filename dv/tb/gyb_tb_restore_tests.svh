@@ -310,7 +310,8 @@ endtask
 // TAG_CE of way ce_way with its corrected line, in either order; min_ue allows more TAG_UE
 task automatic tag_ue_expect_log(string what, int unsigned bank, int unsigned set,
                                  int unsigned ue_way, int unsigned min_ue, int unsigned max_ue,
-                                 int unsigned ce_way, bit [ADDR_W-1:0] ce_addr);
+                                 int unsigned ce_way, int unsigned exp_ce,
+                                 bit [ADDR_W-1:0] ce_addr);
   int unsigned from;
   int unsigned popped;
   int unsigned ue;
@@ -332,9 +333,9 @@ task automatic tag_ue_expect_log(string what, int unsigned bank, int unsigned se
       ce++;
     else tb_error($sformatf("%s: unexpected log entry %s", what, err_entry_text(e)));
   end
-  if (ue < min_ue || ue > max_ue || ce != 1)
-    tb_error($sformatf("%s: %0d TAG_UE of way %0d and %0d TAG_CE of way %0d, expected %0d to %0d and 1",
-                       what, ue, ue_way, ce, ce_way, min_ue, max_ue));
+  if (ue < min_ue || ue > max_ue || ce != exp_ce)
+    tb_error($sformatf("%s: %0d TAG_UE of way %0d and %0d TAG_CE of way %0d, expected %0d to %0d and %0d",
+                       what, ue, ue_way, ce, ce_way, min_ue, max_ue, exp_ce));
   err_counts_match_log(what);
 endtask
 
@@ -389,7 +390,7 @@ task automatic test_inject_tag_ue_ways();
     err_check_rsp($sformatf("hit in a set with bits 37 and %0d in way 1", second[k]), t, 2'b00, 1);
     clocks(64);
     tag_ue_expect_log($sformatf("bits 37 and %0d in way 1, bit %0d in way 2", second[k],
-                                $clog2(single)), B, set_idx, 1, 1, 1, 2, a[2]);
+                                $clog2(single)), B, set_idx, 1, 1, 1, 2, 1, a[2]);
     rd0 = dram_rd_count;
     t = stim.line(1'b0, a[1], 3, 0);
     err_issue(0, t);
@@ -399,7 +400,7 @@ task automatic test_inject_tag_ue_ways();
     err_issue(0, t);
     err_check_rsp("line of the corrected way", t, 2'b00, 1);
     clocks(64);
-    tag_ue_expect_log("reads after the errors", B, set_idx, 1, 0, 0, 2, a[2]);
+    tag_ue_expect_log("reads after the errors", B, set_idx, 1, 0, 0, 2, 0, a[2]);
   end
 
   // A tag fix op in a set whose pending way 1 reads valid and pending together: the single bit
@@ -443,7 +444,7 @@ task automatic tag_fix_beside_pending(int unsigned bank);
   err_check_rsp("miss whose pending way took two bits", fill, 2'b00, 0);
   clocks(64);
   // The pending way is reported by every lookup that reports nothing else until its fill
-  tag_ue_expect_log("tag fix op beside a pending double-bit way", bank, set_idx, 1, 1, 16, 2, a[2]);
+  tag_ue_expect_log("tag fix op beside a pending double-bit way", bank, set_idx, 1, 1, 16, 2, 1, a[2]);
   t = stim.line(1'b0, p, 7, 0);
   err_issue(0, t);
   err_check_rsp("line filled into the way", t, 2'b00, 1);
