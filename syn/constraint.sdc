@@ -5,17 +5,219 @@ create_clock -name core_clk -period $clk_period [get_ports i_clk]
 set inputs  [delete_from_list [all_inputs] [get_ports i_clk]]
 set outputs [all_outputs]
 
-# Ports are registered or one gate from a register on both sides
+# BOUNDARY CELLS
+# Every port is driven by a BUFx2 and loaded with 8 fF, about four BUFx2 inputs and 30 um of
+# wire between units.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 8.0 $outputs
+
+# EXTERNAL INTERFACE
+# AXI4 slave and master, APB4, interrupts and reset: the integrating system launches and
+# captures them within 40% of the period, changes no input earlier than 5% after the clock and
+# needs no hold time at the outputs. A unit run starts from these on every port.
 set_input_delay  -clock core_clk -max [expr {0.40 * $clk_period}] $inputs
 set_input_delay  -clock core_clk -min [expr {0.05 * $clk_period}] $inputs
 set_output_delay -clock core_clk -max [expr {0.40 * $clk_period}] $outputs
-set_output_delay -clock core_clk -min [expr {0.00 * $clk_period}] $outputs
+set_output_delay -clock core_clk -min 0.0 $outputs
+
+# UNIT BOUNDARIES
+# Each signal between units has an arrival time at the driver's pin, as a fraction of the
+# period: the driver's output maximum is the period less the arrival and the receiver's input
+# maximum is the arrival, plus GLUE where the top level puts gates between them (request
+# routing, the port grant OR, the result select, the AND of the init flags). So each pair of
+# budgets covers the clock. Every such signal changes no earlier than 26 ps after the clock:
+# the receiver's input minimum and the driver's output minimum (negative, a hold time at the
+# driver) state that figure once. Wires between units are modelled by the load above only.
+set arrival(FLOP)  0.10 ;# straight from a flop: clock-to-q and a buffer
+set arrival(REG)   0.20 ;# from a RAM macro, or a few gates from flops
+set arrival(CFG)   0.15 ;# configuration flops, and retired-way flops passed through the registers
+set arrival(EXT)   0.45 ;# external input passed on through at most one gate
+set arrival(LOGIC) 0.45 ;# logic on registers: selects, decodes, compares
+set arrival(EREG)  0.45 ;# APB access passed to the error unit's registers
+set arrival(ERSP)  0.50 ;# error unit's read data, gated by the APB access
+set arrival(EXTP)  0.55 ;# external handshakes or pushes through a few gates
+set arrival(GRANT) 0.75 ;# bank arbiter's grants and readies, combinational from requests
+set glue           0.05
+set hold_min       26.0
+
+proc budget_ports {names} {
+  set ports {}
+  foreach name $names {
+    set ports [concat $ports [get_ports -quiet $name]]
+  }
+  if {[llength $ports] == 0} {
+    error "constraint.sdc: no port matches $names"
+  }
+  return $ports
+}
+
+# Rows of direction, class, top-level gates (1 or 0) and port names
+proc unit_budget {rows} {
+  global arrival glue hold_min clk_period budgeted
+  foreach row $rows {
+    lassign $row dir class gates names
+    set ports [budget_ports $names]
+    set at [expr {($arrival($class) + $gates * $glue) * $clk_period}]
+    if {$dir eq "in"} {
+      set_input_delay -clock core_clk -max $at $ports
+      set_input_delay -clock core_clk -min $hold_min $ports
+    } else {
+      set_output_delay -clock core_clk -max [expr {$clk_period - $at}] $ports
+      set_output_delay -clock core_clk -min [expr {-$hold_min}] $ports
+    }
+    foreach port $ports {
+      set budgeted([get_full_name $port]) 1
+    }
+  }
+}
+
+# PORT SLICE
+# Offer registers, write data and strobes from the data buffer macro; grants through the OR of
+# four banks, results through the result select, the enable through the AND of init flags
+set unit_rows(gyb_port) {
+  {out FLOP  0 {o_req_valid o_req_bank}}
+  {out REG   0 {o_req}}
+  {in  FLOP  1 {i_enable i_rsp_valid i_rsp i_wake_valid i_wake}}
+  {in  FLOP  0 {i_free_evt}}
+  {in  CFG   0 {i_cfg}}
+  {in  GRANT 1 {i_req_grant}}
+}
+
+# BANK ARBITER
+# Grants and readies are combinational from the port requests, the fill and the internal ops
+# (translation, held-set compare, round robin), so their arrival is the requests' plus the
+# arbiter's own path
+set unit_rows(gyb_bank_arb) {
+  {in  FLOP  1 {i_req_valid}}
+  {in  REG   0 {i_req i_fill i_hold i_restrict}}
+  {in  FLOP  0 {i_init_done i_fill_valid i_port_held}}
+  {in  LOGIC 0 {i_maint_valid i_maint i_err_valid i_err}}
+  {in  CFG   0 {i_cfg}}
+  {out GRANT 0 {o_req_grant o_maint_ready o_err_ready}}
+  {out REG   0 {o_fill_slot}}
+  {out FLOP  0 {o_op_valid o_op}}
+}
+
+# BANK
+# Pipeline registers out; the victim staging output selects one of two lines
+set unit_rows(gyb_bank) {
+  {in  FLOP  0 {i_op_valid i_op i_ans_valid i_ans}}
+  {in  REG   0 {i_fill_line i_mctx i_lost}}
+  {in  LOGIC 0 {i_stage_ready}}
+  {out FLOP  0 {o_init_done o_alloc_valid o_alloc o_mshr_free_valid o_mshr_free_idx
+                o_rsp_valid o_rsp o_stat o_maint_valid o_maint o_err o_inj_drop}}
+  {out REG   0 {o_stage_valid o_stage}}
+}
 
 # MSHR UNIT
-# Port groups driven straight from a register on the other side get a smaller budget than the
-# 40% above; the whole-design synthesis times these paths through both units.
-if {[llength [get_ports -quiet o_fill_line*]] > 0} {
-  # The banks' allocation requests leave their B2 register
-  set_input_delay -clock core_clk -max [expr {0.15 * $clk_period}] \
-    [get_ports {i_alloc_valid* i_alloc*}]
+# The fill fields and line come from register-file macros; read offers are formed from entry
+# state and the lost-line guard; DRAM beats pass through the master unregistered
+set unit_rows(gyb_mshr) {
+  {in  FLOP  0 {i_cmd i_alloc_valid i_alloc i_mshr_free_valid i_mshr_free_idx i_port_offer
+                i_fwd_ans i_fwdq_ans i_fwd_valid i_wb_done i_wb_free i_rd_ready}}
+  {in  REG   0 {i_fwd i_fill_slot i_lost i_lost_new}}
+  {in  EXT   0 {i_rbeat_valid i_rbeat}}
+  {in  CFG   0 {i_cfg}}
+  {in  GRANT 1 {i_port_grant}}
+  {out FLOP  0 {o_ans_valid o_ans o_wb_open_valid o_wb_open o_fill_valid o_fill_ports
+                o_fwdq_valid o_fwdq o_free_evt o_rd_timeout_evt o_rd_error_evt o_err}}
+  {out REG   0 {o_fill o_fill_line o_busy o_unusable}}
+  {out LOGIC 0 {o_rd_valid o_rd}}
+}
+
+# WRITEBACK BUFFER AND MASTER
+# The staging grant picks a bank from the staging requests; R beats are the DRAM's
+set unit_rows(gyb_wbuf) {
+  {in  FLOP  0 {i_cmd i_wb_open_valid i_wb_open i_alloc_valid i_alloc i_ans_valid i_ans
+                i_fwdq_valid i_fwdq i_hold_rel_ans}}
+  {in  REG   0 {i_stage_valid i_stage}}
+  {in  LOGIC 0 {i_rd_valid i_rd}}
+  {in  CFG   0 {i_cfg}}
+  {out FLOP  0 {o_wb_free o_fwd_ans o_fwdq_ans o_fwd_valid o_wb_done o_rd_ready o_hold_rel
+                o_wr_timeout_evt o_wr_error_evt o_err}}
+  {out REG   0 {o_fwd}}
+  {out LOGIC 0 {o_stage_ready o_hold_status}}
+  {out EXT   0 {o_rbeat_valid o_rbeat}}
+}
+
+# AXI MASTER
+# Ports to the rest of the writeback buffer, which its own run times in full
+set unit_rows(gyb_axi_master) {
+  {in  REG   0 {i_ar i_aw i_aw_entry i_ram_gnt i_ram_lost i_ram_data i_ram_strb i_ram_poison
+                i_r_block}}
+  {in  LOGIC 0 {i_ar_push i_aw_push}}
+  {out EXT   0 {o_b_valid o_b_id o_b_resp o_rbeat_valid o_rbeat}}
+  {out EXTP  0 {o_ar_room_nxt o_aw_room_nxt o_aw_fire o_aw_fire_entry o_ram_req o_ram_wait
+                o_ram_entry o_w_taken}}
+}
+
+# ERROR UNIT
+set unit_rows(gyb_err) {
+  {in  FLOP  1 {i_init_done}}
+  {in  FLOP  0 {i_bank_err i_mshr_err i_wbuf_err i_hold_rel i_inj_drop}}
+  {in  LOGIC 0 {i_hold_status i_retire_ack}}
+  {in  CFG   0 {i_cfg}}
+  {in  GRANT 0 {i_iop_ready}}
+  {in  EREG  0 {i_ereg}}
+  {out FLOP  0 {o_hold_rel_ans}}
+  {out REG   0 {o_lost o_lost_new o_ce_evt o_ue_evt o_retire_valid o_retire}}
+  {out LOGIC 0 {o_iop_valid o_iop}}
+  {out ERSP  0 {o_ereg}}
+}
+
+# MAINTENANCE ENGINE
+# A start comes from the APB access or a retirement request
+set unit_rows(gyb_maint) {
+  {in  LOGIC 0 {i_start i_cmd}}
+  {in  REG   0 {i_shadow i_shadow_pool}}
+  {in  FLOP  0 {i_rsp_valid i_rsp}}
+  {in  CFG   0 {i_cfg}}
+  {in  GRANT 0 {i_iop_ready}}
+  {out FLOP  0 {o_status o_retired}}
+  {out REG   0 {o_swap o_hold o_restrict o_ctx}}
+  {out LOGIC 0 {o_iop_valid o_iop}}
+}
+
+# REGISTERS
+# The APB access is passed to the error unit and its read data back to PRDATA in one cycle
+set unit_rows(gyb_regs) {
+  {in  FLOP  1 {i_init_done}}
+  {in  FLOP  0 {i_stat i_rd_timeout_evt i_rd_error_evt i_wr_timeout_evt i_wr_error_evt
+                i_maint_status i_retired}}
+  {in  REG   0 {i_mshr_busy i_mshr_unusable i_maint_swap i_ce_evt i_ue_evt i_retire_valid
+                i_retire}}
+  {in  ERSP  0 {i_ereg}}
+  {out FLOP  0 {o_cmd}}
+  {out REG   0 {o_shadow o_shadow_pool}}
+  {out CFG   0 {o_cfg}}
+  {out LOGIC 0 {o_maint_start o_maint_cmd o_retire_ack}}
+  {out EREG  0 {o_ereg}}
+}
+
+# A unit run applies its rows over the external budgets, and every port that is not on the
+# external interface must have a row.
+set external(gyb_port) {i_aw* i_ar* o_awready o_arready i_wvalid i_wdata i_wstrb i_wlast
+  o_wready o_bvalid o_bid o_bresp o_buser i_bready o_rvalid o_rid o_rdata o_rresp o_rlast
+  o_ruser i_rready}
+set external(gyb_wbuf)       {i_m_* o_m_*}
+set external(gyb_axi_master) {i_m_* o_m_*}
+set external(gyb_regs)       {i_p* o_p* o_irq_*}
+
+set top [current_design]
+if {[info exists unit_rows($top)]} {
+  unit_budget $unit_rows($top)
+  set patterns {i_clk i_rst_n}
+  if {[info exists external($top)]} {
+    set patterns [concat $patterns $external($top)]
+  }
+  foreach port [get_ports *] {
+    set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+    set known [info exists budgeted([get_full_name $port])]
+    foreach pattern $patterns {
+      set known [expr {$known || [string match $pattern $name]}]
+    }
+    if {!$known} {
+      error "constraint.sdc: $top port $name has no budget"
+    }
+  }
 }
