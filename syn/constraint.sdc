@@ -33,9 +33,10 @@ set arrival(REG)   0.20 ;# from a RAM macro, or a few gates from flops
 set arrival(CFG)   0.15 ;# configuration flops, and retired-way flops passed through the registers
 set arrival(EXT)   0.45 ;# external input passed on through at most one gate
 set arrival(LOGIC) 0.45 ;# logic on registers: selects, decodes, compares
-set arrival(EREG)  0.45 ;# APB access passed to the error unit's registers
-set arrival(ERSP)  0.50 ;# error unit's read data, gated by the APB access
+set arrival(APB)   0.50 ;# APB access passed on to the error unit's registers
+set arrival(ERSP)  0.55 ;# error unit's read data, gated by the APB access
 set arrival(EXTP)  0.55 ;# external handshakes or pushes through a few gates
+set arrival(START) 0.60 ;# maintenance start: APB address decode and the retirement lock check
 set arrival(GRANT) 0.75 ;# bank arbiter's grants and readies, combinational from requests
 set glue           0.05
 set hold_min       26.0
@@ -90,8 +91,8 @@ set unit_rows(gyb_port) {
 set unit_rows(gyb_bank_arb) {
   {in  FLOP  1 {i_req_valid}}
   {in  REG   0 {i_req i_fill i_hold i_restrict}}
-  {in  FLOP  0 {i_init_done i_fill_valid i_port_held}}
-  {in  LOGIC 0 {i_maint_valid i_maint i_err_valid i_err}}
+  {in  FLOP  0 {i_init_done i_fill_valid i_port_held i_maint_valid i_maint}}
+  {in  LOGIC 0 {i_err_valid i_err}}
   {in  CFG   0 {i_cfg}}
   {out GRANT 0 {o_req_grant o_maint_ready o_err_ready}}
   {out REG   0 {o_fill_slot}}
@@ -155,10 +156,11 @@ set unit_rows(gyb_axi_master) {
 set unit_rows(gyb_err) {
   {in  FLOP  1 {i_init_done}}
   {in  FLOP  0 {i_bank_err i_mshr_err i_wbuf_err i_hold_rel i_inj_drop}}
-  {in  LOGIC 0 {i_hold_status i_retire_ack}}
+  {in  LOGIC 0 {i_hold_status}}
+  {in  START 0 {i_retire_ack}}
   {in  CFG   0 {i_cfg}}
   {in  GRANT 0 {i_iop_ready}}
-  {in  EREG  0 {i_ereg}}
+  {in  APB   0 {i_ereg}}
   {out FLOP  0 {o_hold_rel_ans}}
   {out REG   0 {o_lost o_lost_new o_ce_evt o_ue_evt o_retire_valid o_retire}}
   {out LOGIC 0 {o_iop_valid o_iop}}
@@ -166,16 +168,16 @@ set unit_rows(gyb_err) {
 }
 
 # MAINTENANCE ENGINE
-# A start comes from the APB access or a retirement request
+# A start comes from the APB access or a retirement request; op requests leave the walkers'
+# registers
 set unit_rows(gyb_maint) {
-  {in  LOGIC 0 {i_start i_cmd}}
+  {in  START 0 {i_start i_cmd}}
   {in  REG   0 {i_shadow i_shadow_pool}}
   {in  FLOP  0 {i_rsp_valid i_rsp}}
   {in  CFG   0 {i_cfg}}
   {in  GRANT 0 {i_iop_ready}}
-  {out FLOP  0 {o_status o_retired}}
+  {out FLOP  0 {o_status o_retired o_iop_valid o_iop}}
   {out REG   0 {o_swap o_hold o_restrict o_ctx}}
-  {out LOGIC 0 {o_iop_valid o_iop}}
 }
 
 # REGISTERS
@@ -190,8 +192,8 @@ set unit_rows(gyb_regs) {
   {out FLOP  0 {o_cmd}}
   {out REG   0 {o_shadow o_shadow_pool}}
   {out CFG   0 {o_cfg}}
-  {out LOGIC 0 {o_maint_start o_maint_cmd o_retire_ack}}
-  {out EREG  0 {o_ereg}}
+  {out START 0 {o_maint_start o_maint_cmd o_retire_ack}}
+  {out APB   0 {o_ereg}}
 }
 
 # A unit run applies its rows over the external budgets, and every port that is not on the
