@@ -90,9 +90,8 @@ set unit_rows(gyb_port) {
 # arbiter's own path
 set unit_rows(gyb_bank_arb) {
   {in  FLOP  1 {i_req_valid}}
-  {in  REG   0 {i_req i_fill i_hold i_restrict}}
+  {in  REG   0 {i_req i_fill i_hold i_restrict i_err_valid i_err}}
   {in  FLOP  0 {i_init_done i_fill_valid i_port_held i_maint_valid i_maint}}
-  {in  LOGIC 0 {i_err_valid i_err}}
   {in  CFG   0 {i_cfg}}
   {out GRANT 0 {o_req_grant o_maint_ready o_err_ready}}
   {out REG   0 {o_fill_slot}}
@@ -103,7 +102,8 @@ set unit_rows(gyb_bank_arb) {
 # Pipeline registers out; the victim staging output selects one of two lines
 set unit_rows(gyb_bank) {
   {in  FLOP  0 {i_op_valid i_op i_ans_valid i_ans}}
-  {in  REG   0 {i_fill_line i_mctx i_lost}}
+  {in  FLOP  0 {i_lost}}
+  {in  REG   0 {i_fill_line i_mctx}}
   {in  LOGIC 0 {i_stage_ready}}
   {out FLOP  0 {o_init_done o_alloc_valid o_alloc o_mshr_free_valid o_mshr_free_idx
                 o_rsp_valid o_rsp o_stat o_maint_valid o_maint o_err o_inj_drop}}
@@ -115,8 +115,9 @@ set unit_rows(gyb_bank) {
 # state and the lost-line guard; DRAM beats pass through the master unregistered
 set unit_rows(gyb_mshr) {
   {in  FLOP  0 {i_cmd i_alloc_valid i_alloc i_mshr_free_valid i_mshr_free_idx i_port_offer
-                i_fwd_ans i_fwdq_ans i_fwd_valid i_wb_done i_wb_free i_rd_ready}}
-  {in  REG   0 {i_fwd i_fill_slot i_lost i_lost_new}}
+                i_fwd_ans i_fwdq_ans i_fwd_valid i_wb_done i_wb_free i_rd_ready i_lost
+                i_lost_new}}
+  {in  REG   0 {i_fwd i_fill_slot}}
   {in  EXT   0 {i_rbeat_valid i_rbeat}}
   {in  CFG   0 {i_cfg}}
   {in  GRANT 1 {i_port_grant}}
@@ -161,9 +162,9 @@ set unit_rows(gyb_err) {
   {in  CFG   0 {i_cfg}}
   {in  GRANT 0 {i_iop_ready}}
   {in  APB   0 {i_ereg}}
-  {out FLOP  0 {o_hold_rel_ans}}
-  {out REG   0 {o_lost o_lost_new o_ce_evt o_ue_evt o_retire_valid o_retire}}
-  {out LOGIC 0 {o_iop_valid o_iop}}
+  {out FLOP  0 {o_hold_rel_ans o_lost o_lost_new o_ce_evt o_ue_evt o_retire}}
+  {out REG   0 {o_iop_valid o_iop}}
+  {out LOGIC 0 {o_retire_valid}}
   {out ERSP  0 {o_ereg}}
 }
 
@@ -185,9 +186,9 @@ set unit_rows(gyb_maint) {
 set unit_rows(gyb_regs) {
   {in  FLOP  1 {i_init_done}}
   {in  FLOP  0 {i_stat i_rd_timeout_evt i_rd_error_evt i_wr_timeout_evt i_wr_error_evt
-                i_maint_status i_retired}}
-  {in  REG   0 {i_mshr_busy i_mshr_unusable i_maint_swap i_ce_evt i_ue_evt i_retire_valid
-                i_retire}}
+                i_maint_status i_retired i_ce_evt i_ue_evt i_retire}}
+  {in  REG   0 {i_mshr_busy i_mshr_unusable i_maint_swap}}
+  {in  LOGIC 0 {i_retire_valid}}
   {in  ERSP  0 {i_ereg}}
   {out FLOP  0 {o_cmd}}
   {out REG   0 {o_shadow o_shadow_pool}}
