@@ -78,7 +78,8 @@ proc unit_budget {rows} {
 set unit_rows(gyb_port) {
   {out FLOP  0 {o_req_valid o_req_bank}}
   {out REG   0 {o_req}}
-  {in  FLOP  1 {i_enable i_rsp_valid i_rsp i_wake_valid i_wake}}
+  {in  REG   1 {i_enable}}
+  {in  FLOP  1 {i_rsp_valid i_rsp i_wake_valid i_wake}}
   {in  FLOP  0 {i_free_evt}}
   {in  CFG   0 {i_cfg}}
   {in  GRANT 1 {i_req_grant}}
@@ -90,8 +91,8 @@ set unit_rows(gyb_port) {
 # arbiter's own path
 set unit_rows(gyb_bank_arb) {
   {in  FLOP  1 {i_req_valid}}
-  {in  REG   0 {i_req i_fill i_hold i_restrict i_err_valid i_err}}
-  {in  FLOP  0 {i_init_done i_fill_valid i_port_held i_maint_valid i_maint}}
+  {in  REG   0 {i_req i_init_done i_fill i_hold i_restrict i_err_valid i_err}}
+  {in  FLOP  0 {i_fill_valid i_port_held i_maint_valid i_maint}}
   {in  CFG   0 {i_cfg}}
   {out GRANT 0 {o_req_grant o_maint_ready o_err_ready}}
   {out REG   0 {o_fill_slot}}
@@ -99,15 +100,16 @@ set unit_rows(gyb_bank_arb) {
 }
 
 # BANK
-# Pipeline registers out; the victim staging output selects one of two lines
+# Pipeline registers out; the victim staging output selects one of two lines, and the init
+# flag is the inverse of a flop that fans out across the bank
 set unit_rows(gyb_bank) {
   {in  FLOP  0 {i_op_valid i_op i_ans_valid i_ans}}
   {in  FLOP  0 {i_lost}}
   {in  REG   0 {i_fill_line i_mctx}}
   {in  LOGIC 0 {i_stage_ready}}
-  {out FLOP  0 {o_init_done o_alloc_valid o_alloc o_mshr_free_valid o_mshr_free_idx
-                o_rsp_valid o_rsp o_stat o_maint_valid o_maint o_err o_inj_drop}}
-  {out REG   0 {o_stage_valid o_stage}}
+  {out FLOP  0 {o_alloc_valid o_alloc o_mshr_free_valid o_mshr_free_idx o_rsp_valid o_rsp
+                o_stat o_maint_valid o_maint o_err o_inj_drop}}
+  {out REG   0 {o_init_done o_stage_valid o_stage}}
 }
 
 # MSHR UNIT
@@ -155,7 +157,7 @@ set unit_rows(gyb_axi_master) {
 
 # ERROR UNIT
 set unit_rows(gyb_err) {
-  {in  FLOP  1 {i_init_done}}
+  {in  REG   1 {i_init_done}}
   {in  FLOP  0 {i_bank_err i_mshr_err i_wbuf_err i_hold_rel i_inj_drop}}
   {in  LOGIC 0 {i_hold_status}}
   {in  START 0 {i_retire_ack}}
@@ -184,7 +186,7 @@ set unit_rows(gyb_maint) {
 # REGISTERS
 # The APB access is passed to the error unit and its read data back to PRDATA in one cycle
 set unit_rows(gyb_regs) {
-  {in  FLOP  1 {i_init_done}}
+  {in  REG   1 {i_init_done}}
   {in  FLOP  0 {i_stat i_rd_timeout_evt i_rd_error_evt i_wr_timeout_evt i_wr_error_evt
                 i_maint_status i_retired i_ce_evt i_ue_evt i_retire}}
   {in  REG   0 {i_mshr_busy i_mshr_unusable i_maint_swap}}
