@@ -23,11 +23,12 @@ set_output_delay -clock core_clk -min 0.0 $outputs
 # UNIT BOUNDARIES
 # Each signal between units has an arrival time at the driver's pin, as a fraction of the
 # period: the driver's output maximum is the period less the arrival and the receiver's input
-# maximum is the arrival, plus GLUE where the top level puts gates between them (request
+# maximum is the arrival, plus 5% where the top level puts gates between them (request
 # routing, the port grant OR, the result select, the AND of the init flags). So each pair of
-# budgets covers the clock. Every such signal changes no earlier than 26 ps after the clock:
-# the receiver's input minimum and the driver's output minimum (negative, a hold time at the
-# driver) state that figure once. Wires between units are modelled by the load above only.
+# budgets covers the clock. Those gates and the wires between units are timed only in the
+# whole-design run. Every such signal changes no earlier than 26 ps after the clock: the
+# receiver's input minimum and the driver's output minimum (negative, a hold time at the
+# driver) state that figure once.
 set arrival(FLOP)  0.10 ;# straight from a flop: clock-to-q and a buffer
 set arrival(REG)   0.20 ;# from a RAM macro, or a few gates from flops
 set arrival(CFG)   0.15 ;# configuration flops, and retired-way flops passed through the registers
@@ -44,10 +45,11 @@ set hold_min       26.0
 proc budget_ports {names} {
   set ports {}
   foreach name $names {
-    set ports [concat $ports [get_ports -quiet $name]]
-  }
-  if {[llength $ports] == 0} {
-    error "constraint.sdc: no port matches $names"
+    set matched [get_ports -quiet $name]
+    if {[llength $matched] == 0} {
+      error "constraint.sdc: no port $name"
+    }
+    set ports [concat $ports $matched]
   }
   return $ports
 }
