@@ -131,32 +131,58 @@ hit by its unit bench only.
 ## Synthesis by unit
 
 `make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
-the slow corner (WC), its ports carrying 40% input and output budgets of the 2.604 ns clock, so
-an input-to-output path has 520 ps. The one exception is the MSHR unit's allocation requests,
-which leave the banks' B2 register and carry a 15% budget (syn/constraint.sdc, with its reason).
-The estimate is the architecture's area row. Each figure is of the commit named beside it; the RTL
-of each unit in this release is that commit's or differs from it only in comments and assertions.
+the slow corner (WC). syn/constraint.sdc gives each signal between units an arrival time at its
+driver's pin, read from the RTL and the unit netlists and set by class: 10% of the 2.604 ns clock
+straight from a flop, 15% for the configuration, 20% from a RAM macro or a few gates, 45% for
+logic on registers or an external input passed on, 50% to 60% for the APB access and what the
+registers and the error unit form from it, and 75% for the bank arbiter's grants and readies,
+which are combinational from the port requests. The driver's output budget is the clock less the
+arrival, and the receiver's input budget is the arrival plus 5% where the top level puts gates
+between them, so each pair of budgets covers one cycle. The arbiter thus has 55% from a port
+request to its grant, and the port slice 20% after the grant. The external interface (AXI4 ports,
+APB4, interrupts and reset) keeps 40% input and output budgets. Every port has a BUFx2 driver and
+an 8 fF load. Signals between units are taken to change no earlier than 26 ps after the clock,
+the receiver's minimum input delay and the driver's hold time at its output; external inputs
+change no earlier than 5% after the clock and external outputs have no hold time. Paths between
+units, the gates of the top level and the wires between units are timed only in the whole-design
+synthesis. The estimate is the architecture's area row. Each figure is of the commit named beside
+it; the RTL of each unit in this release is that commit's or differs from it only in comments and
+assertions.
 
 | unit | commit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| gyb_bank (one of four) | ab65a6a | 62,092 | 6,702 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +115 ps | +467 ps | 60,000 |
-| gyb_bank_arb (one of four) | ab65a6a | 12,290 | 801 | | -809 ps (port to port) | +1,585 ps | 10,000 |
-| gyb_port (one of four) | 39ecf74 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +385 ps | +639 ps | 40,000 |
-| gyb_mshr | f77c5e2 | 57,621 | 4,657 | 14 fakeregfile_128x64 | +5 ps | +111 ps | at most 60,000 |
-| gyb_wbuf (with gyb_axi_master) | 38511eb | 44,981 | 3,068 | 9 fakeregfile_128x64 | +55 ps | +847 ps | 45,000 |
-| gyb_axi_master | 38511eb | 4,147 | 846 | | +322 ps | +2,208 ps | (in gyb_wbuf) |
-| gyb_err | bf62990 | 40,487 | 4,853 | | +213 ps | +964 ps | 85,000 with regs and maint |
-| gyb_maint | fd12ce8 | 23,706 | 3,032 | | +797 ps | +1,533 ps | (with err) |
-| gyb_regs | 6593fdd | 19,553 | 2,606 | | +130 ps | +1,774 ps | (with err) |
+| gyb_bank (one of four) | caf4c61 | 62,092 | 6,702 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +109 ps | +467 ps | 60,000 |
+| gyb_bank_arb (one of four) | caf4c61 | 12,290 | 801 | | +42 ps | +1,585 ps | 10,000 |
+| gyb_port (one of four) | caf4c61 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +57 ps | +639 ps | 40,000 |
+| gyb_mshr | caf4c61 | 57,621 | 4,657 | 14 fakeregfile_128x64 | -131 ps (159 endpoints) | +79 ps | at most 60,000 |
+| gyb_wbuf (with gyb_axi_master) | caf4c61 | 44,981 | 3,068 | 9 fakeregfile_128x64 | +43 ps | +847 ps | 45,000 |
+| gyb_axi_master | caf4c61 | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
+| gyb_err | caf4c61 | 40,487 | 4,853 | | -127 ps (32 endpoints) | +964 ps | 85,000 with regs and maint |
+| gyb_maint | caf4c61 | 23,706 | 3,032 | | +83 ps | +1,533 ps | (with err) |
+| gyb_regs | caf4c61 | 19,553 | 2,606 | | +29 ps | +1,749 ps | (with err) |
 
 The units add up to about 650,000 cells with the four bank arbiters, against the architecture's
-650,000 (about 716,000 without the arbiters at the previous release, now about 601,000). The bank
-arbiter's only failing paths run from a port request through index translation and the
-round-robin grant to o_req_grant, o_maint_ready and o_err_ready, input to output within the
-unit's 520 ps. The same paths fail alike on the previous release's arbiter and were timed at +902
-ps in the whole design, where the requests leave registers. Before this release's changes the same
-runs gave: bank 61,437 cells, bank arbiter 14,650 (-820 ps port to port), MSHR unit 176,203 (-217
-ps from ports), writeback buffer 44,387 (-100 ps), error unit 40,077.
+650,000 (about 716,000 without the arbiters at the previous release, now about 601,000).
+Synthesis reads only the clock period from the constraints, so the netlists and cell counts are
+those of the earlier runs and only the timing changed. The bank arbiter's worst path runs from a
+port request's partition through the domain lookup, index translation, the held-set compare and
+the round-robin grant to o_req_grant, 1.39 ns of its 1.43 ns. Register-to-register slack fell
+where a flop drives a port as well, because of the port load.
+Two units fail from their ports, each on a path that the external interface's 40% leaves too
+little room for:
+
+- MSHR unit: the DRAM's R beats pass through the AXI master to the MSHR unit without a register
+  (the master registers only RREADY), so they arrive at 45%. From the R ID (i_rbeat[265]) the beat
+  match, the fill record and the entry state update take 1.56 ns: -131 ps, 159 endpoints.
+- Error unit: an APB read of an error unit register passes through the registers to the error
+  unit (at 50%), which gates its registered read data with the access's valid and write bits,
+  and back through the registers' PRDATA select, which must finish by 60%. The error unit's gate
+  takes 257 ps of its 130: -127 ps, 32 endpoints (i_ereg[48] to o_ereg[13]). The registers'
+  PRDATA select already picks the error unit's data only in its accesses; the gate also zeroes it
+  in writes.
+
+Before this release's changes the same runs gave: bank 61,437 cells, bank arbiter 14,650, MSHR
+unit 176,203, writeback buffer 44,387, error unit 40,077.
 
 Where the units go over their estimates or come close:
 
@@ -209,14 +235,18 @@ level's 30 endpoints are PADDR to PRDATA through the read multiplexers of the re
 error unit (-41 ps). In this release no request and its answer cross between the MSHR unit and
 the writeback buffer in one cycle: the writeback buffer answers the banks' registered allocation
 requests into a register, beside the allocation. The whole design has not been synthesized on this
-release's RTL, so these paths are timed only at the unit boundaries.
+release's RTL, so paths between units and through the top level are timed on this release only as
+unit budgets, which do not show that the assembled design meets 384 MHz.
 
 ## Layout of units
 
 `make pnr UNIT=<module>` runs the stock OpenROAD flow on ASAP7 from syn/config.mk and
 syn/constraint.sdc, with separate minimum and maximum delays on every port, and checks the
-routed result at WC and BC (syn/check_pnr.py). The full design is far above 40,000 cells, so it
-is laid out unit by unit.
+routed result at WC and BC (syn/check_pnr.py). Hold is checked at both corners against the same
+minimum delays as synthesis uses (26 ps between units, 5% and 0 on the external interface). The
+full design is far above 40,000 cells, so it is laid out unit by unit. Every layout below was run
+under the earlier constraints, which gave every port 40% input and output budgets, 5% input
+minimum and no output minimum, and no driving cell or load.
 
 | unit | commit | cells | area | utilization | nets routed | DRC | WC setup / hold | BC setup / hold | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -259,20 +289,22 @@ machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
 
-- Timing at 384 MHz (slow corner, `make synth UNIT=<module>`, see Synthesis by unit): every unit
-  meets the clock from its ports and register to register except the bank arbiter, whose port
-  request to grant paths fail by -809 ps under the unit's 40% input and 40% output budgets. They
-  failed the same way on the previous release and met the clock in that release's whole-design
-  synthesis (+902 ps), where the requests leave the port slices' offer registers. The MSHR unit
-  meets the clock by +5 ps from its ports. The whole design has not been synthesized on this
-  release's RTL (an earlier release failed by -770 ps, on the forwarding path that this release
-  rebuilt, and by -41 ps from PADDR to PRDATA), and its netlist has not passed the reset check from
-  X or a top-level test.
+- Timing at 384 MHz (slow corner, `make synth UNIT=<module>`, see Synthesis by unit): under
+  budgets that add up across unit boundaries, every unit meets the clock register to register,
+  and all but two meet it from their ports. The MSHR unit fails by -131 ps on the DRAM's R beats,
+  which reach it through the AXI master without a register, and the error unit by -127 ps on the
+  APB read path through the registers and back. Both need RTL changes (a register on the R beats,
+  no gate on the error unit's read data after the APB access), not other budget splits. The
+  whole design has not been synthesized on this release's RTL (an earlier release failed by -770
+  ps, on the forwarding path that this release rebuilt, and by -41 ps from PADDR to PRDATA), so
+  paths between units and the gates of the top level are not timed on this release, and its
+  netlist has not passed the reset check from X or a top-level test.
 - Area: the bank (62,092), the port slice (41,637) and the bank arbiter (12,290) are above their
   estimates of 60,000, 40,000 and 10,000; the units add up to about the architecture's 650,000.
 - Layout: the registers, the maintenance engine and the AXI master pass every layout criterion
-  on this release's RTL. The error unit, bank, bank arbiter, port slice, MSHR unit and writeback
-  buffer (the rest of it) have not been laid out on this release's RTL. Release 1.0 is not made.
+  on this release's RTL under the earlier port budgets; none has been laid out under the present
+  constraints. The error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer
+  (the rest of it) have not been laid out on this release's RTL. Release 1.0 is not made.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.472 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.455 with the DRAM model reordering and
   interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.209 when every miss
@@ -304,8 +336,8 @@ machine's 24 GB; a hierarchical build is the likely way.
   it, a scrub of a way claimed by a refused miss skips its data check, and a correction behind
   such a claim is dropped without being issued again (the error is found again on a later read).
 - The fill's set, way and primary fields leave the MSHR unit about 300 ps after the clock, from
-  a register-file RAM through a four-way select, not from flops. That is inside the 40% rule for
-  signals between units, but the whole design has not timed it.
+  a register-file RAM through a four-way select, not from flops. That is inside the 20% arrival
+  that the constraints give a RAM output, but the whole design has not timed it.
 - Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
   refused until each has been handled one per lookup. A tag single-bit error is counted once, but
   not at all when its entry is rewritten before any report of it is kept: when the only lookups
