@@ -105,8 +105,7 @@ set unit_rows(gyb_bank_arb) {
 # Pipeline registers out; the victim staging output selects one of two lines, and the init
 # flag is the inverse of a flop that fans out across the bank
 set unit_rows(gyb_bank) {
-  {in  FLOP  0 {i_op_valid i_op i_ans_valid i_ans}}
-  {in  FLOP  0 {i_lost}}
+  {in  FLOP  0 {i_op_valid i_op i_ans_valid i_ans i_lost}}
   {in  REG   0 {i_fill_line i_mctx}}
   {in  LOGIC 0 {i_stage_ready}}
   {out FLOP  0 {o_alloc_valid o_alloc o_mshr_free_valid o_mshr_free_idx o_rsp_valid o_rsp
@@ -158,6 +157,8 @@ set unit_rows(gyb_axi_master) {
 }
 
 # ERROR UNIT
+# Op requests leave the op queues through a select; the retirement valid selects the way's
+# retired bit from the configuration
 set unit_rows(gyb_err) {
   {in  REG   1 {i_init_done}}
   {in  FLOP  0 {i_bank_err i_mshr_err i_wbuf_err i_hold_rel i_inj_drop}}
