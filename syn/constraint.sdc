@@ -26,9 +26,15 @@ set_output_delay -clock core_clk -min 0.0 $outputs
 # maximum is the arrival, plus 5% where the top level puts gates between them (request
 # routing, the port grant OR, the result select, the AND of the init flags). So each pair of
 # budgets covers the clock. Those gates and the wires between units are timed only in the
-# whole-design run. Every such signal changes no earlier than 26 ps after the clock: the
-# receiver's input minimum and the driver's output minimum (negative, a hold time at the
-# driver) state that figure once.
+# whole-design run. Every such signal changes no earlier than 20 ps after the clock reaches the
+# unit's flops: the receiver's input minimum and the driver's output minimum (negative, a hold
+# time at the driver) state that figure once.
+#
+# Unit budgets count from the clock at one flop of the unit, so after clock tree synthesis they
+# carry the unit's own insertion delay at each corner, as the launch on the other side does in
+# the assembled design, where one balanced tree clocks both. Counted from the ideal clock, the
+# receiver would have to pad every input by the whole insertion delay (about 100 ps at WC).
+# Before clock tree synthesis that flop's clock is ideal and the figures are as written.
 set arrival(FLOP)  0.10 ;# straight from a flop: clock-to-q and a buffer
 set arrival(REG)   0.20 ;# from a RAM macro, or a few gates from flops
 set arrival(CFG)   0.15 ;# configuration flops, and retired-way flops passed through the registers
@@ -40,7 +46,22 @@ set arrival(EXTP)  0.55 ;# external handshakes or pushes through a few gates
 set arrival(START) 0.60 ;# maintenance start: APB address decode and the retirement lock check
 set arrival(GRANT) 0.75 ;# bank arbiter's grants and readies, combinational from requests
 set glue           0.05
-set hold_min       26.0
+set hold_min       20.0
+
+# Clock pin of one flop, the first by name, for the unit budgets
+proc reference_clock_pin {} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set name [get_full_name $pin]
+    if {[string match */CLK $name]} {
+      lappend names $name
+    }
+  }
+  if {[llength $names] == 0} {
+    error "constraint.sdc: no flop clock pin for the unit budgets"
+  }
+  return [get_pins [lindex [lsort $names] 0]]
+}
 
 proc budget_ports {names} {
   set ports {}
@@ -57,16 +78,18 @@ proc budget_ports {names} {
 # Rows of direction, class, top-level gates (1 or 0) and port names
 proc unit_budget {rows} {
   global arrival glue hold_min clk_period budgeted
+  set reference [reference_clock_pin]
   foreach row $rows {
     lassign $row dir class gates names
     set ports [budget_ports $names]
     set at [expr {($arrival($class) + $gates * $glue) * $clk_period}]
     if {$dir eq "in"} {
-      set_input_delay -clock core_clk -max $at $ports
-      set_input_delay -clock core_clk -min $hold_min $ports
+      set_input_delay -clock core_clk -max $at -reference_pin $reference $ports
+      set_input_delay -clock core_clk -min $hold_min -reference_pin $reference $ports
     } else {
-      set_output_delay -clock core_clk -max [expr {$clk_period - $at}] $ports
-      set_output_delay -clock core_clk -min [expr {-$hold_min}] $ports
+      set_output_delay -clock core_clk -max [expr {$clk_period - $at}] -reference_pin $reference \
+        $ports
+      set_output_delay -clock core_clk -min [expr {-$hold_min}] -reference_pin $reference $ports
     }
     foreach port $ports {
       set budgeted([get_full_name $port]) 1
