@@ -196,7 +196,7 @@ exceed the sum of the other partitions' unused reservations. The writeback buffe
 registered allocation request in B3 and registers its answer, so in the cycle after the grant the
 MSHR knows whether the line is buffered (the line is forwarded into the MSHR's fill buffer line),
 in flight as a partial write (wait for a later write-done event and ask again on the re-query
-channel, answered a cycle later), held after a failed or timed-out write (complete with SLVERR) or
+channel, answered a cycle later from the MSHR's wait record alone), held after a failed or timed-out write (complete with SLVERR) or
 absent. An absent line is offered to the regulator in that same cycle unless it matched the
 lost-line table of its bank in the grant cycle (complete with SLVERR). The unit keeps a registered
 copy of the table and holds a read back in any cycle in which its bank shows a new record
@@ -261,6 +261,22 @@ of the matched entries in the match cycle already count (a B OKAY then gives NON
 HELD unless a full line is forwarded). A DATA answer pins its entry until the forward has read the
 line; a forward record is made in B4 from the MSHR unit's registered grant, and a refused request
 lets the pin go a cycle later. A full line is forwarded only while its write has not completed.
+
+Reads and writes of one line reach DRAM in the order of their allocation requests at the bank.
+A miss answered NONE has no older write of its line left in the buffer, and a miss answered WAIT
+waits only for the write that was youngest when it asked, whose B OKAY means that every older
+write has landed. The re-query therefore looks at no entry, and a younger write never answers it.
+The other direction reuses the MSHR unit's line CAM. A bypass write's request already looks up
+its line there, and a request with a dirty victim also looks up the victim's line (32 more
+32-bit tag comparators and 4 line comparators for the MSHRs granted in the cycle before; the
+re-query's 16 line comparators are gone). The open names the MSHR found, and the entry does not
+ask the regulator while that MSHR's read flag is set. The flag is decoded from the MSHR's state,
+from its grant through the wait, the re-query, the regulator slot and the AR register to its last
+beat, and it is low in every other state. The buffer registers the 32 flags, so a flag seen low
+for one cycle ends the wait. Every use of an MSHR passes READY or FILL before its next grant, so a
+later use never holds a write. A maintenance writeback parks while an MSHR holds its line, so it
+never waits behind a read. A write never waits for a miss that waits for it, because each side
+only waits for what was allocated before it.
 
 The regulator chooses the grant of the next cycle from registered state: the buckets after this
 cycle's charge, the reads offered now and the writes that stay ready. The read ready is a

@@ -383,6 +383,42 @@ forwarded line meeting a DRAM beat at the fill buffer's write port.
        cycle gives NONE, and the wait record takes the events of the next cycle.
      - wbuf_races, test_fwd_wait_b_race, make model
 
+Read and write order of one line
+================================
+
+Two faults of the order between reads and writes of one line were found against the
+specification after the RTL was written. Rows 25 and 26 record them with the rules that now hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 44 8 28 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - 25
+     - A bypass read miss waits for partial write W1 of its line. W2, a later write of the line
+       that the read passed, enters the buffer. After W1's B the miss asks again, is forwarded
+       W2's line or waits for W2, and returns W2's bytes.
+     - high
+     - The re-query is answered from the MSHR's wait record alone: WAIT until that write's B,
+       SLVERR when it or an older write fails, and a DRAM read after its B OKAY. A younger write
+       never answers it.
+     - wbuf_requery_age, test_bypass_read_passed_write
+   * - 26
+     - A bypass read of a line is offered to the regulator, and a later write of the line enters
+       the buffer and goes to DRAM while the read waits in the AR register or is in flight. The
+       controller may return the new data, and the read returns the later write's bytes.
+     - high
+     - A bypass write's open names the MSHR that the line CAM finds for its line, and a request
+       with a dirty victim looks up the victim's line too. The entry does not ask the regulator
+       until that MSHR's read flag (grant to last beat, timeout or answer without a read) is seen
+       low. Maintenance writebacks already park on an MSHR of their line.
+     - wbuf_read_block, mshr_unique, test_bypass_write_after_read, a_no_aw_over_read and
+       a_no_ar_over_write in every top-level test
+
 Error handling tests
 ====================
 

@@ -516,8 +516,12 @@ address. AxUSER[2:0] is the partition charged for the transfer.
 
 Up to 32 reads and 16 writes are in flight. R beats of different IDs may arrive in any order and
 interleave, and o_m_rready and o_m_bready accept a response for an ID that is no longer live, which
-is then dropped. The master never has two writes of one line in flight, and it issues no read of
-a line while a write of that line is in flight or waiting in the writeback buffer. A read miss to a
+is then dropped. The master never has two writes of one line in flight. It issues no read of a
+line while an older write of that line is in flight or waiting in the writeback buffer, and no
+write of a line while an older read of that line waits at the regulator, sits in the AR register or
+is in flight. A read is older than a write when its miss asked for its MSHR (its bank's B3) before
+the write's request did; a younger write waits in the buffer until the read's last beat, its
+timeout or its completion without a DRAM read. A read miss to a
 line in the writeback buffer or in victim staging takes the line from there and issues no AR. A
 miss to a line with a bypass (partial) write in the buffer waits for that write's B and then reads
 DRAM.
@@ -531,8 +535,9 @@ MSHR (its bank's B3), and every later event of those entries counts. In that cyc
 * a write of the line that gets B OKAY in that cycle has reached DRAM, and the miss reads DRAM;
 * a line that is held, or whose write fails or times out in that cycle without a full line to
   forward, answers SLVERR;
-* a partial write of the line makes the miss wait for its B. The miss then asks again and is
-  answered by these rules, from the state of the cycle it asks in.
+* a partial write of the line makes the miss wait for its B. The miss then asks again and reads
+  DRAM once that write has B OKAY. Writes of the line that entered the buffer after the miss
+  asked are younger than it and wait behind its read, so they never answer it.
 
 o_m_rready is low in every cycle in which a forwarded line takes the fill buffer's write port. It
 comes from a register and never depends on i_m_rvalid in the same cycle.
@@ -614,7 +619,8 @@ for the same line only. The write it waits for answers it, hold or no hold:
   buffer after the miss began to wait and so no hold starts or the hold has ended;
 * until that write has its B the miss keeps waiting, and never takes its data from a full line
   that arrived after it began to wait, since that line is newer than the miss;
-* when that write is answered OKAY the miss asks again as a new one.
+* when that write is answered OKAY the miss reads DRAM, and the writes of the line that entered
+  the buffer since wait for that read.
 
 A miss that first asks after the full line entered the buffer takes its data from that line. We
 keep no order among the older writes a miss waits behind, so a failure of any of them fails the

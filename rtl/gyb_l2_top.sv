@@ -159,6 +159,7 @@ module gyb_l2_top
   logic                                                fwdq_valid;
   fwd_query_t                                          fwdq;
   fwd_ans_e                                            fwdq_ans;
+  logic            [      NUM_MSHR-1:0]                mshr_rd_live;
   logic                                                fwd_valid;
   fwd_line_t                                           fwd;
   logic                                                wb_done;
@@ -482,6 +483,7 @@ module gyb_l2_top
       .o_free_evt       (free_evt),
       .o_busy           (mshr_busy),
       .o_unusable       (mshr_unusable),
+      .o_rd_live        (mshr_rd_live),
       .o_rd_timeout_evt (rd_timeout_evt),
       .o_rd_error_evt   (rd_error_evt),
       .o_err            (mshr_err)
@@ -510,6 +512,7 @@ module gyb_l2_top
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
       .o_wb_done       (wb_done),
+      .i_rd_live       (mshr_rd_live),
       .o_hold_rel      (hold_rel),
       .i_hold_rel_ans  (hold_rel_ans),
       .o_hold_status   (hold_status),
@@ -684,6 +687,71 @@ module gyb_l2_top
         bank_rsp_valid[b] && (bank_rsp[b].res != RES_NONE) && !bank_rsp[b].wake |->
         granted_r[RSP_DELAY-1]);
   end
+
+  // READ AND WRITE ORDER OF ONE LINE
+  // Reads in flight from their AR handshake to their last beat, while their MSHR's read lasts.
+  // Writes in flight from their AW handshake to their B, or to the free of their entry after a
+  // firmware release.
+  logic       [NUM_MSHR-1:0] rd_fly_r;
+  line_addr_t [NUM_MSHR-1:0] rd_fly_addr_r;
+  gen_t       [NUM_MSHR-1:0] rd_fly_gen_r;
+  logic       [  NUM_WB-1:0] wr_fly_r;
+  line_addr_t [  NUM_WB-1:0] wr_fly_addr_r;
+  line_addr_t                ar_line;
+  line_addr_t                aw_line;
+  logic                      aw_meets_read;
+  logic                      ar_meets_write;
+
+  assign ar_line = o_m_araddr[ADDR_W-1:OFFSET_W];
+  assign aw_line = o_m_awaddr[ADDR_W-1:OFFSET_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_fly_r <= '0;
+      wr_fly_r <= '0;
+    end else begin
+      rd_fly_r <= rd_fly_r & mshr_rd_live;
+      if (i_m_rvalid && o_m_rready && i_m_rlast
+          && (rd_fly_gen_r[i_m_rid[MSHR_W-1:0]] == i_m_rid[MSHR_W+:GEN_W])) begin
+        rd_fly_r[i_m_rid[MSHR_W-1:0]] <= 1'b0;
+      end
+      if (o_m_arvalid && i_m_arready) begin
+        rd_fly_r[o_m_arid[MSHR_W-1:0]]      <= 1'b1;
+        rd_fly_addr_r[o_m_arid[MSHR_W-1:0]] <= ar_line;
+        rd_fly_gen_r[o_m_arid[MSHR_W-1:0]]  <= o_m_arid[MSHR_W+:GEN_W];
+      end
+      wr_fly_r <= wr_fly_r & ~wb_free;
+      if (i_m_bvalid && o_m_bready) wr_fly_r[i_m_bid[WB_W-1:0]] <= 1'b0;
+      if (o_m_awvalid && i_m_awready) begin
+        wr_fly_r[o_m_awid[WB_W-1:0]]      <= 1'b1;
+        wr_fly_addr_r[o_m_awid[WB_W-1:0]] <= aw_line;
+      end
+    end
+  end
+
+  always_comb begin
+    aw_meets_read  = o_m_arvalid && (ar_line == aw_line);
+    ar_meets_write = o_m_awvalid && (aw_line == ar_line);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (dram_rd_valid[p] && (dram_rd[p].addr == aw_line)) aw_meets_read = 1'b1;
+    end
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (rd_fly_r[m] && (rd_fly_addr_r[m] == aw_line)) aw_meets_read = 1'b1;
+    end
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (wr_fly_r[e] && (wr_fly_addr_r[e] == ar_line)) ar_meets_write = 1'b1;
+    end
+  end
+
+  // No AW of a line while a read of it is offered, in the AR register or in flight
+  a_no_aw_over_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_awvalid && i_m_awready |-> !aw_meets_read);
+
+  // No AR of a line while a write of it is in the AW register or in flight
+  a_no_ar_over_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_arvalid && i_m_arready |-> !ar_meets_write);
 `endif
 
 endmodule

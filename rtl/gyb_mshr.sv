@@ -41,6 +41,7 @@ module gyb_mshr
     output logic                           o_free_evt,
     output logic          [ NUM_MSHR-1:0]  o_busy,
     output logic          [ NUM_MSHR-1:0]  o_unusable,
+    output logic          [ NUM_MSHR-1:0]  o_rd_live,
     output logic                           o_rd_timeout_evt,
     output logic                           o_rd_error_evt,
     output dram_err_evt_t                  o_err
@@ -767,6 +768,17 @@ module gyb_mshr
   assign o_busy     = busy;
   assign o_unusable = unusable;
 
+  // READS NOT YET ENDED
+  // From the grant until the last beat, a timeout or an answer without a DRAM read. Writes of
+  // the line that entered the writeback buffer after the grant wait for this to end. Every use
+  // passes through READY or FILL before the entry's next grant, so the flag falls between uses.
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      o_rd_live[i] = state_r[i] inside {ST_NEW, ST_WAIT, ST_REQ, ST_QSENT, ST_QANS, ST_POOL,
+                                        ST_SLOT, ST_READ};
+    end
+  end
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   // The way each entry installs into, kept for the checks only
@@ -811,6 +823,10 @@ module gyb_mshr
     a_release_at_b2 :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       freeing_r[i] |-> state_r[i] == ST_FILL);
+
+    // A write waiting behind this entry's read sees the flag low before the next use
+    a_rd_live_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) granted[i] |-> !o_rd_live[i]);
   end
 
   a_granted_count :

@@ -78,6 +78,38 @@ module gyb_mshr_req
     end
   end
 
+  // VICTIM LINE CAM
+  // A dirty victim's writeback must wait behind a read of its line. Such a read exists only
+  // where one line is cached through two set mappings, but the write would otherwise race it
+  // at DRAM. Same bank rule as the line CAM.
+  logic [NUM_MSHR-1:0] vic_match;
+  logic [NUM_BANKS-1:0] vic_hit;
+  mshr_idx_t [NUM_BANKS-1:0] vic_idx;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      logic [LINE_ADDR_W-1:BANK_W] vic_tag;
+      logic                        vic_valid;
+      vic_tag   = '0;
+      vic_valid = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        vic_tag   = vic_tag | ({TAG_W{entry_bank[i][b]}}
+                               & i_alloc[b].victim_addr[LINE_ADDR_W-1:BANK_W]);
+        vic_valid = vic_valid | (entry_bank[i][b] & i_alloc_valid[b] & i_alloc[b].need_wb);
+      end
+      vic_match[i] = i_busy[i] && !i_fresh[i] && vic_valid
+                     && (i_addr[i][LINE_ADDR_W-1:BANK_W] == vic_tag);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      vic_hit[b] = i_fresh_valid[b] && (i_fresh_addr[b] == i_alloc[b].victim_addr);
+      vic_idx[b] = {MSHR_W{vic_hit[b]}} & i_fresh_ref[b].idx;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        vic_hit[b] = vic_hit[b] | (vic_match[i] & entry_bank[i][b]);
+        vic_idx[b] = vic_idx[b] | ({MSHR_W{vic_match[i] & entry_bank[i][b]}} & mshr_idx_t'(i));
+      end
+    end
+  end
+
   // REQUEST DECODE
   logic      [NUM_BANKS-1:0] want;
   logic      [NUM_BANKS-1:0] need_mshr;
@@ -230,6 +262,9 @@ module gyb_mshr_req
       wb_open_nxt[b].addr    = bypass_write ? i_alloc[b].addr : i_alloc[b].victim_addr;
       wb_open_nxt[b].charge  = i_alloc[b].part;
       wb_open_nxt[b].partial = bypass_write;
+      // The MSHR of the written line, which is older than the write
+      wb_open_nxt[b].rd_dep_valid = bypass_write ? cam_hit[b] : vic_hit[b];
+      wb_open_nxt[b].rd_dep       = bypass_write ? hit_ref[b].idx : vic_idx[b];
     end
   end
 

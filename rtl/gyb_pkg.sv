@@ -418,6 +418,8 @@ package gyb_pkg;
     line_addr_t addr;
     part_t charge;  // partition charged downstream
     logic partial;  // bypass write with strobes
+    logic rd_dep_valid;  // an MSHR of the line existed at the grant
+    mshr_idx_t rd_dep;  // that MSHR, whose read the write waits behind
   } wb_open_t;
 
   // Victim staging line draining into the writeback data RAM.

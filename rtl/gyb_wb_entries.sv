@@ -60,6 +60,9 @@ module gyb_wb_entries
     input  logic      [M_ID_W-1:0] i_b_id,
     input  axi_resp_e              i_b_resp,
 
+    // READS OF THE MSHRS
+    input logic [NUM_MSHR-1:0] i_rd_live,
+
     // EVENTS
     output logic          o_wb_done,
     output logic          o_wr_timeout_evt,
@@ -88,6 +91,9 @@ module gyb_wb_entries
   logic       [   NUM_WB-1:0]                poison_r;
   logic       [   NUM_WB-1:0]                dep_valid_r;
   wb_idx_t    [   NUM_WB-1:0]                dep_idx_r;
+  logic       [   NUM_WB-1:0]                rd_wait_r;  // waits behind an older read
+  mshr_idx_t  [   NUM_WB-1:0]                rd_wait_idx_r;
+  logic       [ NUM_MSHR-1:0]                rd_live_r;
   logic       [   NUM_WB-1:0]                tail_r;  // youngest entry of its line
   logic       [   NUM_WB-1:0]                tail_nxt;
   logic       [   NUM_WB-1:0]                w_pend_r;  // W line not yet read out of the data RAM
@@ -123,11 +129,11 @@ module gyb_wb_entries
   // orphaned ID have ended. A released entry still answers for its line until it is free.
   always_comb begin
     for (int e = 0; e < NUM_WB; e++) begin
-      live[e]       = (state_r[e] != ST_FREE);
-      held[e]       = (state_r[e] == ST_HELD);
-      holding[e]    = live[e] && hold_r[e];
+      live[e] = (state_r[e] != ST_FREE);
+      held[e] = (state_r[e] == ST_HELD);
+      holding[e] = live[e] && hold_r[e];
       wr_pending[e] = (state_r[e] == ST_OPEN) || (state_r[e] == ST_ISSUED) || held[e];
-      wr_ready[e]   = (state_r[e] == ST_OPEN) && data_valid_r[e] && !dep_valid_r[e];
+      wr_ready[e] = (state_r[e] == ST_OPEN) && data_valid_r[e] && !dep_valid_r[e] && !rd_wait_r[e];
     end
   end
 
@@ -347,6 +353,29 @@ module gyb_wb_entries
     end
   end
 
+  // OLDER READ OF THE SAME LINE
+  // An open names the MSHR that held its line at the grant. Its read ends at the first cycle
+  // in which the MSHR's flag is seen low, and its next use starts only after such a cycle.
+  logic      [NUM_WB-1:0] rd_dep_set;
+  mshr_idx_t [NUM_WB-1:0] rd_dep_set_idx;
+
+  always_comb begin
+    for (int x = 0; x < NUM_WB; x++) begin
+      logic      dep_valid;
+      mshr_idx_t dep_idx;
+      dep_valid = 1'b0;
+      dep_idx   = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (open_sel[x][b]) begin
+          dep_valid = dep_valid | i_open[b].rd_dep_valid;
+          dep_idx   = dep_idx | i_open[b].rd_dep;
+        end
+      end
+      rd_dep_set[x]     = dep_valid && rd_live_r[dep_idx];
+      rd_dep_set_idx[x] = dep_idx;
+    end
+  end
+
   // NEXT STATE
   logic    [NUM_WB-1:0] dep_set;
   wb_idx_t [NUM_WB-1:0] dep_set_idx;
@@ -391,6 +420,9 @@ module gyb_wb_entries
       data_valid_r  <= '0;
       dep_valid_r   <= '0;
       dep_idx_r     <= '0;
+      rd_wait_r     <= '0;
+      rd_wait_idx_r <= '0;
+      rd_live_r     <= '0;
       tail_r        <= '0;
       w_pend_r      <= '0;
       timer_on_r    <= '0;
@@ -422,6 +454,7 @@ module gyb_wb_entries
       error_evt_r <= b_error;
       if (i_wr_grant && wr_cand_any) wr_ptr_r <= wr_idx + wb_idx_t'(1);
       now_r <= now_r + TIMEOUT_W'(1);
+      rd_live_r <= i_rd_live;
 
       for (int e = 0; e < NUM_WB; e++) begin
         // Line data
@@ -438,6 +471,14 @@ module gyb_wb_entries
           dep_idx_r[e]   <= dep_set_idx[e];
         end else if (dep_valid_r[e] && !wr_pending[dep_idx_r[e]]) begin
           dep_valid_r[e] <= 1'b0;
+        end
+
+        // Older read of the same line
+        if (open_now[e]) begin
+          rd_wait_r[e] <= rd_dep_set[e];
+          rd_wait_idx_r[e] <= rd_dep_set_idx[e];
+        end else if (rd_wait_r[e] && !rd_live_r[rd_wait_idx_r[e]]) begin
+          rd_wait_r[e] <= 1'b0;
         end
 
         // W line read-out
@@ -583,6 +624,10 @@ module gyb_wb_entries
 
   a_w_read_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_read |-> w_pend_r[i_w_read_entry]);
+
+  // A write waiting behind a read is never taken
+  a_no_take_behind_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_take & rd_wait_r) == '0);
 
   a_grant_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> wr_cand_any);

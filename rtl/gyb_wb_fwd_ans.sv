@@ -37,9 +37,7 @@ module gyb_wb_fwd_ans
     output logic      [NUM_WB-1:0] o_pin
 );
 
-  // Queries 0 to NUM_BANKS-1 are the banks' requests, the last one the re-query
-  localparam int unsigned NUM_Q = NUM_BANKS + 1;
-  localparam int unsigned REQUERY = NUM_BANKS;
+  localparam int unsigned NUM_Q = NUM_BANKS;
 
   typedef struct packed {
     fwd_ans_e ans;
@@ -57,6 +55,7 @@ module gyb_wb_fwd_ans
 
   // WAIT RECORDS
   // An MSHR answered WAIT asks again for the same line, and the write it waits for answers it.
+  // That write was the youngest of its line when the miss asked, so no entry is searched then.
   logic [NUM_MSHR-1:0] wait_r;  // answered WAIT, write not yet finished
   logic [NUM_MSHR-1:0] wait_fail_r;  // that write or an older one of its line failed
   wb_idx_t [NUM_MSHR-1:0] wait_idx_r;
@@ -67,7 +66,6 @@ module gyb_wb_fwd_ans
   logic [NUM_Q-1:0][NUM_WB-1:0] same;
   logic [NUM_Q-1:0] open_hit;
   wb_open_t [NUM_Q-1:0] open_of;
-  bank_t requery_bank;
 
   always_comb begin
     logic [NUM_WB-1:0] alloc_same;
@@ -87,13 +85,6 @@ module gyb_wb_fwd_ans
       open_of[b]  = i_open[b];
       open_hit[b] = i_open_valid[b] && (line_tag(i_open[b].addr) == line_tag(i_alloc[b].addr));
     end
-
-    requery_bank = line_bank(i_fwdq.addr);
-    for (int e = 0; e < NUM_WB; e++) begin
-      same[REQUERY][e] = (i_addr[e] == i_fwdq.addr);
-    end
-    open_of[REQUERY]  = i_open[requery_bank];
-    open_hit[REQUERY] = i_open_valid[requery_bank] && (i_open[requery_bank].addr == i_fwdq.addr);
   end
 
   // ANSWERS
@@ -135,32 +126,32 @@ module gyb_wb_fwd_ans
     end
   end
 
-  // A waiting MSHR keeps waiting for its write, whatever younger line arrived since
+  // RE-QUERY ANSWER
+  // A waiting MSHR keeps waiting for its write, fails with it or an older write of its line,
+  // and reads DRAM once it has its B OKAY. Writes that entered after the miss are younger than
+  // it and wait behind its read, so they never answer it.
   answer_t   requery;
   mshr_idx_t requery_mshr;
 
   always_comb begin
-    wb_idx_t rec_idx;
     requery_mshr = i_fwdq.idx;
-    rec_idx      = wait_idx_r[requery_mshr];
-    requery      = base[REQUERY];
-    if (wait_fail_r[requery_mshr] || (wait_r[requery_mshr] && i_fail_reach[rec_idx])) begin
+    requery.idx  = wait_idx_r[requery_mshr];
+    if (wait_fail_r[requery_mshr] || (wait_r[requery_mshr] && i_fail_reach[requery.idx])) begin
       requery.ans = FWD_HELD;
-    end else if (wait_r[requery_mshr] && !i_b_ok[rec_idx]) begin
+    end else if (wait_r[requery_mshr] && !i_b_ok[requery.idx]) begin
       requery.ans = FWD_WAIT;
-      requery.idx = rec_idx;
+    end else begin
+      requery.ans = FWD_NONE;
     end
   end
 
   // B4 STAGE
   // Only a request that may get a DRAM-read MSHR asks; any other is answered NONE
-  logic      [NUM_BANKS-1:0] read_r;
-  fwd_ans_e  [NUM_BANKS-1:0] ans_r;
-  wb_idx_t   [NUM_BANKS-1:0] idx_r;
-  fwd_ans_e                  requery_ans_r;
-  wb_idx_t                   requery_idx_r;
-  mshr_idx_t                 requery_mshr_r;
-  logic      [NUM_BANKS-1:0] read_now;
+  logic     [NUM_BANKS-1:0] read_r;
+  fwd_ans_e [NUM_BANKS-1:0] ans_r;
+  wb_idx_t  [NUM_BANKS-1:0] idx_r;
+  fwd_ans_e                 requery_ans_r;
+  logic     [NUM_BANKS-1:0] read_now;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -187,8 +178,6 @@ module gyb_wb_fwd_ans
     for (int b = 0; b < NUM_BANKS; b++) begin
       idx_r[b] <= base[b].idx;
     end
-    requery_idx_r  <= requery.idx;
-    requery_mshr_r <= requery_mshr;
   end
 
   assign o_fwd_ans  = ans_r;
@@ -196,8 +185,8 @@ module gyb_wb_fwd_ans
 
   // FORWARDS AND PINS
   // A DATA answer pins its entry from the query's cycle through the answer cycle, where the
-  // forward starts: for a bank request only if the MSHR unit granted it a DRAM read, for a
-  // re-query always, as its MSHR exists. A refused request lets the entry go.
+  // forward starts if the MSHR unit granted the request a DRAM read. A refused request lets the
+  // entry go.
   logic [NUM_BANKS-1:0] grant;
 
   always_comb begin
@@ -213,11 +202,6 @@ module gyb_wb_fwd_ans
           o_fwd_mshr[idx_r[b]] = i_ans[b].mref.idx;
         end
       end
-    end
-    if (requery_ans_r == FWD_DATA) begin
-      o_pin[requery_idx_r]      = 1'b1;
-      o_fwd_new[requery_idx_r]  = 1'b1;
-      o_fwd_mshr[requery_idx_r] = requery_mshr_r;
     end
   end
 
@@ -311,6 +295,14 @@ module gyb_wb_fwd_ans
     a_wait_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[m] |-> i_pending[wait_idx_r[m]]);
   end
+
+  // A re-query asks for the line of the write it waits for, and never gets a line forwarded
+  a_requery_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fwdq_valid && wait_r[i_fwdq.idx] |-> i_addr[wait_idx_r[i_fwdq.idx]] == i_fwdq.addr);
+
+  a_requery_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) requery_ans_r != FWD_DATA);
 
   // One live tail per line, so every answer names at most one entry
   for (genvar q = 0; q < NUM_Q; q++) begin : g_query_assert

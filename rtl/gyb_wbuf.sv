@@ -29,6 +29,7 @@ module gyb_wbuf
     output logic                       o_fwd_valid,
     output fwd_line_t                  o_fwd,
     output logic                       o_wb_done,
+    input  logic       [ NUM_MSHR-1:0] i_rd_live,
 
     // DOWNSTREAM READS
     input  logic        [NUM_PARTS-1:0] i_rd_valid,
@@ -186,6 +187,7 @@ module gyb_wbuf
       .i_b_valid       (b_valid),
       .i_b_id          (b_id),
       .i_b_resp        (b_resp),
+      .i_rd_live       (i_rd_live),
       .o_hold_rel      (o_hold_rel),
       .i_hold_rel_ans  (i_hold_rel_ans),
       .o_hold_status   (o_hold_status),

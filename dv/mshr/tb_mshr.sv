@@ -70,6 +70,7 @@ module tb_mshr;
   logic                          free_evt;
   logic          [ NUM_MSHR-1:0] busy;
   logic          [ NUM_MSHR-1:0] unusable;
+  logic          [ NUM_MSHR-1:0] rd_live;
   logic                          rd_timeout_evt;
   logic                          rd_error_evt;
   dram_err_evt_t                 err_rec;
@@ -112,6 +113,7 @@ module tb_mshr;
       .o_free_evt       (free_evt),
       .o_busy           (busy),
       .o_unusable       (unusable),
+      .o_rd_live        (rd_live),
       .o_rd_timeout_evt (rd_timeout_evt),
       .o_rd_error_evt   (rd_error_evt),
       .o_err            (err_rec)
@@ -332,6 +334,7 @@ module tb_mshr;
   // STATISTICS
   int                          errors = 0;
   int n_grant, n_park, n_retry, n_error_ans;
+  int n_wb_rd_dep;  // writes opened behind an MSHR of their line
   int n_fill, n_fill_fwd, n_fill_held, n_fill_dram;
   int n_to_model, n_err_model, n_ambig, n_to_dut, n_err_dut, n_late_beats;
   int n_part_grant[NUM_PARTS];
@@ -899,12 +902,20 @@ module tb_mshr;
       end else if (exp_wb_open[b]) begin
         alloc_req_t r;
         bit bypass;
+        int dep;
         r = req_prev[b];
         bypass = r.kind == ALLOC_BYPASS_WR;
+        // The write waits behind the MSHR busy with its line when it was granted
+        dep = bypass ? cam_of[b] : vic_of[b];
         if (wb_open[b].idx != ans[b].wb_idx || wb_open[b].charge != r.part
             || wb_open[b].partial != bypass
             || wb_open[b].addr != (bypass ? r.addr : r.victim_addr))
           fail($sformatf("bank %0d wb_open fields", b));
+        if (wb_open[b].rd_dep_valid != (dep >= 0)
+            || (dep >= 0 && wb_open[b].rd_dep != mshr_idx_t'(dep)))
+          fail($sformatf("bank %0d wb_open names MSHR %0b/%0d, want %0d", b,
+                         wb_open[b].rd_dep_valid, wb_open[b].rd_dep, dep));
+        if (dep >= 0) n_wb_rd_dep++;
       end
     end
   endtask
@@ -2000,6 +2011,8 @@ module tb_mshr;
     slot_pct = 50;
     run_random(30000);
     if (n_park < 1000) fail($sformatf("only %0d PARK answers", n_park));
+    $display("writes opened behind an MSHR of their line: %0d", n_wb_rd_dep);
+    if (n_wb_rd_dep < 100) fail($sformatf("only %0d writes opened behind a read", n_wb_rd_dep));
   endtask
 
   task automatic test_reservation();

@@ -76,6 +76,7 @@ module tb_gyb_wbuf;
   logic          [          1:0] m_rresp;
   logic                          m_rlast;
   logic                          m_ruser;
+  logic          [ NUM_MSHR-1:0] rd_live;
 
   gyb_wbuf u_dut (
       .i_clk           (clk),
@@ -99,6 +100,7 @@ module tb_gyb_wbuf;
       .o_fwd_valid     (fwd_valid),
       .o_fwd           (fwd),
       .o_wb_done       (wb_done),
+      .i_rd_live       (rd_live),
       .o_hold_rel      (hold_rel),
       .i_hold_rel_ans  (hold_rel_ans),
       .o_hold_status   (hold_status),
@@ -202,6 +204,9 @@ module tb_gyb_wbuf;
   int unsigned n_requery = 0;
   int unsigned n_fwd_rblock = 0;  // forwarded line while a read beat waited
   int unsigned n_fwd_expected = 0;
+  int unsigned n_requery_young = 0;  // re-query of a line with writes younger than the miss
+  int unsigned n_rd_block = 0;  // writes opened behind a live read
+  int unsigned n_rd_block_end = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -246,6 +251,8 @@ module tb_gyb_wbuf;
     longint     ok_cycle;     // cycle of the B OKAY in time
     longint     fail_cycle;   // cycle of the error response or the timeout
     longint     pin_cycle;    // no free may be seen up to this cycle
+    bit         rd_block;     // waits behind the read of MSHR rd_dep
+    int         rd_dep;
   } ent_t;
 
   ent_t       ent           [     NUM_WB];
@@ -437,6 +444,8 @@ module tb_gyb_wbuf;
   // MSHR keeps waiting for its write until that write or an older one fails (HELD) or gets
   // B OKAY (then it is answered as a new query). A WAIT whose write fails or gets B OKAY in
   // the query cycle becomes HELD or NONE; a DATA line that gets B OKAY then becomes NONE.
+  // A re-query is answered from its MSHR's record alone: writes of the line that entered
+  // after the miss are younger than it, so once its write has B OKAY the miss reads DRAM.
   function automatic fwd_ans_e final_answer(query_t q, output bit from_record);
     from_record = 0;
     if (q.rec_fail) begin
@@ -449,6 +458,10 @@ module tb_gyb_wbuf;
       return wrec_fail[q.m] ? FWD_HELD : FWD_WAIT;
     end
     if (q.rec_wait) n_race_ok++;
+    if (q.requery) begin
+      if (q.base != FWD_NONE) n_requery_young++;
+      return FWD_NONE;
+    end
     if (q.base == FWD_DATA) begin
       if (!q.entry_open && ent[q.entry].ok_cycle == q.qcycle) begin
         n_race_ok++;
@@ -573,6 +586,12 @@ module tb_gyb_wbuf;
   line_addr_t forced_q_line;
   int unsigned p_open;
   int unsigned p_partial;
+  int unsigned p_rd_dep;  // open names an MSHR of its line
+  int unsigned p_rd_live_flip;
+  bit rd_live_forced;
+  logic [NUM_MSHR-1:0] rd_live_force;
+  logic [NUM_MSHR-1:0] rd_live_prev;
+  int forced_open_rd_dep;
   int unsigned p_query;
   int unsigned p_read;
   int unsigned p_awready;
@@ -668,6 +687,7 @@ module tb_gyb_wbuf;
     rel_busy_prev = 0;
     hold_now = '0;
     hold_prev = '0;
+    rd_live_prev = '0;
     // Writes in flight at reset are lost with the controller
     mem_exp = mem;
   endtask
@@ -914,11 +934,23 @@ module tb_gyb_wbuf;
     // Answers to the queries of the cycle before
     finish_queries();
 
+    // Older reads: the buffer sees each MSHR's flag a cycle late, and a write waits from its
+    // open until a cycle in which its MSHR's flag is seen low
+    for (int e = 0; e < NUM_WB; e++) begin
+      if (ent[e].busy && ent[e].rd_block && !rd_live_prev[ent[e].rd_dep]) begin
+        ent[e].rd_block = 0;
+        n_rd_block_end++;
+      end
+    end
+
     // Opens driven in this cycle
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (wb_open_valid[b]) begin
         int e;
         e = wb_open[b].idx;
+        ent[e].rd_dep   = int'(wb_open[b].rd_dep);
+        ent[e].rd_block = wb_open[b].rd_dep_valid && rd_live_prev[wb_open[b].rd_dep];
+        if (ent[e].rd_block) n_rd_block++;
         for (int f = 0; f < NUM_WB; f++)
         if (f != e && write_open(f) && ent[f].addr == wb_open[b].addr) n_same_line_open++;
         if (ent[e].free_cycle == cycle - 1) n_reopen_next++;
@@ -971,6 +1003,8 @@ module tb_gyb_wbuf;
       count_races(fwdq.addr);
       n_requery++;
     end
+
+    rd_live_prev = rd_live;
 
     // Held entries shown to firmware
     for (int f = 0; f < NUM_WB; f++) exp_held[f] = holding(f);
@@ -1137,6 +1171,9 @@ module tb_gyb_wbuf;
         if (m_awaddr != {ent[e].addr, 6'b0}) fail("AW address");
         if (m_awuser != ent[e].charge) fail("AW user is not the charged partition");
         if (!ent[e].staged) fail("AW before the line arrived");
+        if (ent[e].rd_block)
+          fail($sformatf("AW of line %h while the read of MSHR %0d before it lasts", ent[e].addr,
+                         ent[e].rd_dep));
         for (int f = 0; f < NUM_WB; f++) begin
           if (f != e && ent[f].busy && ent[f].addr == ent[e].addr) begin
             if (ent[f].aw_done && !ent[f].b_done && !ent[f].released)
@@ -1261,6 +1298,7 @@ module tb_gyb_wbuf;
       ans_valid <= '0;
       fwdq_valid <= '0;
       rd_valid <= '0;
+      rd_live <= '0;
       m_bvalid <= 1'b0;
       m_rvalid <= 1'b0;
       return;
@@ -1293,11 +1331,16 @@ module tb_gyb_wbuf;
           used[e]  = 1;
           o.idx    = wb_idx_t'(e);
           o.charge = part_t'(p);
+          o.rd_dep_valid = chance(p_rd_dep);
+          o.rd_dep = mshr_idx_t'(rnd());
           full_strb = chance(10);
           if (forced_open_valid && b == forced_open_line[1:0]) begin
             o.addr    = forced_open_line;
             o.partial = forced_open_partial;
             full_strb = forced_open_full_strb;
+            o.rd_dep_valid = forced_open_rd_dep >= 0;
+            o.rd_dep = mshr_idx_t'(forced_open_rd_dep);
+            forced_open_rd_dep = -1;
             forced_open_valid = 0;
           end else begin
             o.addr = footprint_line(b);
@@ -1472,6 +1515,12 @@ module tb_gyb_wbuf;
         fwdq_valid <= 1'b1;
         fwdq       <= x;
       end
+    end
+
+    // Reads of the MSHRs: each flag changes now and then, or is set by a case
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (rd_live_forced) rd_live[m] <= rd_live_force[m];
+      else if (chance(p_rd_live_flip)) rd_live[m] <= !rd_live[m];
     end
 
     // Downstream reads, one slot per partition, each held until granted
@@ -1682,6 +1731,11 @@ module tb_gyb_wbuf;
   task automatic knobs_default();
     p_open = 40;
     p_partial = 30;
+    p_rd_dep = 15;
+    p_rd_live_flip = 2;
+    rd_live_forced = 0;
+    rd_live_force = '0;
+    forced_open_rd_dep = -1;
     p_query = 20;
     p_alloc = 30;
     p_read_kind = 85;
@@ -1731,12 +1785,9 @@ module tb_gyb_wbuf;
     return r;
   endfunction
 
-  // Query one line from an MSHR that waits for no other line, and return the DUT's answer
+  // Query one line by a bank request that gets no MSHR, and return the DUT's answer
   task automatic query_line(line_addr_t a, output fwd_ans_e ans);
-    int m;
-    m = 31;
-    while (m > 0 && !(mshr_st[m] == MS_IDLE || (mshr_st[m] == MS_WAIT && mshr_line[m] == a))) m--;
-    query_from(m, a, ans);
+    request_line(a, ALLOC_MISS, GRANT_REFUSE, -1, ans);
   endtask
 
   // Re-query from MSHR m in the next cycle; the answer comes a cycle later
@@ -2339,6 +2390,118 @@ module tb_gyb_wbuf;
            "%s: MSHR %0d line %h answered %s, expected %s", what, m, a, ans.name(), exp.name()));
   endtask
 
+  // Bank request of line a granted to MSHR m
+  task automatic expect_miss(int m, line_addr_t a, fwd_ans_e exp, string what);
+    fwd_ans_e ans;
+    request_line(a, ALLOC_MISS, GRANT_FORCE, m, ans);
+    if (ans != exp)
+      fail($sformatf(
+           "%s: MSHR %0d line %h answered %s, expected %s", what, m, a, ans.name(), exp.name()));
+  endtask
+
+  // REQUERY AGE
+  // A miss waits for a partial write, a younger write of its line enters behind it, and the
+  // first write's B OKAY ends the wait: the miss reads DRAM, and the younger write waits for
+  // that read. Full (k = 0) and partial (k = 1) younger writes.
+  task automatic test_requery_age();
+    line_addr_t a;
+    int         e1;
+    int         e2;
+    int         m;
+    int         young0;
+
+    $display("re-query age: a waiting miss ignores the writes of its line younger than it");
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    rd_live_forced = 1;
+    rd_live_force = '0;
+    b_lat_min = 60;
+    b_lat_max = 60;
+    young0 = n_requery_young;
+    run(10);
+    for (int k = 0; k < 2; k++) begin
+      a = line_addr_t'({24'h0D_0001, 8'(8'h40 + k), 2'(k + 1)});
+      open_write(a, 1, 0, FATE_OK);
+      e1 = find_entry(a);
+      expect_request(a, GRANT_FORCE, FWD_WAIT, "miss behind a partial write", m);
+      rd_live_force[m] = 1'b1;
+      run(2);
+      forced_open_rd_dep = m;
+      open_write(a, k == 1, 0, FATE_OK);
+      e2 = find_entry(a);
+      if (!ent[e2].rd_block) fail("younger write not held behind the miss's read");
+      wait_until_b(e1, 400);
+      run(2);
+      expect_from(m, a, FWD_NONE, "waiting miss after its write's B, younger write behind it");
+      run(100);
+      if (ent[e2].aw_done) fail("younger write issued while the miss's read lasts");
+      rd_live_force[m] = 1'b0;
+      wait_until_aw(e2, 50);
+      wait_until_b(e2, 400);
+    end
+    if (n_requery_young < young0 + 2) fail("re-queries did not meet younger writes");
+    drain(2000);
+    check_memory("re-query age");
+  endtask
+
+  // READ BLOCK
+  // A write opened behind a live read waits until the read's flag is seen low, for one cycle
+  // at least (the MSHR's next use). A write whose MSHR's read has ended goes at once.
+  task automatic test_read_block();
+    line_addr_t a;
+    int         e;
+
+    $display("read block: writes held behind older reads of their line");
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    rd_live_forced = 1;
+    rd_live_force = '0;
+    b_lat_min = 20;
+    b_lat_max = 20;
+    run(10);
+    for (int k = 0; k < 4; k++) begin
+      a = line_addr_t'({24'h0E_0001, 8'(8'h50 + k), 2'(k)});
+      rd_live_force[3 + k] = (k != 1);
+      run(2);
+      forced_open_rd_dep = 3 + k;
+      open_write(a, k == 2, 0, FATE_OK);
+      e = find_entry(a);
+      if (k == 1) begin
+        // The read had ended before the open
+        wait_until_aw(e, 50);
+      end else begin
+        run(150);
+        if (ent[e].aw_done) fail($sformatf("case %0d: write issued while the read lasts", k));
+        rd_live_force[3 + k] = 1'b0;
+        // Case 3: the MSHR is granted again a cycle later, which does not hold the write
+        if (k == 3) begin
+          step();
+          rd_live_force[3 + k] = 1'b1;
+        end
+        wait_until_aw(e, 50);
+        rd_live_force[3 + k] = 1'b0;
+      end
+      wait_until_b(e, 200);
+    end
+    drain(2000);
+    check_memory("read block");
+    if (n_rd_block < 3 || n_rd_block_end < 3) fail("writes behind reads not exercised");
+  endtask
+
   // Case 0: misses waiting on a failed write; case 1: a timed-out victim behind a full victim
   task automatic test_hold_waits(int which);
     line_addr_t x;
@@ -2372,18 +2535,18 @@ module tb_gyb_wbuf;
       e1 = find_entry(x);
       run(6);
       if (!ent[e1].aw_done) fail("partial write of line x not issued");
-      expect_from(5, x, FWD_WAIT, "miss behind a partial write");
+      expect_miss(5, x, FWD_WAIT, "miss behind a partial write");
       b_lat_min = 30;
       b_lat_max = 30;
       open_write(x, 0, 0, FATE_OK);
       e2 = find_entry(x);
       expect_from(5, x, FWD_WAIT, "waiting miss after a full line arrived");
-      expect_from(6, x, FWD_DATA, "new miss after the full line");
+      expect_answer(x, FWD_DATA, "new miss after the full line");
       wait_until_b(e1, 200);
       if (hold_status.held[e1]) fail("hold started behind a younger full write");
       run(2);
       expect_from(5, x, FWD_HELD, "waiting miss after the error response");
-      expect_from(5, x, FWD_DATA, "same MSHR's next miss");
+      expect_miss(5, x, FWD_DATA, "same MSHR's next miss");
       drain(2000);
 
       // Timeout: the same with a dropped B, then the release frees the orphan
@@ -2392,7 +2555,7 @@ module tb_gyb_wbuf;
       open_write(y, 1, 0, FATE_RELEASE);
       e1 = find_entry(y);
       run(6);
-      expect_from(7, y, FWD_WAIT, "miss behind a partial write without B");
+      expect_miss(7, y, FWD_WAIT, "miss behind a partial write without B");
       open_write(y, 0, 0, FATE_OK);
       e2 = find_entry(y);
       wait_until_timeout(e1, 200);
@@ -2884,6 +3047,8 @@ module tb_gyb_wbuf;
              n_race_release, n_race_cover, n_data_refused, n_b4_wait);
     $display("coverage: re-queries %0d, forwards expected %0d, forwards with a read beat held %0d",
              n_requery, n_fwd_expected, n_fwd_rblock);
+    $display("coverage: re-queries meeting younger writes %0d, writes behind reads %0d ended %0d",
+             n_requery_young, n_rd_block, n_rd_block_end);
     if (n_rec_resp != n_slverr || n_rec_timeout != timeouts_seen)
       fail("records do not match the error responses and timeouts");
     if (n_ans[FWD_DATA] < 100 || n_ans[FWD_WAIT] < 100 || n_ans[FWD_HELD] < 2 ||
@@ -2895,6 +3060,8 @@ module tb_gyb_wbuf;
         n_race_release < 1 || n_race_cover < 1 || n_data_refused < 100 || n_b4_wait < 100 ||
         n_requery < 1000 || n_fwd_rblock < 100)
       fail("a forwarding race was not exercised");
+    if (n_requery_young < 100 || n_rd_block < 100 || n_rd_block_end < 100)
+      fail("a read and write order case was not exercised");
   endtask
 
   // MAIN
@@ -2935,6 +3102,8 @@ module tb_gyb_wbuf;
     m_rresp = '0;
     m_rlast = 1'b0;
     m_ruser = 1'b0;
+    rd_live = '0;
+    rd_live_prev = '0;
     hold_rel_ans = '0;
     timeouts_seen = 0;
     for (int e = 0; e < NUM_WB; e++) begin
@@ -2963,6 +3132,8 @@ module tb_gyb_wbuf;
       "wbuf_hold_waits": test_hold_waits(0);
       "wbuf_hold_orphans": test_hold_waits(1);
       "wbuf_races": test_races();
+      "wbuf_requery_age": test_requery_age();
+      "wbuf_read_block": test_read_block();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
