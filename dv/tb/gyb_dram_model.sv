@@ -186,6 +186,13 @@ module gyb_dram_model
       if (wr_q[k].line() == e.line())
         tb_error($sformatf("DRAM second write of line %010h in flight", i_awaddr));
     end
+    if (dram_check_wr_rd) begin
+      foreach (rd_q[k])
+      if (!rd_q[k].drop && !rd_q[k].late && rd_q[k].line() == e.line())
+        tb_error($sformatf("DRAM write of line %010h while its read is in flight", i_awaddr));
+      if (i_arvalid && !o_arready && i_araddr[ADDR_W-1:OFFSET_W] == e.line())
+        tb_error($sformatf("DRAM write of line %010h while its read waits for ARREADY", i_awaddr));
+    end
     aw_q.push_back(e);
     dram_wr_count++;
     audit_dram_write(e.line());
@@ -248,7 +255,8 @@ module gyb_dram_model
       end
       if (e.drop || e.late || e.resp != 2'b00) ref_model.mark_line_unknown(e.line());
       if (!e.drop && !e.late && e.resp == 2'b00) apply_write(e);
-      e.ready_at = latency() + (e.late ? dram_late_cycles : 0);
+      e.ready_at = (dram_b_lat != 0 ? cycle + dram_b_lat : latency()) +
+          (e.late ? dram_late_cycles : 0);
       wr_q.push_back(e);
     end
   endfunction
@@ -286,7 +294,8 @@ module gyb_dram_model
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
     end else begin
-      o_arready <= rng.chance(dram_ready_pct);
+      o_arready <= rng.chance(dram_ready_pct) && dram_ar_hold == 0;
+      if (dram_ar_hold != 0) dram_ar_hold--;
       o_awready <= rng.chance(dram_ready_pct);
       o_wready  <= rng.chance(dram_ready_pct);
     end
@@ -343,7 +352,8 @@ module gyb_dram_model
           r_cur = e;
           o_rvalid <= 1'b1;
           o_rid <= e.id;
-          o_rdata <= e.data[e.beat];
+          // AXI gives no order between a read and a write issued before its response
+          o_rdata <= (dram_rd_newest && !e.late) ? read_word(e.word(e.beat)) : e.data[e.beat];
           o_rresp <= e.beat_resp[e.beat];
           o_rlast <= (e.beat == int'(e.len));
           o_ruser <= e.poison[e.beat];

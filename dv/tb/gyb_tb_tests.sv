@@ -936,6 +936,7 @@ module gyb_tb_tests
   `include "gyb_tb_order_tests.svh"
   `include "gyb_tb_cover_tests.svh"
   `include "gyb_tb_fill_tests.svh"
+  `include "gyb_tb_bypass_order_tests.svh"
 
   task automatic run_test();
     bit found;
@@ -968,6 +969,7 @@ module gyb_tb_tests
         if (!found) run_order_test(test_name, found);
         if (!found) run_cover_test(test_name, found);
         if (!found) run_fill_test(test_name, found);
+        if (!found) run_bypass_order_test(test_name, found);
         if (!found) tb_error({"unknown test ", test_name});
       end
     endcase
