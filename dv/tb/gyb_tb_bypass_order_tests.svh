@@ -194,12 +194,22 @@ typedef struct {
   bit two;  // W0, W2 and R cover L and M = L + 64
 } bo_pass_t;
 
+function automatic string bo_pick(bit c, string a, string b);
+  return c ? a : b;
+endfunction
+
 function automatic string bo_pass_name(bo_pass_t v);
-  return $sformatf("%s%s W1 %0d bytes at %0d, W2 %s, gap %0d, R %s%s", v.w0 ? "W0 whole, " : "",
-                   v.w1 == BO_W1_NONE ? "no partial write," : (v.w1 == BO_W1_TWO ?
-                   "two partial writes," : "one partial write,"), v.w1_bytes, v.w1_off,
-                   v.w2_full ? "whole" : "16 bytes", v.gap, v.r_part ? "16 bytes" : "whole",
-                   v.two ? ", lines L and M" : "");
+  string s;
+  s = bo_pick(v.w0, "W0 whole, ", "no W0, ");
+  if (v.w1 == BO_W1_NONE) s = {s, "no W1"};
+  else
+    s = {
+      s,
+      $sformatf("%0d partial W1 of %0d bytes at %0d", v.w1, v.w1_bytes, v.w1_off)
+    };
+  s = {s, ", W2 ", bo_pick(v.w2_full, "whole", "16 bytes"), $sformatf(" data %0d after R", v.gap)};
+  s = {s, ", R ", bo_pick(v.r_part, "16 bytes", "whole"), bo_pick(v.two, ", lines L and M", "")};
+  return s;
 endfunction
 
 task automatic bo_pass_trial(int unsigned trial, bo_pass_t v, output bit passed);
@@ -281,10 +291,43 @@ task automatic bo_pass_trial(int unsigned trial, bo_pass_t v, output bit passed)
   dram_quiet(what);
 endtask
 
+// A read accepted d cycles after the last W beat of an own write of its line comes after it,
+// so it returns the write's bytes, however soon the read's miss meets the write's entry
+task automatic bo_behind_trial(int unsigned trial, bit w_full, int unsigned d, output bit passed);
+  bit [ADDR_W-1:0] l;
+  bit [LINE_W-1:0] expected;
+  bit [LINE_W-1:0] stale;
+  gyb_axi_txn w;
+  gyb_axi_txn r;
+  string what;
+  string text;
+  what = {$sformatf("behind trial %0d (W ", trial), bo_pick(w_full, "whole", "16 bytes"),
+          $sformatf(", R %0d cycles after its data)", d)};
+  l = line_addr(42_000 + trial, 8'h30 + 8'(trial % 64), trial % NUM_BANKS);
+  stale = fl_dram_line(l);
+  w = w_full ? stim.line(1'b1, l, 10, 0) : stim.make(1'b1, l + 32, 1, 4, 2'b01, 10, 0);
+  r = stim.line(1'b0, l, 11, 0);
+  r.delay = d;
+  port_ordered[0] = 1'b1;
+  push(0, w);
+  push(0, r);
+  od_wait_port(0, 5000, what);
+  port_ordered[0] = 1'b0;
+  expected = bo_apply(stale, w, l[ADDR_W-1:OFFSET_W]);
+  if (w.line_data_at[0] < 0 || w.line_data_at[0] >= int'(r.t_accept))
+    tb_error($sformatf("%s: W's data was not complete before R's AR", what));
+  passed = bo_judge(r, l[ADDR_W-1:OFFSET_W], expected, stale, "as before W", text);
+  tb_info($sformatf("%s: W's AW at 0, its data at %0d, R's AR at %0d; downstream%s; read %s",
+                    what, w.line_data_at[0] - int'(w.t_accept), r.t_accept - w.t_accept,
+                    bo_timeline(l[ADDR_W-1:OFFSET_W], w.t_accept), text));
+  if (!passed) tb_error($sformatf("%s: read %s, expected L with W's bytes", what, text));
+  dram_quiet(what);
+endtask
+
 task automatic test_bypass_read_passed_write();
   bo_pass_t v;
   bo_pass_t cases[$];
-  int unsigned offsets[5] = '{0, 4, 20, 36, 60};
+  int unsigned offsets[5] = '{0, 4, 12, 36, 60};
   int unsigned gaps[5] = '{1, 3, 6, 12, 24};
   int unsigned failed;
   bit passed;
@@ -294,6 +337,7 @@ task automatic test_bypass_read_passed_write();
   dram_lat_min = 20;
   dram_lat_max = 20;
   dram_b_lat = 80;
+  dram_check_wr_rd = 1'b1;
 
   // The case of the fault report first
   v = '{w0: 1'b1, w1: BO_W1_ONE, w1_off: 20, w1_bytes: 4, w2_full: 1'b1, gap: 6, r_part: 1'b0,
@@ -330,9 +374,18 @@ task automatic test_bypass_read_passed_write();
     bo_pass_trial(k, cases[k], passed);
     if (!passed) failed++;
   end
-  tb_info($sformatf("item 1: %0d of %0d trials returned data of a write the read passed or other wrong data",
-                    failed, cases.size()));
-  require_checks(cases.size() * 16);
+  tb_info($sformatf("item 1: %0d of %0d trials failed", failed, cases.size()));
+
+  // Reads right behind a complete write
+  failed = 0;
+  /*verilator unroll_disable*/ for (int unsigned d = 0; d < 8; d++) begin
+    bo_behind_trial(2 * d, 1'b1, d, passed);
+    if (!passed) failed++;
+    bo_behind_trial(2 * d + 1, 1'b0, d, passed);
+    if (!passed) failed++;
+  end
+  tb_info($sformatf("reads behind a complete write: %0d of 16 trials failed", failed));
+  require_checks((cases.size() + 16) * 16);
 endtask
 
 // ITEM 2: A BYPASS WRITE AGAINST AN OLDER READ OF ITS LINE
@@ -363,15 +416,14 @@ task automatic bo_war_trial(int unsigned trial, bo_war_t v, output bit passed);
   string text;
   bit good;
   passed = 1'b1;
-  what = $sformatf(
-      "item 2 trial %0d (W %s %s %0d cycles, R %s, ARREADY held %0d)",
-      trial,
-      v.w_full ? "whole" : "16 bytes",
-      v.w_first ? "first, data after R's AR by" : "after R by",
-      v.delay,
-      v.r_part ? "16 bytes" : "whole",
-      v.ar_hold
-  );
+  what = {
+    $sformatf("item 2 trial %0d (W ", trial),
+    bo_pick(v.w_full, "whole", "16 bytes"),
+    bo_pick(v.w_first, " first, data after R's AR by ", " after R by "),
+    $sformatf("%0d cycles, R ", v.delay),
+    bo_pick(v.r_part, "16 bytes", "whole"),
+    $sformatf(", ARREADY held %0d)", v.ar_hold)
+  };
   l = line_addr(43_000 + trial, 8'h20 + 8'(trial % 64), trial % NUM_BANKS);
   expected = fl_dram_line(l);
   err0 = errors;
