@@ -196,8 +196,9 @@ exceed the sum of the other partitions' unused reservations. The writeback buffe
 registered allocation request in B3 and registers its answer, so in the cycle after the grant the
 MSHR knows whether the line is buffered (the line is forwarded into the MSHR's fill buffer line),
 in flight as a partial write (wait for a later write-done event and ask again on the re-query
-channel, answered a cycle later from the MSHR's wait record alone), held after a failed or timed-out write (complete with SLVERR) or
-absent. An absent line is offered to the regulator in that same cycle unless it matched the
+channel, answered a cycle later from the MSHR's wait record), held after a failed or timed-out
+write (complete with SLVERR) or absent. An absent line is offered to the regulator in that same
+cycle unless it matched the
 lost-line table of its bank in the grant cycle (complete with SLVERR). The unit keeps a registered
 copy of the table and holds a read back in any cycle in which its bank shows a new record
 (``o_lost_new`` of the error unit); a waiting read is matched again when it enters its
@@ -267,9 +268,9 @@ A miss answered NONE has no older write of its line left in the buffer, and a mi
 waits only for the write that was youngest when it asked, whose B OKAY means that every older
 write has landed. The re-query therefore looks at no entry, and a younger write never answers it.
 The other direction reuses the MSHR unit's line CAM. A bypass write's request already looks up
-its line there, and a request with a dirty victim also looks up the victim's line (32 more
-32-bit tag comparators and 4 line comparators for the MSHRs granted in the cycle before; the
-re-query's 16 line comparators are gone). The open names the MSHR found, and the entry does not
+its line there, and a request with a dirty victim also looks up the victim's line. That costs 32
+more 32-bit tag comparators and 4 line comparators for the MSHRs granted in the cycle before,
+while the re-query's 16 line comparators are gone. The open names the MSHR found, and the entry does not
 ask the regulator while that MSHR's read flag is set. The flag is decoded from the MSHR's state,
 from its grant through the wait, the re-query, the regulator slot and the AR register to its last
 beat, and it is low in every other state. The buffer registers the 32 flags, so a flag seen low

@@ -520,8 +520,8 @@ is then dropped. The master never has two writes of one line in flight. It issue
 line while an older write of that line is in flight or waiting in the writeback buffer, and no
 write of a line while an older read of that line waits at the regulator, sits in the AR register or
 is in flight. A read is older than a write when its miss asked for its MSHR (its bank's B3) before
-the write's request did; a younger write waits in the buffer until the read's last beat, its
-timeout or its completion without a DRAM read. A read miss to a
+the write's request did. A younger write waits in the buffer until the read has its last beat or
+times out, or until its miss is answered without a DRAM read. A read miss to a
 line in the writeback buffer or in victim staging takes the line from there and issues no AR. A
 miss to a line with a bypass (partial) write in the buffer waits for that write's B and then reads
 DRAM.
