@@ -268,12 +268,13 @@ A miss answered NONE has no older write of its line left in the buffer, and a mi
 waits only for the write that was youngest when it asked, whose B OKAY means that every older
 write has landed. The re-query therefore looks at no entry, and a younger write never answers it.
 The other direction reuses the MSHR unit's line CAM. A bypass write's request already looks up
-its line there, and a request with a dirty victim also looks up the victim's line. That costs 32
-more 32-bit tag comparators and 4 line comparators for the MSHRs granted in the cycle before,
-while the re-query's 16 line comparators are gone. The open names the MSHR found, and the entry does not
-ask the regulator while that MSHR's read flag is set. The flag is decoded from the MSHR's state,
-from its grant through the wait, the re-query, the regulator slot and the AR register to its last
-beat, and it is low in every other state. The buffer registers the 32 flags, so a flag seen low
+its line there, and its open names the MSHR found. A dirty victim's line is matched in the cycle
+after the grant, from the registered open against the MSHRs' registered lines, and the MSHR found
+reaches the buffer a cycle after the open, before the victim's data. That adds 32 tag comparators
+of 32 bits off the allocation path, while the re-query's 16 line comparators are gone. The entry
+does not ask the regulator while the named MSHR's read flag is set. The flag is decoded from the
+MSHR's state, from its grant through the wait, the re-query, the regulator slot and the AR
+register to its last beat, and it is low in every other state. The buffer registers the 32 flags, so a flag seen low
 for one cycle ends the wait. Every use of an MSHR passes READY or FILL before its next grant, so a
 later use never holds a write. A maintenance writeback parks while an MSHR holds its line, so it
 never waits behind a read. A write never waits for a miss that waits for it, because each side

@@ -412,10 +412,10 @@ specification after the RTL was written. Rows 25 and 26 record them with the rul
        the buffer and goes to DRAM while the read waits in the AR register or is in flight. The
        controller may return the new data, and the read returns the later write's bytes.
      - high
-     - A bypass write's open names the MSHR that the line CAM finds for its line, and a request
-       with a dirty victim looks up the victim's line too. The entry does not ask the regulator
-       until that MSHR's read flag (grant to last beat, timeout or answer without a read) is seen
-       low. Maintenance writebacks already park on an MSHR of their line.
+     - A bypass write's open names the MSHR that the line CAM finds for its line, and a dirty
+       victim's line is matched a cycle later. The entry does not ask the regulator until that
+       MSHR's read flag (grant to last beat, timeout or answer without a read) is seen low.
+       Maintenance writebacks already park on an MSHR of their line.
      - wbuf_read_block, mshr_unique, test_bypass_write_after_read, a_no_aw_over_read and
        a_no_ar_over_write in every top-level test
 

@@ -160,6 +160,8 @@ module gyb_l2_top
   fwd_query_t                                          fwdq;
   fwd_ans_e                                            fwdq_ans;
   logic            [      NUM_MSHR-1:0]                mshr_rd_live;
+  logic            [     NUM_BANKS-1:0]                wb_dep_valid;
+  wb_rd_dep_t      [     NUM_BANKS-1:0]                wb_dep;
   logic                                                fwd_valid;
   fwd_line_t                                           fwd;
   logic                                                wb_done;
@@ -456,6 +458,8 @@ module gyb_l2_top
       .o_ans            (ans),
       .o_wb_open_valid  (wb_open_valid),
       .o_wb_open        (wb_open),
+      .o_wb_dep_valid   (wb_dep_valid),
+      .o_wb_dep         (wb_dep),
       .i_wb_free        (wb_free),
       .i_mshr_free_valid(mshr_free_valid),
       .i_mshr_free_idx  (mshr_free_idx),
@@ -497,6 +501,8 @@ module gyb_l2_top
       .i_cmd           (cfg_cmd),
       .i_wb_open_valid (wb_open_valid),
       .i_wb_open       (wb_open),
+      .i_wb_dep_valid  (wb_dep_valid),
+      .i_wb_dep        (wb_dep),
       .o_wb_free       (wb_free),
       .i_stage_valid   (stage_valid),
       .i_stage         (stage),

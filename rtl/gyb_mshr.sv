@@ -14,6 +14,8 @@ module gyb_mshr
     output alloc_ans_t    [NUM_BANKS-1:0]  o_ans,
     output logic          [NUM_BANKS-1:0]  o_wb_open_valid,
     output wb_open_t      [NUM_BANKS-1:0]  o_wb_open,
+    output logic          [NUM_BANKS-1:0]  o_wb_dep_valid,
+    output wb_rd_dep_t    [NUM_BANKS-1:0]  o_wb_dep,
     input  logic          [   NUM_WB-1:0]  i_wb_free,
     input  logic          [NUM_BANKS-1:0]  i_mshr_free_valid,
     input  mshr_idx_t     [NUM_BANKS-1:0]  i_mshr_free_idx,
@@ -233,7 +235,9 @@ module gyb_mshr
       .o_ans_valid    (o_ans_valid),
       .o_ans          (o_ans),
       .o_wb_open_valid(o_wb_open_valid),
-      .o_wb_open      (o_wb_open)
+      .o_wb_open      (o_wb_open),
+      .o_wb_dep_valid (o_wb_dep_valid),
+      .o_wb_dep       (o_wb_dep)
   );
 
   // GRANTED ENTRIES

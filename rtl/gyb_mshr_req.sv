@@ -33,7 +33,9 @@ module gyb_mshr_req
     output logic       [NUM_BANKS-1:0]             o_ans_valid,
     output alloc_ans_t [NUM_BANKS-1:0]             o_ans,
     output logic       [NUM_BANKS-1:0]             o_wb_open_valid,
-    output wb_open_t   [NUM_BANKS-1:0]             o_wb_open
+    output wb_open_t   [NUM_BANKS-1:0]             o_wb_open,
+    output logic       [NUM_BANKS-1:0]             o_wb_dep_valid,
+    output wb_rd_dep_t [NUM_BANKS-1:0]             o_wb_dep
 );
 
   // LINE CAM
@@ -74,38 +76,6 @@ module gyb_mshr_req
         cam_hit[b] = cam_hit[b] | (cam_match[i] & entry_bank[i][b]);
         hit_ref[b] = hit_ref[b] | ({$bits(mshr_ref_t){cam_match[i] & entry_bank[i][b]}}
                                    & {mshr_idx_t'(i), i_gen[i]});
-      end
-    end
-  end
-
-  // VICTIM LINE CAM
-  // A dirty victim's writeback must wait behind a read of its line. Such a read exists only
-  // where one line is cached through two set mappings, but the write would otherwise race it
-  // at DRAM. Same bank rule as the line CAM.
-  logic [NUM_MSHR-1:0] vic_match;
-  logic [NUM_BANKS-1:0] vic_hit;
-  mshr_idx_t [NUM_BANKS-1:0] vic_idx;
-
-  always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      logic [LINE_ADDR_W-1:BANK_W] vic_tag;
-      logic                        vic_valid;
-      vic_tag   = '0;
-      vic_valid = 1'b0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        vic_tag   = vic_tag | ({TAG_W{entry_bank[i][b]}}
-                               & i_alloc[b].victim_addr[LINE_ADDR_W-1:BANK_W]);
-        vic_valid = vic_valid | (entry_bank[i][b] & i_alloc_valid[b] & i_alloc[b].need_wb);
-      end
-      vic_match[i] = i_busy[i] && !i_fresh[i] && vic_valid
-                     && (i_addr[i][LINE_ADDR_W-1:BANK_W] == vic_tag);
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      vic_hit[b] = i_fresh_valid[b] && (i_fresh_addr[b] == i_alloc[b].victim_addr);
-      vic_idx[b] = {MSHR_W{vic_hit[b]}} & i_fresh_ref[b].idx;
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        vic_hit[b] = vic_hit[b] | (vic_match[i] & entry_bank[i][b]);
-        vic_idx[b] = vic_idx[b] | ({MSHR_W{vic_match[i] & entry_bank[i][b]}} & mshr_idx_t'(i));
       end
     end
   end
@@ -263,8 +233,8 @@ module gyb_mshr_req
       wb_open_nxt[b].charge  = i_alloc[b].part;
       wb_open_nxt[b].partial = bypass_write;
       // The MSHR of the written line, which is older than the write
-      wb_open_nxt[b].rd_dep_valid = bypass_write ? cam_hit[b] : vic_hit[b];
-      wb_open_nxt[b].rd_dep       = bypass_write ? hit_ref[b].idx : vic_idx[b];
+      wb_open_nxt[b].rd_dep_valid = bypass_write && cam_hit[b];
+      wb_open_nxt[b].rd_dep       = hit_ref[b].idx;
     end
   end
 
@@ -294,6 +264,60 @@ module gyb_mshr_req
   assign o_ans           = ans_r;
   assign o_wb_open_valid = wb_open_valid_r;
   assign o_wb_open       = wb_open_r;
+
+  // VICTIM LINE MATCH
+  // A dirty victim's writeback must wait behind a read of its line. Such a read exists only
+  // where one line is cached through two set mappings, but the write would otherwise race it at
+  // DRAM. The victim's line is matched in the cycle after the grant, from the registered open,
+  // so that the allocation path carries no second CAM. The bank's request of the grant cycle
+  // took no MSHR of that line, and an entry granted then still shows its old line, so it is left
+  // out. The buffer takes the answer no later than the victim's data.
+  logic      [ NUM_MSHR-1:0] vic_match;
+  logic      [NUM_BANKS-1:0] vic_hit;
+  mshr_idx_t [NUM_BANKS-1:0] vic_idx;
+  logic      [NUM_BANKS-1:0] wb_dep_valid_r;
+  wb_rd_dep_t [NUM_BANKS-1:0] wb_dep_r;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      logic [LINE_ADDR_W-1:BANK_W] vic_tag;
+      logic                        vic_valid;
+      vic_tag   = '0;
+      vic_valid = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        vic_tag   = vic_tag | ({TAG_W{entry_bank[i][b]}} & wb_open_r[b].addr[LINE_ADDR_W-1:BANK_W]);
+        vic_valid = vic_valid | (entry_bank[i][b] & wb_open_valid_r[b] & !wb_open_r[b].partial);
+      end
+      vic_match[i] = i_busy[i] && !i_fresh[i] && vic_valid
+                     && (i_addr[i][LINE_ADDR_W-1:BANK_W] == vic_tag);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      vic_hit[b] = 1'b0;
+      vic_idx[b] = '0;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        vic_hit[b] = vic_hit[b] | (vic_match[i] & entry_bank[i][b]);
+        vic_idx[b] = vic_idx[b] | ({MSHR_W{vic_match[i] & entry_bank[i][b]}} & mshr_idx_t'(i));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_dep_valid_r <= '0;
+    end else begin
+      wb_dep_valid_r <= vic_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wb_dep_r[b].idx  <= wb_open_r[b].idx;
+      wb_dep_r[b].mshr <= vic_idx[b];
+    end
+  end
+
+  assign o_wb_dep_valid = wb_dep_valid_r;
+  assign o_wb_dep       = wb_dep_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

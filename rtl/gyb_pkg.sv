@@ -418,9 +418,15 @@ package gyb_pkg;
     line_addr_t addr;
     part_t charge;  // partition charged downstream
     logic partial;  // bypass write with strobes
-    logic rd_dep_valid;  // an MSHR of the line existed at the grant
+    logic rd_dep_valid;  // an MSHR of the written line existed at the grant
     mshr_idx_t rd_dep;  // that MSHR, whose read the write waits behind
   } wb_open_t;
+
+  // MSHR of a victim's line, found in the cycle after the victim's open.
+  typedef struct packed {
+    wb_idx_t   idx;
+    mshr_idx_t mshr;
+  } wb_rd_dep_t;
 
   // Victim staging line draining into the writeback data RAM.
   typedef struct packed {

@@ -61,7 +61,9 @@ module gyb_wb_entries
     input  axi_resp_e              i_b_resp,
 
     // READS OF THE MSHRS
-    input logic [NUM_MSHR-1:0] i_rd_live,
+    input logic       [ NUM_MSHR-1:0] i_rd_live,
+    input logic       [NUM_BANKS-1:0] i_dep_valid,  // victim's MSHR, the cycle after its open
+    input wb_rd_dep_t [NUM_BANKS-1:0] i_dep,
 
     // EVENTS
     output logic          o_wb_done,
@@ -354,21 +356,29 @@ module gyb_wb_entries
   end
 
   // OLDER READ OF THE SAME LINE
-  // An open names the MSHR that held its line at the grant. Its read ends at the first cycle
-  // in which the MSHR's flag is seen low, and its next use starts only after such a cycle.
+  // An open names the MSHR that held its line at the grant, a victim's open a cycle later. Its
+  // read ends at the first cycle in which the MSHR's flag is seen low, and its next use starts
+  // only after such a cycle.
   logic      [NUM_WB-1:0] rd_dep_set;
+  logic      [NUM_WB-1:0] rd_dep_late;
   mshr_idx_t [NUM_WB-1:0] rd_dep_set_idx;
 
   always_comb begin
     for (int x = 0; x < NUM_WB; x++) begin
       logic      dep_valid;
       mshr_idx_t dep_idx;
-      dep_valid = 1'b0;
-      dep_idx   = '0;
+      dep_valid      = 1'b0;
+      dep_idx        = '0;
+      rd_dep_late[x] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (open_sel[x][b]) begin
           dep_valid = dep_valid | i_open[b].rd_dep_valid;
           dep_idx   = dep_idx | i_open[b].rd_dep;
+        end
+        if (i_dep_valid[b] && (i_dep[b].idx == wb_idx_t'(x))) begin
+          rd_dep_late[x] = 1'b1;
+          dep_valid      = 1'b1;
+          dep_idx        = dep_idx | i_dep[b].mshr;
         end
       end
       rd_dep_set[x]     = dep_valid && rd_live_r[dep_idx];
@@ -474,7 +484,7 @@ module gyb_wb_entries
         end
 
         // Older read of the same line
-        if (open_now[e]) begin
+        if (open_now[e] || rd_dep_late[e]) begin
           rd_wait_r[e] <= rd_dep_set[e];
           rd_wait_idx_r[e] <= rd_dep_set_idx[e];
         end else if (rd_wait_r[e] && !rd_live_r[rd_wait_idx_r[e]]) begin
@@ -624,6 +634,14 @@ module gyb_wb_entries
 
   a_w_read_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_read |-> w_pend_r[i_w_read_entry]);
+
+  // A victim's MSHR comes in the cycle after its open, before its data
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_dep_assert
+    a_dep_after_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dep_valid[b] |-> (state_r[i_dep[b].idx] == ST_OPEN) && !data_valid_r[i_dep[b].idx] &&
+                         !partial_r[i_dep[b].idx] && !rd_wait_r[i_dep[b].idx]);
+  end
 
   // A write waiting behind a read is never taken
   a_no_take_behind_read :

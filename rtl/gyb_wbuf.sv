@@ -8,9 +8,11 @@ module gyb_wbuf
     input cfg_cmd_t i_cmd,
 
     // ENTRY OPEN AND RELEASE
-    input  logic     [NUM_BANKS-1:0] i_wb_open_valid,
-    input  wb_open_t [NUM_BANKS-1:0] i_wb_open,
-    output logic     [   NUM_WB-1:0] o_wb_free,
+    input  logic       [NUM_BANKS-1:0] i_wb_open_valid,
+    input  wb_open_t   [NUM_BANKS-1:0] i_wb_open,
+    input  logic       [NUM_BANKS-1:0] i_wb_dep_valid,
+    input  wb_rd_dep_t [NUM_BANKS-1:0] i_wb_dep,
+    output logic       [   NUM_WB-1:0] o_wb_free,
 
     // VICTIM STAGING
     input  logic        [NUM_BANKS-1:0] i_stage_valid,
@@ -188,6 +190,8 @@ module gyb_wbuf
       .i_b_id          (b_id),
       .i_b_resp        (b_resp),
       .i_rd_live       (i_rd_live),
+      .i_dep_valid     (i_wb_dep_valid),
+      .i_dep           (i_wb_dep),
       .o_hold_rel      (o_hold_rel),
       .i_hold_rel_ans  (i_hold_rel_ans),
       .o_hold_status   (o_hold_status),

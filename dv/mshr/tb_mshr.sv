@@ -71,6 +71,8 @@ module tb_mshr;
   logic          [ NUM_MSHR-1:0] busy;
   logic          [ NUM_MSHR-1:0] unusable;
   logic          [ NUM_MSHR-1:0] rd_live;
+  logic          [NUM_BANKS-1:0] wb_dep_valid;
+  wb_rd_dep_t    [NUM_BANKS-1:0] wb_dep;
   logic                          rd_timeout_evt;
   logic                          rd_error_evt;
   dram_err_evt_t                 err_rec;
@@ -86,6 +88,8 @@ module tb_mshr;
       .o_ans            (ans),
       .o_wb_open_valid  (wb_open_valid),
       .o_wb_open        (wb_open),
+      .o_wb_dep_valid   (wb_dep_valid),
+      .o_wb_dep         (wb_dep),
       .i_wb_free        (wb_free),
       .i_mshr_free_valid(mshr_free_valid),
       .i_mshr_free_idx  (mshr_free_idx),
@@ -335,6 +339,7 @@ module tb_mshr;
   int                          errors = 0;
   int n_grant, n_park, n_retry, n_error_ans;
   int n_wb_rd_dep;  // writes opened behind an MSHR of their line
+  int n_wb_vic_dep;  // victims behind an MSHR of their line
   int n_fill, n_fill_fwd, n_fill_held, n_fill_dram;
   int n_to_model, n_err_model, n_ambig, n_to_dut, n_err_dut, n_late_beats;
   int n_part_grant[NUM_PARTS];
@@ -571,6 +576,30 @@ module tb_mshr;
   // Every request gets one answer the next cycle. Grants are checked for the rule as a whole
   // (reserved grants first, the rest within the slack); a RETRY is wrong when both resources
   // it needed were still grantable after every grant of its cycle.
+  // Victim writebacks opened in the last cycle: the MSHR of the victim's line at their grant,
+  // unless it was released then, comes in this cycle
+  bit vdep_due[NUM_BANKS];
+  int vdep_exp[NUM_BANKS];
+  int vdep_wb[NUM_BANKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) for (int b = 0; b < NUM_BANKS; b++) vdep_due[b] = 1'b0;
+  end
+
+  task automatic check_victim_deps();
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
+      bit want;
+      want = vdep_due[b] && vdep_exp[b] >= 0;
+      if (wb_dep_valid[b] !== want
+          || (want && (wb_dep[b].mshr != mshr_idx_t'(vdep_exp[b])
+                       || wb_dep[b].idx != wb_idx_t'(vdep_wb[b]))))
+        fail($sformatf("bank %0d victim writeback names MSHR %0b/%0d, want %0b/%0d", b,
+                       wb_dep_valid[b], wb_dep[b].mshr, want, vdep_exp[b]));
+      if (want) n_wb_vic_dep++;
+      vdep_due[b] = 1'b0;
+    end
+  endtask
+
   task automatic check_answers();
     int held_m[NUM_PARTS];
     int held_w[NUM_PARTS];
@@ -905,8 +934,12 @@ module tb_mshr;
         int dep;
         r = req_prev[b];
         bypass = r.kind == ALLOC_BYPASS_WR;
-        // The write waits behind the MSHR busy with its line when it was granted
-        dep = bypass ? cam_of[b] : vic_of[b];
+        // A bypass write waits behind the MSHR busy with its line when it was granted, and a
+        // victim's MSHR comes a cycle later
+        dep = bypass ? cam_of[b] : -1;
+        vdep_due[b] = !bypass;
+        vdep_exp[b] = (vic_of[b] >= 0 && !released_now[vic_of[b]]) ? vic_of[b] : -1;
+        vdep_wb[b]  = int'(ans[b].wb_idx);
         if (wb_open[b].idx != ans[b].wb_idx || wb_open[b].charge != r.part
             || wb_open[b].partial != bypass
             || wb_open[b].addr != (bypass ? r.addr : r.victim_addr))
@@ -1487,6 +1520,15 @@ module tb_mshr;
         r.victim_addr = alloc[b].addr;
       end
     end
+    // Now and then the dirty victim is a line that an MSHR reads through another set mapping
+    if ((r.kind == ALLOC_MISS || (r.kind == ALLOC_FULLW && r.is_write)) && r.need_wb
+        && chance(10)) begin
+      int cand[$];
+      /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+        if (m_busy[i] && int'(line_bank(m_line[i])) == b && m_line[i] != r.addr) cand.push_back(i);
+      end
+      if (cand.size() > 0) r.victim_addr = m_line[cand[below(cand.size())]];
+    end
     return r;
   endfunction
 
@@ -1769,6 +1811,7 @@ module tb_mshr;
     if (rst_n) begin
       observe_err();
       run_line_checks();
+      check_victim_deps();
       check_answers();
       apply_releases();
       apply_events();
@@ -2011,8 +2054,11 @@ module tb_mshr;
     slot_pct = 50;
     run_random(30000);
     if (n_park < 1000) fail($sformatf("only %0d PARK answers", n_park));
-    $display("writes opened behind an MSHR of their line: %0d", n_wb_rd_dep);
-    if (n_wb_rd_dep < 100) fail($sformatf("only %0d writes opened behind a read", n_wb_rd_dep));
+    $display("writes opened behind an MSHR of their line: bypass %0d, victim %0d", n_wb_rd_dep,
+             n_wb_vic_dep);
+    if (n_wb_rd_dep < 100 || n_wb_vic_dep < 20)
+      fail($sformatf("only %0d bypass writes and %0d victims opened behind a read", n_wb_rd_dep,
+                     n_wb_vic_dep));
   endtask
 
   task automatic test_reservation();

@@ -77,6 +77,8 @@ module tb_gyb_wbuf;
   logic                          m_rlast;
   logic                          m_ruser;
   logic          [ NUM_MSHR-1:0] rd_live;
+  logic          [NUM_BANKS-1:0] wb_dep_valid;
+  wb_rd_dep_t    [NUM_BANKS-1:0] wb_dep;
 
   gyb_wbuf u_dut (
       .i_clk           (clk),
@@ -85,6 +87,8 @@ module tb_gyb_wbuf;
       .i_cmd           (i_cmd),
       .i_wb_open_valid (wb_open_valid),
       .i_wb_open       (wb_open),
+      .i_wb_dep_valid  (wb_dep_valid),
+      .i_wb_dep        (wb_dep),
       .o_wb_free       (wb_free),
       .i_stage_valid   (stage_valid),
       .i_stage         (stage),
@@ -592,6 +596,8 @@ module tb_gyb_wbuf;
   logic [NUM_MSHR-1:0] rd_live_force;
   logic [NUM_MSHR-1:0] rd_live_prev;
   int forced_open_rd_dep;
+  int late_dep[NUM_BANKS];
+  int late_wb[NUM_BANKS];
   int unsigned p_query;
   int unsigned p_read;
   int unsigned p_awready;
@@ -940,6 +946,17 @@ module tb_gyb_wbuf;
       if (ent[e].busy && ent[e].rd_block && !rd_live_prev[ent[e].rd_dep]) begin
         ent[e].rd_block = 0;
         n_rd_block_end++;
+      end
+    end
+
+    // A victim's MSHR comes in the cycle after its open
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wb_dep_valid[b]) begin
+        int e;
+        e = wb_dep[b].idx;
+        ent[e].rd_dep   = int'(wb_dep[b].mshr);
+        ent[e].rd_block = rd_live_prev[wb_dep[b].mshr];
+        if (ent[e].rd_block) n_rd_block++;
       end
     end
 
@@ -1299,10 +1316,20 @@ module tb_gyb_wbuf;
       fwdq_valid <= '0;
       rd_valid <= '0;
       rd_live <= '0;
+      wb_dep_valid <= '0;
+      for (int b = 0; b < NUM_BANKS; b++) late_dep[b] = -1;
       m_bvalid <= 1'b0;
       m_rvalid <= 1'b0;
       return;
     end
+    // Victims opened in the last cycle name their MSHR now
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wb_dep_valid[b] <= late_dep[b] >= 0;
+      wb_dep[b].idx   <= wb_idx_t'(late_wb[b]);
+      wb_dep[b].mshr  <= mshr_idx_t'(late_dep[b]);
+      late_dep[b] = -1;
+    end
+
     for (int b = 0; b < NUM_BANKS; b++) begin
       used_line[b] = '1;
       if (traffic_on && (chance(
@@ -1349,6 +1376,12 @@ module tb_gyb_wbuf;
             o.partial = chance(p_partial);
           end
           used_line[b]  = o.addr;
+          // A victim's MSHR comes a cycle later
+          if (!o.partial) begin
+            if (o.rd_dep_valid) late_dep[b] = int'(o.rd_dep);
+            late_wb[b] = e;
+            o.rd_dep_valid = 1'b0;
+          end
           ent[e].data   = rnd_line();
           // A bypass write with all 64 strobes also ends holds of its line
           ent[e].strb   = (o.partial && !full_strb) ? strb_t'({rnd(), rnd()}) : '1;
@@ -2436,6 +2469,7 @@ module tb_gyb_wbuf;
       forced_open_rd_dep = m;
       open_write(a, k == 1, 0, FATE_OK);
       e2 = find_entry(a);
+      step();
       if (!ent[e2].rd_block) fail("younger write not held behind the miss's read");
       wait_until_b(e1, 400);
       run(2);
@@ -3104,6 +3138,9 @@ module tb_gyb_wbuf;
     m_ruser = 1'b0;
     rd_live = '0;
     rd_live_prev = '0;
+    wb_dep_valid = '0;
+    wb_dep = '0;
+    for (int b = 0; b < NUM_BANKS; b++) late_dep[b] = -1;
     hold_rel_ans = '0;
     timeouts_seen = 0;
     for (int e = 0; e < NUM_WB; e++) begin
