@@ -410,7 +410,38 @@ laid out. Each was worked through as a concrete case and mended in the RTL.
        ways. The limits start with the command, the way's tags are written invalid before the
        first probe, and the retired bit clears at the swap. Until then the way is neither
        allocated nor looked up.
-     - maint_s1, maint_s2, make formal (gyb_fv_engine, gyb_fv_sweep)
+     - maint_s1, maint_s2, test_restore_fallback_dirty, test_restore_random_s1 and s2, make
+       formal (gyb_fv_engine, gyb_fv_sweep)
+   * - 26
+     - A bypass read miss waits for partial write W1 of its line. W2, a later write of the line
+       that the read passed, enters the buffer. After W1's B the miss asks again, is forwarded
+       W2's line or waits for W2, and returns W2's bytes.
+     - high
+     - The re-query is answered from the MSHR's wait record alone: WAIT until that write's B,
+       SLVERR when it or an older write fails, and a DRAM read after its B OKAY. A younger write
+       never answers it.
+     - wbuf_requery_age, test_bypass_read_passed_write
+   * - 27
+     - A bypass read of a line is offered to the regulator, and a later write of the line enters
+       the buffer and goes to DRAM while the read waits in the AR register or is in flight. The
+       controller may return the new data, and the read returns the later write's bytes.
+     - high
+     - A bypass write's open names the MSHR that the line CAM finds for its line, and a dirty
+       victim's line is matched a cycle later. The entry does not ask the regulator until that
+       MSHR's read flag (grant to last beat, timeout or answer without a read) is seen low.
+       Maintenance writebacks already park on an MSHR of their line.
+     - wbuf_read_block, mshr_unique, test_bypass_write_after_read, a_no_aw_over_read and
+       a_no_ar_over_write in every top-level test
+   * - 28
+     - A table whose writeback reservations sum to 15 passes the commit check. With 16 free
+       entries and 15 unused reservations, a partition without a reservation never finds a free
+       entry beyond the reservations and the one kept for maintenance, so its miss with a dirty
+       victim is retried for ever.
+     - high
+     - The commit check refuses writeback reservations that sum above 14, keeping one entry for
+       maintenance and one for partitions without a reservation. The MSHR limit of 31 was worked
+       through the same way and holds.
+     - regs_rsv_limit, test_wb_resv_limit, test_mshr_resv_limit
 
 Error handling tests
 ====================

@@ -70,6 +70,9 @@ module tb_mshr;
   logic                          free_evt;
   logic          [ NUM_MSHR-1:0] busy;
   logic          [ NUM_MSHR-1:0] unusable;
+  logic          [ NUM_MSHR-1:0] rd_live;
+  logic          [NUM_BANKS-1:0] wb_dep_valid;
+  wb_rd_dep_t    [NUM_BANKS-1:0] wb_dep;
   logic                          rd_timeout_evt;
   logic                          rd_error_evt;
   dram_err_evt_t                 err_rec;
@@ -85,6 +88,8 @@ module tb_mshr;
       .o_ans            (ans),
       .o_wb_open_valid  (wb_open_valid),
       .o_wb_open        (wb_open),
+      .o_wb_dep_valid   (wb_dep_valid),
+      .o_wb_dep         (wb_dep),
       .i_wb_free        (wb_free),
       .i_mshr_free_valid(mshr_free_valid),
       .i_mshr_free_idx  (mshr_free_idx),
@@ -112,6 +117,7 @@ module tb_mshr;
       .o_free_evt       (free_evt),
       .o_busy           (busy),
       .o_unusable       (unusable),
+      .o_rd_live        (rd_live),
       .o_rd_timeout_evt (rd_timeout_evt),
       .o_rd_error_evt   (rd_error_evt),
       .o_err            (err_rec)
@@ -332,6 +338,8 @@ module tb_mshr;
   // STATISTICS
   int                          errors = 0;
   int n_grant, n_park, n_retry, n_error_ans;
+  int n_wb_rd_dep;  // writes opened behind an MSHR of their line
+  int n_wb_vic_dep;  // victims behind an MSHR of their line
   int n_fill, n_fill_fwd, n_fill_held, n_fill_dram;
   int n_to_model, n_err_model, n_ambig, n_to_dut, n_err_dut, n_late_beats;
   int n_part_grant[NUM_PARTS];
@@ -568,6 +576,30 @@ module tb_mshr;
   // Every request gets one answer the next cycle. Grants are checked for the rule as a whole
   // (reserved grants first, the rest within the slack); a RETRY is wrong when both resources
   // it needed were still grantable after every grant of its cycle.
+  // Victim writebacks opened in the last cycle: the MSHR of the victim's line at their grant,
+  // unless it was released then, comes in this cycle
+  bit vdep_due[NUM_BANKS];
+  int vdep_exp[NUM_BANKS];
+  int vdep_wb[NUM_BANKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) for (int b = 0; b < NUM_BANKS; b++) vdep_due[b] = 1'b0;
+  end
+
+  task automatic check_victim_deps();
+    /*verilator unroll_disable*/ for (int b = 0; b < NUM_BANKS; b++) begin
+      bit want;
+      want = vdep_due[b] && vdep_exp[b] >= 0;
+      if (wb_dep_valid[b] !== want
+          || (want && (wb_dep[b].mshr != mshr_idx_t'(vdep_exp[b])
+                       || wb_dep[b].idx != wb_idx_t'(vdep_wb[b]))))
+        fail($sformatf("bank %0d victim writeback names MSHR %0b/%0d, want %0b/%0d", b,
+                       wb_dep_valid[b], wb_dep[b].mshr, want, vdep_exp[b]));
+      if (want) n_wb_vic_dep++;
+      vdep_due[b] = 1'b0;
+    end
+  endtask
+
   task automatic check_answers();
     int held_m[NUM_PARTS];
     int held_w[NUM_PARTS];
@@ -899,12 +931,24 @@ module tb_mshr;
       end else if (exp_wb_open[b]) begin
         alloc_req_t r;
         bit bypass;
+        int dep;
         r = req_prev[b];
         bypass = r.kind == ALLOC_BYPASS_WR;
+        // A bypass write waits behind the MSHR busy with its line when it was granted, and a
+        // victim's MSHR comes a cycle later
+        dep = bypass ? cam_of[b] : -1;
+        vdep_due[b] = !bypass;
+        vdep_exp[b] = (vic_of[b] >= 0 && !released_now[vic_of[b]]) ? vic_of[b] : -1;
+        vdep_wb[b]  = int'(ans[b].wb_idx);
         if (wb_open[b].idx != ans[b].wb_idx || wb_open[b].charge != r.part
             || wb_open[b].partial != bypass
             || wb_open[b].addr != (bypass ? r.addr : r.victim_addr))
           fail($sformatf("bank %0d wb_open fields", b));
+        if (wb_open[b].rd_dep_valid != (dep >= 0)
+            || (dep >= 0 && wb_open[b].rd_dep != mshr_idx_t'(dep)))
+          fail($sformatf("bank %0d wb_open names MSHR %0b/%0d, want %0d", b,
+                         wb_open[b].rd_dep_valid, wb_open[b].rd_dep, dep));
+        if (dep >= 0) n_wb_rd_dep++;
       end
     end
   endtask
@@ -1476,6 +1520,15 @@ module tb_mshr;
         r.victim_addr = alloc[b].addr;
       end
     end
+    // Now and then the dirty victim is a line that an MSHR reads through another set mapping
+    if ((r.kind == ALLOC_MISS || (r.kind == ALLOC_FULLW && r.is_write)) && r.need_wb
+        && chance(10)) begin
+      int cand[$];
+      /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+        if (m_busy[i] && int'(line_bank(m_line[i])) == b && m_line[i] != r.addr) cand.push_back(i);
+      end
+      if (cand.size() > 0) r.victim_addr = m_line[cand[below(cand.size())]];
+    end
     return r;
   endfunction
 
@@ -1758,6 +1811,7 @@ module tb_mshr;
     if (rst_n) begin
       observe_err();
       run_line_checks();
+      check_victim_deps();
       check_answers();
       apply_releases();
       apply_events();
@@ -2000,6 +2054,11 @@ module tb_mshr;
     slot_pct = 50;
     run_random(30000);
     if (n_park < 1000) fail($sformatf("only %0d PARK answers", n_park));
+    $display("writes opened behind an MSHR of their line: bypass %0d, victim %0d", n_wb_rd_dep,
+             n_wb_vic_dep);
+    if (n_wb_rd_dep < 100 || n_wb_vic_dep < 20)
+      fail($sformatf("only %0d bypass writes and %0d victims opened behind a read", n_wb_rd_dep,
+                     n_wb_vic_dep));
   endtask
 
   task automatic test_reservation();
