@@ -524,19 +524,19 @@ is in flight. A read is older than a write when its miss asked for its MSHR (its
 the write's request did. A younger write waits in the buffer until the read has its last beat or
 times out, or until its miss is answered without a DRAM read. A read miss to a
 line in the writeback buffer or in victim staging takes the line from there and issues no AR. A
-miss to a line with a bypass (partial) write in the buffer waits for that write's B and then reads
-DRAM.
+miss to a line with a bypass write in the buffer waits for that write's B and then reads DRAM, also
+when the write has every strobe set.
 
 The buffer answers a miss from the state of the line's entries in the cycle the miss asks for an
 MSHR (its bank's B3), and every later event of those entries counts. In that cycle:
 
-* a line of all 64 bytes whose write has not completed, or that opens in that cycle, is forwarded
-  with OKAY. This holds even when the write fails in that cycle or later, because the buffered
+* a victim or maintenance writeback of the line whose write has not completed, or that opens in
+  that cycle, is forwarded with OKAY. This holds even when the write fails in that cycle or later, because the buffered
   line is the newest data; the hold starts once the forward has read the line;
 * a write of the line that gets B OKAY in that cycle has reached DRAM, and the miss reads DRAM;
 * a line that is held, or whose write fails or times out in that cycle without a full line to
   forward, answers SLVERR;
-* a partial write of the line makes the miss wait for its B. The miss then asks again and reads
+* a bypass write of the line, with or without every strobe set, makes the miss wait for its B. The miss then asks again and reads
   DRAM once that write has B OKAY. Writes of the line that entered the buffer after the miss
   asked are younger than it and wait behind its read, so they never answer it.
 
@@ -554,13 +554,19 @@ Each partition has a guarantee bucket filled at reg_min lines per 256 cycles, re
 limit bucket filled at reg_rate lines per 256 cycles, reg_burst deep (a reg_burst of 0 counts as
 1). Both buckets are empty after reset, and a commit keeps each bucket's tokens, cut to the new
 depth. Every downstream request costs one token of the charged partition. Partitions with
-guarantee tokens are served first, round-robin, then
-partitions within their limit. A rate of 0 means no limit.
+guarantee tokens are served first, round-robin, then partitions within their limit. A rate of 0
+means no limit.
 
 * Over any window of W cycles a partition with a nonzero rate issues at most
   reg_burst + ceil(reg_rate x W / 256) requests.
-* A partition with requests waiting is served at least reg_min times per 256 cycles when the
-  reg_min values sum to at most 128 and the controller accepts one request every two cycles.
+* The guarantee bucket gains reg_min/256 of a token in every cycle in which it holds fewer than
+  reg_min tokens, and nothing while it is full. When the reg_min values sum to at most 128 and the
+  controller accepts one request every two cycles, a partition with requests waiting is served
+  about reg_min times per 256 cycles over a long run, less by the cycles in which its full bucket
+  waits for its turn.
+* That is a long-run rate, not a count in every window of 256 cycles. In one window a partition
+  can be served fewer times, because the other partitions can spend up to reg_min saved tokens
+  each in it, and a partition whose reg_min is 1 can go a whole window without a grant.
 
 Timeouts and orphaned IDs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
