@@ -192,7 +192,8 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
      - GRANT of a non-installing MSHR, or of a partial writeback entry
 
 Partition p gets an entry when it holds fewer than its reservation, or when the free entries
-exceed the sum of the other partitions' unused reservations. The writeback buffer matches the same
+exceed the sum of the other partitions' unused reservations (for writeback entries, that sum plus
+the one entry kept for maintenance). The writeback buffer matches the same
 registered allocation request in B3 and registers its answer, so in the cycle after the grant the
 MSHR knows whether the line is buffered (the line is forwarded into the MSHR's fill buffer line),
 in flight as a partial write (wait for a later write-done event and ask again on the re-query
