@@ -149,7 +149,8 @@ set unit_rows(gyb_mshr) {
   {in  GRANT 1 {i_port_grant}}
   {out FLOP  0 {o_ans_valid o_ans o_wb_open_valid o_wb_open o_fill_valid o_fill_ports
                 o_fwdq_valid o_fwdq o_free_evt o_rd_timeout_evt o_rd_error_evt o_err}}
-  {out REG   0 {o_fill o_fill_line o_busy o_unusable}}
+  {out FLOP  0 {o_wb_dep_valid o_wb_dep}}
+  {out REG   0 {o_fill o_fill_line o_busy o_unusable o_rd_live}}
   {out LOGIC 0 {o_rd_valid o_rd}}
 }
 
@@ -158,7 +159,8 @@ set unit_rows(gyb_mshr) {
 set unit_rows(gyb_wbuf) {
   {in  FLOP  0 {i_cmd i_wb_open_valid i_wb_open i_alloc_valid i_alloc i_ans_valid i_ans
                 i_fwdq_valid i_fwdq i_hold_rel_ans}}
-  {in  REG   0 {i_stage_valid i_stage}}
+  {in  FLOP  0 {i_wb_dep_valid i_wb_dep}}
+  {in  REG   0 {i_stage_valid i_stage i_rd_live}}
   {in  LOGIC 0 {i_rd_valid i_rd}}
   {in  CFG   0 {i_cfg}}
   {out FLOP  0 {o_wb_free o_fwd_ans o_fwdq_ans o_fwd_valid o_wb_done o_rd_ready o_hold_rel
