@@ -99,10 +99,20 @@ The top-level tests fall into these groups:
   runs the other six as best effort.
 - Errors: injection through the registers, poison, fill beat errors, read and write timeouts, write
   holds and their end by a full-line write, tag and data single-bit and double-bit errors, a
-  correction op meeting a partial write, lost lines, the log's PART_UNKNOWN flag and the single
-  count of a tag single-bit error.
+  correction op meeting a partial write, lost lines, the log's PART_UNKNOWN flag, the single
+  count of a tag single-bit error, and injections into ways that already hold a tag double-bit
+  error (test_inject_tag_ue_ways).
 - Maintenance: clean and invalidate by address, partition and way, repartition under traffic, way
-  retirement.
+  retirement, and RESTORE, whose sweep moves lines placed in the pool while the way was retired
+  (test_restore_fallback_dirty, test_restore_random_s1 and s2).
+- The commit check's reservation limits: writeback reservations summing to 15 are refused and 14
+  are accepted, after which a partition without a reservation still gets its dirty victim written
+  back (test_wb_resv_limit), and MSHR reservations summing to 31 leave an MSHR to a partition
+  without one (test_mshr_resv_limit).
+- Bypass ordering: a bypass read miss that waits for a write of its line returns the line as the
+  writes older than the read left it, also when a write that the read passed enters the buffer
+  meanwhile (test_bypass_read_passed_write), and a bypass write waits in the writeback buffer
+  while an older read of its line is live (test_bypass_write_after_read).
 - Reset in mid-traffic with an access in the first cycle after reset.
 
 Coverage
@@ -288,6 +298,20 @@ Cover points
    * - ``fwd_read_rvalid_held``
      - a forwarded line goes out while RVALID is high and RREADY is held low
      - wbuf unit tests
+   * - ``wb_write_read_wait``
+     - a writeback entry has its line data but is held back, because the MSHR named at its open
+       (or a victim's MSHR named a cycle later) still shows its read live
+     - test_bypass_write_after_read, test_bypass_read_passed_write, wbuf_read_block
+   * - ``wb_write_after_read``
+     - the AW of an entry held that way is issued after the named MSHR's read flag fell
+     - test_bypass_write_after_read, test_bypass_read_passed_write, wbuf_read_block
+   * - ``fwd_requery_younger_write``
+     - a miss waiting for a write asks again while a write of its line that entered the buffer
+       after the miss's answer is still in the buffer
+     - test_bypass_read_passed_write, wbuf_requery_age
+   * - ``fwd_requery_younger_dram``
+     - the same re-query is answered with a DRAM read
+     - test_bypass_read_passed_write, wbuf_requery_age
    * - ``lost_record_new``
      - a bank's lost-line table shows a masked or exact record or an overflow it did not show the
        cycle before
@@ -342,6 +366,22 @@ Cover points
    * - ``retire_last_way_pool``
      - a RETIRE removes the pool's last allocatable way in a bank
      - test_retire_last_way
+   * - ``restore_init_sweep_writeback``
+     - a RESTORE reaches its swap after a tag init walk of the way, then a sweep whose probes
+       all came after the walk and which wrote back at least one dirty line
+     - test_restore_fallback_dirty, test_restore_random_s1, test_restore_random_s2
+   * - ``restore_swap``
+     - the swap of a RESTORE clears the way's retired bit in every bank of the command
+     - test_restore_fallback_dirty, test_restore_random_s1, test_restore_random_s2
+   * - ``commit_refused_wb_sum``
+     - a COMMIT is refused with the writeback reservation sum as its only failed check
+     - test_wb_resv_limit, regs_rsv_limit
+   * - ``commit_wb_sum_at_limit``
+     - a COMMIT passes with writeback reservations that sum to the limit of 14
+     - test_wb_resv_limit, regs_rsv_limit
+   * - ``commit_mshr_sum_at_limit``
+     - a COMMIT passes with MSHR reservations that sum to the limit of 31
+     - test_mshr_resv_limit, regs_rsv_limit
    * - ``apb_slverr``
      - an APB transfer is answered with PSLVERR
      - test_err_inject_regs, test_cmo_by_way
@@ -377,5 +417,12 @@ Some points see less than their names suggest:
   pipeline, so a correction op and a partial write of one set are never in the pipeline
   together. ``correct_races_partial_write`` therefore counts the closest meeting, the later op
   granted in the first cycles after the earlier one's hold ends.
+- ``wb_write_read_wait`` follows the named MSHR's read flag a cycle late, as the entry sees it,
+  and takes an entry's data as arrived when its staging line is written. The point does not see
+  the entry's own wait bit, so it shows the conditions under which the entry must wait, and
+  ``wb_write_after_read`` shows that such an entry issued its AW only after the flag fell.
+- ``fwd_requery_younger_write`` counts a write as younger when its entry opened after the cycle
+  of the miss's WAIT answer. A write that opens in the answer cycle itself is younger too, but is
+  not counted.
 - Points that no passing test hits are listed in dv/coverage_known.tsv with their reasons and in
   the README's known issues.

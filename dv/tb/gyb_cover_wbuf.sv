@@ -7,8 +7,11 @@ module gyb_cover_wbuf
     input cfg_cmd_t                      i_cmd,
     input logic          [NUM_BANKS-1:0] i_wb_open_valid,
     input wb_open_t      [NUM_BANKS-1:0] i_wb_open,
+    input logic          [NUM_BANKS-1:0] i_wb_dep_valid,
+    input wb_rd_dep_t    [NUM_BANKS-1:0] i_wb_dep,
     input logic          [   NUM_WB-1:0] o_wb_free,
     input logic          [NUM_BANKS-1:0] i_stage_valid,
+    input stage_line_t   [NUM_BANKS-1:0] i_stage,
     input logic          [NUM_BANKS-1:0] o_stage_ready,
     input logic          [NUM_BANKS-1:0] i_alloc_valid,
     input alloc_req_t    [NUM_BANKS-1:0] i_alloc,
@@ -17,12 +20,17 @@ module gyb_cover_wbuf
     input fwd_ans_e      [NUM_BANKS-1:0] o_fwd_ans,
     input logic                          i_fwdq_valid,
     input fwd_query_t                    i_fwdq,
+    input fwd_ans_e                      o_fwdq_ans,
     input logic                          o_fwd_valid,
+    input logic          [ NUM_MSHR-1:0] i_rd_live,
     input hold_rel_t                     o_hold_rel,
     input hold_rel_ans_t                 i_hold_rel_ans,
     input hold_status_t                  o_hold_status,
     input logic                          o_wr_timeout_evt,
     input dram_err_evt_t                 o_err,
+    input logic                          o_m_awvalid,
+    input logic                          i_m_awready,
+    input logic          [   M_ID_W-1:0] o_m_awid,
     input logic                          i_m_bvalid,
     input logic                          o_m_bready,
     input logic          [   M_ID_W-1:0] i_m_bid,
@@ -155,6 +163,116 @@ module gyb_cover_wbuf
     end
   end
 
+  // WRITES BEHIND A LIVE READ
+  // An open names the MSHR of its line, or a victim's MSHR comes a cycle later. The entry sees
+  // the MSHR's read flag a cycle late and waits until it sees the flag low, so named_r follows
+  // the flag as the entry sees it.
+  logic      [  NUM_WB-1:0] named_r;  // named read still seen live
+  mshr_idx_t [  NUM_WB-1:0] named_idx_r;
+  logic      [  NUM_WB-1:0] data_in_r;
+  logic      [  NUM_WB-1:0] issued_r;
+  logic      [  NUM_WB-1:0] read_wait_r;  // waited with its data in
+  logic      [NUM_MSHR-1:0] rd_live_r;
+  logic      [  NUM_WB-1:0] read_wait_now;
+  logic                     read_wait_new;
+  logic                     issue_after_read;
+  wb_idx_t                  stage_idx;
+  wb_idx_t                  aw_idx;
+
+  always_comb begin
+    stage_idx = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (o_stage_ready[b]) stage_idx = i_stage[b].idx;
+    end
+    aw_idx = o_m_awid[WB_W-1:0];
+    read_wait_now = busy_r & named_r & data_in_r & ~issued_r;
+    read_wait_new = (read_wait_now & ~read_wait_r) != '0;
+    issue_after_read = o_m_awvalid && i_m_awready && read_wait_r[aw_idx] && !named_r[aw_idx];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      named_r     <= '0;
+      data_in_r   <= '0;
+      issued_r    <= '0;
+      read_wait_r <= '0;
+      rd_live_r   <= '0;
+    end else begin
+      rd_live_r   <= i_rd_live;
+      read_wait_r <= read_wait_r | read_wait_now;
+      for (int e = 0; e < NUM_WB; e++) begin
+        if (!rd_live_r[named_idx_r[e]]) named_r[e] <= 1'b0;
+      end
+      if (o_stage_ready != '0) data_in_r[stage_idx] <= 1'b1;
+      if (o_m_awvalid && i_m_awready) issued_r[aw_idx] <= 1'b1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (i_wb_dep_valid[b]) named_r[i_wb_dep[b].idx] <= rd_live_r[i_wb_dep[b].mshr];
+        if (i_wb_open_valid[b]) begin
+          named_r[i_wb_open[b].idx] <= i_wb_open[b].rd_dep_valid && rd_live_r[i_wb_open[b].rd_dep];
+          data_in_r[i_wb_open[b].idx] <= 1'b0;
+          issued_r[i_wb_open[b].idx] <= 1'b0;
+          read_wait_r[i_wb_open[b].idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_wb_dep_valid[b]) named_idx_r[i_wb_dep[b].idx] <= i_wb_dep[b].mshr;
+      if (i_wb_open_valid[b]) named_idx_r[i_wb_open[b].idx] <= i_wb_open[b].rd_dep;
+    end
+  end
+
+  // RE-QUERIES AND YOUNGER WRITES
+  // A read granted with a WAIT answer starts its MSHR's wait, which ends with a re-query
+  // answered other than WAIT. Entries of its line opened after the answer are younger than the
+  // miss. The answer to a re-query comes a cycle after it.
+  logic       [NUM_MSHR-1:0]             waiting_r;
+  line_addr_t [NUM_MSHR-1:0]             wait_line_r;
+  logic       [NUM_MSHR-1:0][NUM_WB-1:0] younger_r;
+  logic                                  requery_r;
+  mshr_idx_t                             requery_idx_r;
+  logic                                  requery_younger;
+  logic                                  requery_younger_r;
+
+  assign requery_younger = i_fwdq_valid && waiting_r[i_fwdq.idx] &&
+      ((younger_r[i_fwdq.idx] & busy_r) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r         <= '0;
+      younger_r         <= '0;
+      requery_r         <= 1'b0;
+      requery_younger_r <= 1'b0;
+    end else begin
+      requery_r         <= i_fwdq_valid;
+      requery_younger_r <= requery_younger;
+      for (int m = 0; m < NUM_MSHR; m++) begin
+        younger_r[m] <= younger_r[m] & ~o_wb_free;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (waiting_r[m] && i_wb_open_valid[b] && (i_wb_open[b].addr == wait_line_r[m]))
+            younger_r[m][i_wb_open[b].idx] <= 1'b1;
+        end
+      end
+      if (requery_r && (o_fwdq_ans != FWD_WAIT)) waiting_r[requery_idx_r] <= 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (read_r[b] && i_ans_valid[b] && (i_ans[b].ans == ANS_GRANT)) begin
+          waiting_r[i_ans[b].mref.idx] <= o_fwd_ans[b] == FWD_WAIT;
+          younger_r[i_ans[b].mref.idx] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fwdq_valid) requery_idx_r <= i_fwdq.idx;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (read_r[b] && i_ans_valid[b] && (i_ans[b].ans == ANS_GRANT))
+        wait_line_r[i_ans[b].mref.idx] <= query_line_r[b];
+    end
+  end
+
   // Traffic keeps one entry for maintenance, so one free entry is full for requests
   wb_buffer_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(busy_r) >= NUM_WB - 1);
@@ -201,6 +319,17 @@ module gyb_cover_wbuf
   cover property (@(posedge i_clk) disable iff (!i_rst_n) refused);
   fwd_read_rvalid_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_fwd_valid && i_m_rvalid && !o_m_rready);
+
+  // WRITES AND OLDER READS OF A LINE
+  wb_write_read_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) read_wait_new);
+  wb_write_after_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) issue_after_read);
+  fwd_requery_younger_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) requery_younger_r);
+  fwd_requery_younger_dram :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      requery_younger_r && (o_fwdq_ans == FWD_NONE));
 
 endmodule
 

@@ -17,3 +17,4 @@ dv/tb/gyb_cover_regulator.sv
 dv/tb/gyb_cover_bank.sv
 dv/tb/gyb_cover_err.sv
 dv/tb/gyb_cover_maint.sv
+dv/tb/gyb_cover_part_table.sv
