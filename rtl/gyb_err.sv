@@ -263,8 +263,8 @@ module gyb_err
   a_one_release_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rel_bank));
 
-  a_ereg_write_only_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ereg.slverr |-> i_ereg.valid);
+  a_ereg_error_only_for_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ereg.slverr |-> $past(i_ereg.write));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_checks
     a_ready_needs_valid :

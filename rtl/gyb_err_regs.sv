@@ -162,8 +162,10 @@ module gyb_err_regs
     rdata_r <= i_ereg.write ? '0 : rdata;
   end
 
-  assign o_ereg.slverr = i_ereg.valid && slverr_r;
-  assign o_ereg.rdata = (i_ereg.valid && !i_ereg.write) ? rdata_r : '0;
+  // The answer leaves straight from its registers. The register unit takes it only in an access
+  // to this unit, so it is not gated here, which would put the APB access on the PRDATA path.
+  assign o_ereg.slverr = slverr_r;
+  assign o_ereg.rdata  = rdata_r;
 
   assign write = i_ereg.valid && i_ereg.write && !slverr_r;
 
@@ -380,7 +382,8 @@ module gyb_err_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_wait_r != '0) |-> inj_busy_r);
 
   a_no_read_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ereg.write |-> !o_ereg.slverr);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ereg.valid && !i_ereg.write |-> !o_ereg.slverr);
 
   // An access repeats the address and direction of the cycle before it
   a_setup_before_access :

@@ -41,7 +41,6 @@ set arrival(CFG)   0.15 ;# configuration flops, and retired-way flops passed thr
 set arrival(EXT)   0.45 ;# external input passed on through at most one gate
 set arrival(LOGIC) 0.45 ;# logic on registers: selects, decodes, compares
 set arrival(APB)   0.50 ;# APB access passed on to the error unit's registers
-set arrival(ERSP)  0.55 ;# error unit's read data, gated by the APB access
 set arrival(EXTP)  0.55 ;# external handshakes or pushes through a few gates
 set arrival(START) 0.60 ;# maintenance start: APB address decode and the retirement lock check
 set arrival(GRANT) 0.75 ;# bank arbiter's grants and readies, combinational from requests
@@ -195,7 +194,7 @@ set unit_rows(gyb_err) {
   {out FLOP  0 {o_hold_rel_ans o_lost o_lost_new o_ce_evt o_ue_evt o_retire}}
   {out REG   0 {o_iop_valid o_iop}}
   {out LOGIC 0 {o_retire_valid}}
-  {out ERSP  0 {o_ereg}}
+  {out FLOP  0 {o_ereg}}
 }
 
 # MAINTENANCE ENGINE
@@ -212,14 +211,14 @@ set unit_rows(gyb_maint) {
 }
 
 # REGISTERS
-# The APB access is passed to the error unit and its read data back to PRDATA in one cycle
+# The APB access is passed to the error unit, whose registered answer comes back to PRDATA
 set unit_rows(gyb_regs) {
   {in  REG   1 {i_init_done}}
   {in  FLOP  0 {i_stat i_rd_timeout_evt i_rd_error_evt i_wr_timeout_evt i_wr_error_evt
                 i_maint_status i_retired i_ce_evt i_ue_evt i_retire}}
   {in  REG   0 {i_mshr_busy i_mshr_unusable i_maint_swap}}
   {in  LOGIC 0 {i_retire_valid}}
-  {in  ERSP  0 {i_ereg}}
+  {in  FLOP  0 {i_ereg}}
   {out FLOP  0 {o_cmd}}
   {out REG   0 {o_shadow o_shadow_pool}}
   {out CFG   0 {o_cfg}}

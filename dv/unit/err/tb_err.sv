@@ -543,8 +543,6 @@ module tb_err;
              ));
       if (!ereg.write && ereg_rsp.rdata !== exp_rdata)
         fail($sformatf("read 0x%03h = 0x%08h, expected 0x%08h", a, ereg_rsp.rdata, exp_rdata));
-    end else if (ereg_rsp.slverr !== 1'b0) begin
-      fail("slverr without an access");
     end
     if (ereg_setup) begin
       exp_slverr = ereg.write &&
