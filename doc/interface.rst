@@ -517,28 +517,29 @@ address. AxUSER[2:0] is the partition charged for the transfer.
 
 Up to 32 reads and 16 writes are in flight. R beats of different IDs may arrive in any order and
 interleave, and o_m_rready and o_m_bready accept a response for an ID that is no longer live, which
-is then dropped. The master never has two writes of one line in flight. It issues no read of a
-line while an older write of that line is in flight or waiting in the writeback buffer, and no
-write of a line while an older read of that line waits at the regulator, sits in the AR register or
-is in flight. A read is older than a write when its miss asked for its MSHR (its bank's B3) before
-the write's request did. A younger write waits in the buffer until the read has its last beat or
-times out, or until its miss is answered without a DRAM read. A read miss to a
-line in the writeback buffer or in victim staging takes the line from there and issues no AR. A
-miss to a line with a bypass write in the buffer waits for that write's B and then reads DRAM, also
-when the write has every strobe set.
+is then dropped. The master never has two writes of one line in flight. It issues no read of a line
+while an older write of that line is in flight or waiting in the writeback buffer, and no write of a
+line while an older read of that line waits at the regulator, sits in the AR register or is in
+flight. A read is older than a write when its miss asked for its MSHR (its bank's B3) before the
+write's request did. A younger write waits in the buffer until the read has its last beat or times
+out, or until its miss is answered without a DRAM read. A read miss to a line in the writeback
+buffer or in victim staging takes the line from there and issues no AR. A miss to a line with a
+bypass write in the buffer waits for that write's B and then reads DRAM, also when the write has
+every strobe set.
 
 The buffer answers a miss from the state of the line's entries in the cycle the miss asks for an
 MSHR (its bank's B3), and every later event of those entries counts. In that cycle:
 
-* a victim or maintenance writeback of the line whose write has not completed, or that opens in
-  that cycle, is forwarded with OKAY. This holds even when the write fails in that cycle or later, because the buffered
-  line is the newest data; the hold starts once the forward has read the line;
+* a victim or maintenance writeback of the line whose write has not completed, or that opens in that
+  cycle, is forwarded with OKAY. This holds even when the write fails in that cycle or later,
+  because the buffered line is the newest data; the hold starts once the forward has read the line;
 * a write of the line that gets B OKAY in that cycle has reached DRAM, and the miss reads DRAM;
 * a line that is held, or whose write fails or times out in that cycle without a full line to
   forward, answers SLVERR;
-* a bypass write of the line, with or without every strobe set, makes the miss wait for its B. The miss then asks again and reads
-  DRAM once that write has B OKAY. Writes of the line that entered the buffer after the miss
-  asked are younger than it and wait behind its read, so they never answer it.
+* a bypass write of the line, with or without every strobe set, makes the miss wait for its B. The
+  miss then asks again and reads DRAM once that write has B OKAY. Writes of the line that entered
+  the buffer after the miss asked are younger than it and wait behind its read, so they never answer
+  it.
 
 o_m_rready is low in every cycle in which a forwarded line takes the fill buffer's write port. It
 comes from a register and never depends on i_m_rvalid in the same cycle.
