@@ -94,8 +94,8 @@ The cover points are `cover property` statements in bind modules of the top-leve
 (dv/tb/gyb_cover_*.sv). dv/coverage.vlt lists what is left out (the testbench, the macro models,
 the simulator's library and the assertions' checker code), each with its reason.
 
-The figures below are from the last full `.ci/run` (commit 49094fd, 156 passing unit and
-top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (920 of 921) and
+The figures below are from the last full `.ci/run` (commit 0d9aeca, 194 passing unit and
+top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (938 of 939) and
 branches 99.3% (1,154 of 1,162).
 
 | unit | files | lines | branches |
@@ -103,16 +103,16 @@ branches 99.3% (1,154 of 1,162).
 | bank | 9 | 99.3% (140 of 141) | 98.6% (207 of 210) |
 | bank arbiter | 1 | 100.0% (20 of 20) | 100.0% (22 of 22) |
 | port slice | 5 | 100.0% (97 of 97) | 99.5% (191 of 192) |
-| MSHR and fill | 10 | 100.0% (222 of 222) | 99.5% (215 of 216) |
-| writeback buffer and master | 8 | 100.0% (109 of 109) | 99.5% (199 of 200) |
-| error unit | 7 | 100.0% (147 of 147) | 99.3% (151 of 152) |
-| maintenance | 3 | 100.0% (40 of 40) | 98.6% (71 of 72) |
+| MSHR and fill | 10 | 100.0% (232 of 232) | 99.5% (217 of 218) |
+| writeback buffer and master | 8 | 100.0% (114 of 114) | 99.5% (201 of 202) |
+| error unit | 7 | 100.0% (147 of 147) | 99.3% (149 of 150) |
+| maintenance | 3 | 100.0% (43 of 43) | 98.6% (69 of 70) |
 | registers | 4 | 100.0% (116 of 116) | 100.0% (70 of 70) |
 | top level | 1 | 100.0% (7 of 7) | none |
 | shared (round-robin arbiter, RAM wrappers, SECDED) | 5 | 100.0% (22 of 22) | 100.0% (28 of 28) |
 
 The figures are Verilator's, where a line point is a block of statements. The one event line
-left in gyb_bank_event is the spill overflow, which an assertion rules out. Cover points: all 74
+left in gyb_bank_event is the spill overflow, which an assertion rules out. Cover points: all 83
 of the test plan are hit, and dv/coverage_known.tsv lists none. The MSHR unit's fill_after_init is
 hit by its unit bench only.
 
@@ -130,56 +130,60 @@ hit by its unit bench only.
 
 ## Synthesis by unit
 
-`make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at
-the slow corner (WC). syn/constraint.sdc gives each signal between units an arrival time at its
-driver's pin, read from the RTL and the unit netlists and set by class: 10% of the 2.604 ns clock
-straight from a flop, 15% for the configuration, 20% from a RAM macro or a few gates, 45% for
-logic on registers or an external input passed on, 50% to 60% for the APB access and what the
-registers and the error unit form from it, and 75% for the bank arbiter's grants and readies,
-which are combinational from the port requests. The driver's output budget is the clock less the
-arrival, and the receiver's input budget is the arrival plus 5% where the top level puts gates
-between them, so each pair of budgets covers one cycle. The arbiter thus has 55% from a port
-request to its grant, and the port slice 20% after the grant. The external interface (AXI4 ports,
-APB4, interrupts and reset) keeps 40% input and output budgets. Every port has a BUFx2 driver and
-an 8 fF load. Signals between units are taken to change no earlier than 26 ps after the clock,
-the receiver's minimum input delay and the driver's hold time at its output; external inputs
-change no earlier than 5% after the clock and external outputs have no hold time. Paths between
-units, the gates of the top level and the wires between units are timed only in the whole-design
-synthesis. The estimate is the architecture's area row. Each figure is of the commit named beside
-it; the RTL of each unit in this release is that commit's or differs from it only in comments and
-assertions.
+`make synth UNIT=<module>` synthesizes one unit with the stock flow and times it with OpenSTA at the
+slow corner (WC). syn/constraint.sdc gives each signal between units an arrival time at its driver's
+pin, read from the RTL and the unit netlists and set by class: 10% of the 2.604 ns clock straight
+from a flop, 15% for the configuration, 20% from a RAM macro or a few gates, 45% for logic on
+registers or an external input passed on, 50% to 60% for the APB access and the maintenance start
+that the registers form from it, and 75% for the bank arbiter's grants and readies, which are
+combinational from the port requests. The driver's output budget is the clock less the arrival, and
+the receiver's input budget is the arrival plus 5% where the top level puts gates between them, so
+each pair of budgets covers one cycle. The arbiter thus has 55% from a port request to its grant,
+and the port slice 20% after the grant. The external interface (AXI4 ports, APB4, interrupts and
+reset) keeps 40% input and output budgets. Every port has a BUFx2 driver and an 8 fF load. The
+budgets between units count from the clock at one flop of the unit, so that in a layout both sides
+of a boundary carry their own clock insertion delay, as they do in the assembled design (before
+clock tree synthesis this is the ideal clock). Signals between units are taken to change no earlier
+than 20 ps after that clock, the receiver's minimum input delay and the driver's hold time at its
+output; external inputs change no earlier than 5% after the clock and external outputs have no hold
+time. Paths between units and the gates of the top level are timed only in the whole-design
+synthesis, and wires between units in no run. The estimate is the architecture's area row. Each
+figure is of the commit named beside it; the RTL of each unit in this release is that commit's or
+differs from it only in comments and assertions.
 
 | unit | commit | cells | flops | macros | worst slack from ports | register to register | estimate |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | gyb_bank (one of four) | caf4c61 | 62,092 | 6,702 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +109 ps | +467 ps | 60,000 |
 | gyb_bank_arb (one of four) | caf4c61 | 12,290 | 801 | | +42 ps | +1,585 ps | 10,000 |
 | gyb_port (one of four) | caf4c61 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +57 ps | +639 ps | 40,000 |
-| gyb_mshr | caf4c61 | 57,621 | 4,657 | 14 fakeregfile_128x64 | -131 ps (159 endpoints) | +79 ps | at most 60,000 |
-| gyb_wbuf (with gyb_axi_master) | caf4c61 | 44,981 | 3,068 | 9 fakeregfile_128x64 | +43 ps | +847 ps | 45,000 |
-| gyb_axi_master | caf4c61 | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
-| gyb_err | caf4c61 | 40,487 | 4,853 | | -127 ps (32 endpoints) | +964 ps | 85,000 with regs and maint |
-| gyb_maint | caf4c61 | 23,706 | 3,032 | | +83 ps | +1,533 ps | (with err) |
-| gyb_regs | caf4c61 | 19,553 | 2,606 | | +29 ps | +1,749 ps | (with err) |
+| gyb_mshr | ed3decc | 67,881 | 4,721 | 14 fakeregfile_128x64 | -98 ps (161 endpoints) | -19 ps | at most 60,000 |
+| gyb_wbuf (with gyb_axi_master) | ed3decc | 47,041 | 3,187 | 9 fakeregfile_128x64 | +43 ps | +880 ps | 45,000 |
+| gyb_axi_master | 0ee0f6a | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
+| gyb_err | 0d9aeca | 40,343 | 4,853 | | +109 ps | +994 ps | 85,000 with regs and maint |
+| gyb_maint | 0ee0f6a | 23,303 | 3,033 | | +83 ps | +1,539 ps | (with err) |
+| gyb_regs | 0d9aeca | 19,630 | 2,606 | | +54 ps | +1,748 ps | (with err) |
 
-The units add up to about 650,000 cells with the four bank arbiters, against the architecture's
-650,000 (about 716,000 without the arbiters at the previous release, now about 601,000).
-Synthesis reads only the clock period from the constraints, so the netlists and cell counts are
-those of the earlier runs and only the timing changed. The bank arbiter's worst path runs from a
-port request's partition through the domain lookup, index translation, the held-set compare and
-the round-robin grant to o_req_grant, 1.39 ns of its 1.43 ns. Register-to-register slack fell
-where a flop drives a port as well, because of the port load.
-Two units fail from their ports, each on a path that the external interface's 40% leaves too
-little room for:
+The units add up to about 662,000 cells with the four bank arbiters, against the architecture's
+650,000. The bank arbiter's worst path runs from a port request's partition through the domain
+lookup, index translation, the held-set compare and the round-robin grant to o_req_grant, 1.39 ns
+of its 1.43 ns. Register-to-register slack fell where a flop drives a port as well, because of the
+port load.
 
-- MSHR unit: the DRAM's R beats pass through the AXI master to the MSHR unit without a register
-  (the master registers only RREADY), so they arrive at 45%. From the R ID (i_rbeat[265]) the beat
-  match, the fill record and the entry state update take 1.56 ns: -131 ps, 159 endpoints.
-- Error unit: an APB read of an error unit register passes through the registers to the error
-  unit (at 50%), which gates its registered read data with the access's valid and write bits,
-  and back through the registers' PRDATA select, which must finish by 60%. The error unit's gate
-  takes 257 ps of its 130: -127 ps, 32 endpoints (i_ereg[48] to o_ereg[13]). The registers'
-  PRDATA select already picks the error unit's data only in its accesses; the gate also zeroes it
-  in writes.
+- MSHR unit: the DRAM's R beats pass through the AXI master to the MSHR unit without a register (the
+  master registers only RREADY), so the constraints give them 45%, the external 40% and a gate in
+  the master. From the R ID (i_rbeat[265]) the beat match, the fill record and the entry state
+  update need about 1.5 ns: -98 ps on 161 endpoints. In the whole design the same path, from the
+  external 40%, meets by +10 ps. Register to register, entry state through the read slots' pool pick
+  to the slot's lost flag misses by -19 ps. The unit met register to register by +79 ps before the
+  read flags were added, and that path meets by +159 ps in the whole design below. Syntheses of RTL
+  that behaves the same moved the unit's worst internal path by over 100 ps: with two of the flags'
+  state decodes moved into flops, the read slot path met by +261 ps but the allocation path (entry
+  state, free count, reservation slack, grant) then missed by -30 ps, so that change was not taken.
+  The unit grew by about 10,300 cells with the read order rules, nearly all of it the victim line
+  match (32 comparators of 32 bits, each behind a 4-way select of its bank's victim).
+- Error unit: its answer to an APB access now leaves straight from its registers. The earlier
+  gate with the access's valid and write bits put the APB access on the PRDATA path and missed
+  the unit budgets by -127 ps, and the registers' layout by -206 ps (Layout of units).
 
 Before this release's changes the same runs gave: bank 61,437 cells, bank arbiter 14,650, MSHR
 unit 176,203, writeback buffer 44,387, error unit 40,077.
@@ -202,8 +206,10 @@ Where the units go over their estimates or come close:
 - MSHR unit: no line is held in flops any more. Entry state and the fields the allocation and the
   reads need take 20,001 cells with 2,400 flops, the line CAM and answers 14,558, the allocation
   7,914, the read slots 5,863, the beats, timeouts and orphans 4,763, the fill issue 2,788 and the
-  record RAM's logic 1,527. The fill buffer (8 macros) and the fields only a fill reads (set, way,
-  primary's tag and strobes, 6 macros) are register-file RAMs.
+  record RAM's logic 1,527 (figures of commit f77c5e2). The fill buffer (8 macros) and the fields
+  only a fill reads (set, way, primary's tag and strobes, 6 macros) are register-file RAMs. The
+  read order rules added the victim line match, which takes the unit to 67,881 cells, above its
+  estimate.
 - Bank arbiter: the port requests' index translation and domain lookup for four ports, and the
   one-op-per-cycle choice with fill slots, withheld ports and internal ops.
 - Registers, counters, error unit and maintenance: 83,746 cells together. Each set walker keeps a
@@ -214,64 +220,68 @@ Where the units go over their estimates or come close:
   eight-entry log written from six sources in one cycle, four lost-line tables and four op queues
   with a tag fix place each.
 
-`make synth` of the whole design (stock flow with syn/config.mk, then OpenSTA at WC) finished on
-an earlier release's RTL (commit 6198639), not on this release's, in 3 hours 17 minutes on two
-cores of a loaded machine with a peak of 4.1 GB:
+`make synth` of the whole design (stock flow with syn/config.mk, then OpenSTA at WC, where only
+the external interface carries budgets) times every path between units and through the top
+level's gates. On commit 0ee0f6a, which has this release's fill path, forwarding, ordering and
+RESTORE changes, synthesis took 49 minutes on two cores beside other jobs with a peak of 2.1 GB,
+and the netlist meets the clock:
 
 | part | cells | flops | macros | failing endpoints | worst setup slack |
 | --- | --- | --- | --- | --- | --- |
-| four port slices | 172,360 | 23,056 | 68 | 0 | +454 ps |
-| four bank arbiters | 58,008 | 3,192 | | 0 | +902 ps |
-| four banks | 378,797 | 42,184 | 256 | 0 | +71 ps |
-| MSHR unit | 201,777 | 13,464 | 8 | 5,117 | -770 ps |
-| writeback buffer and master | 60,605 | 4,668 | 8 | 478 | -675 ps |
-| registers | 19,541 | 2,584 | | 0 | +793 ps |
-| top level with error unit and maintenance | 79,805 | 7,941 | | 30 | -41 ps |
-| whole design | 970,893 | 97,089 | 128 fakeram7_2048x39, 212 fakeregfile_128x64 | 5,625 | -770 ps |
+| four port slices | 166,790 | 21,276 | 68 | 0 | +471 ps |
+| four bank arbiters | 48,647 | 3,204 | | 0 | +994 ps |
+| four banks | 245,822 | 26,808 | 256 | 0 | +344 ps |
+| MSHR unit | 66,258 | 4,721 | 14 | 0 | +10 ps |
+| writeback buffer and master | 46,398 | 3,187 | 9 | 0 | +62 ps |
+| registers | 19,570 | 2,606 | | 0 | +612 ps |
+| top level with error unit and maintenance | 73,894 | 7,886 | | 0 | +99 ps |
+| whole design | 667,379 | 69,688 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 0 of 95,439 | +10.2 ps |
 
-The worst paths start at the MSHR unit's registered forwarding query, go through the writeback
-buffer's forwarding answer and end in MSHR entry state or writeback buffer registers. The top
-level's 30 endpoints are PADDR to PRDATA through the read multiplexers of the registers and the
-error unit (-41 ps). In this release no request and its answer cross between the MSHR unit and
-the writeback buffer in one cycle: the writeback buffer answers the banks' registered allocation
-requests into a register, beside the allocation. The whole design has not been synthesized on this
-release's RTL, so paths between units and through the top level are timed on this release only as
-unit budgets, which do not show that the assembled design meets 384 MHz.
+The worst paths run from the DRAM's R ID (i_m_rid, with the external 40% input budget) through
+the AXI master to MSHR entry state (+10 ps) and the fill record (+29 ps), and from the B ID to the
+writeback buffer's forwarding wait (+62 ps). The worst register-to-register path is in the MSHR
+unit, from entry state to entry state (+80 ps). PENABLE to PRDATA through the registers and the
+error unit meets by +99 ps; the error unit's answer has since come straight from its registers
+(commit 0d9aeca), which shortens that path. A run on commit 3a0096b, before the ordering and
+RESTORE changes, gave 657,903 cells and +27.2 ps. The run times the netlist before placement, so
+wire delays between and inside units are not included.
 
 ## Layout of units
 
 `make pnr UNIT=<module>` runs the stock OpenROAD flow on ASAP7 from syn/config.mk and
 syn/constraint.sdc, with separate minimum and maximum delays on every port, and checks the
 routed result at WC and BC (syn/check_pnr.py). Hold is checked at both corners against the same
-minimum delays as synthesis uses (26 ps between units, 5% and 0 on the external interface). The
-full design is far above 40,000 cells, so it is laid out unit by unit. Every layout below was run
-under the earlier constraints, which gave every port 40% input and output budgets, 5% input
-minimum and no output minimum, and no driving cell or load.
+minimum delays as synthesis uses (20 ps after the unit's clock between units, 5% and 0 on the
+external interface). The full design is far above 40,000 cells, so it is laid out unit by unit.
+The rows from commit 18d6c09 on are under the present constraints; the earlier ones gave every
+port 40% input and output budgets, 5% input minimum and no output minimum, and no driving cell or
+load.
 
 | unit | commit | cells | area | utilization | nets routed | DRC | WC setup / hold | BC setup / hold | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gyb_axi_master | previous release | 8,550 | 1,125 um2 | 53.8% | 9,018 of 9,018 | 0 | +286 / +42 ps | +413 / +51 ps | pass |
-| gyb_regs | previous release | 20,682 | 2,695 um2 | 52.9% | 20,041 of 20,041 | 0 | -105 / +40 ps | +217 / +44 ps | fails setup |
-| gyb_regs | 6593fdd | 19,553 (synthesis) | | | not routed | | +22 ps after clock tree synthesis | | not finished |
 | gyb_regs | a9a785a | 20,596 | 2,685 um2 | 52.4% | 19,945 of 19,945 | 0 | +14 / +42 ps | +282 / +46 ps | pass |
 | gyb_maint | 2b1e784 | 25,393 | 3,157 um2 | 37.4% | 24,782 of 24,782 | 0 | +433 / +47 ps | +1,070 / +47 ps | pass |
 | gyb_axi_master | 49094fd | 5,158 | 661 um2 | 39.6% | 5,703 of 5,703 | 0 | +240 / +20 ps | +392 / +51 ps | pass |
-| gyb_err | 6198639 (previous release) | | 5,621 um2 after clock tree synthesis | 53% | not routed | 15,991 after the first detailed routing pass | +77 ps after global routing | | not finished |
+| gyb_axi_master | 18d6c09 | 5,435 | 682 um2 | 40.8% | 5,976 of 5,976 | 0 | +90 / +9 ps | +137 / +25 ps | pass |
+| gyb_regs | 0ee0f6a | 20,684 | 2,692 um2 | 52.5% | 20,032 of 20,032 | 0 | -206 / +38 ps | -47 / +35 ps | fails setup |
+| gyb_maint | ab39457 | 24,519 | 3,093 um2 | 36.9% | 23,913 of 23,913 | 0 | +15 / +55 ps | +138 / +31 ps | pass |
 
-The registers' first layout failed setup at WC on PADDR decode to the maintenance command. The
-RTL now decodes the address in the setup phase and acts on the registered decode in the access
-phase. The second layout of that RTL was stopped in global routing on a loaded machine; the third
-(`make pnr UNIT=gyb_regs`, four cores, 1 hour 40 minutes, gyb_regs unchanged since) passed every
-criterion. Its worst setup path at WC is PADDR through the retirement lock check to o_retire_ack
-(+14 ps). The maintenance engine's layout (`make pnr UNIT=gyb_maint`, four cores, its RTL
-unchanged since fd12ce8) passed every criterion at the first attempt with a 35% core
-(syn/config.mk), because its 3,600 pins do not fit the edge of a 50% core. The AXI master, with
-its registered RREADY, passed again with a 35% core for its 1,700 pins. The AXI master's layout predates its one-line W register.
-The error unit's layout (`make pnr UNIT=gyb_err`, three cores, on the previous release's RTL)
-placed at 53% utilization, met setup at WC after clock tree synthesis (hold repaired with 2,847
-buffers against the SDC's minimum input delays) and after global routing (+77 ps). It was in the
-second pass of detailed routing, with 15,991 violations left by the first, when this was
-written, so it has no routed result either.
+Under the present constraints the AXI master passed (7.5 minutes on six cores), with 245 hold
+buffers placed in clock tree synthesis. An earlier try with the unit's minimum delays counted from
+the ideal clock stopped there: 827 inputs missed hold by up to 84 ps, the
+insertion delay of the unit's own tree, and the resizer ran out of buffers. The constraints now
+count unit budgets from the clock at one of the unit's flops. The registers' first layout under
+the present constraints (31 minutes, 7.0 GB) failed setup on 33 endpoints, from the error unit's
+answer to PRDATA and PSLVERR (-206 ps at WC, -47 ps at BC): the answer arrived at 55% of the
+cycle, after the error unit's gate with the APB access, and the 20% left to the external output
+budget did not cover the select, the output buffer and the clock insertion delay that the unit
+budget counts from. The error unit's answer now leaves its registers directly (commit 0d9aeca).
+The second layout of the registers, on that commit, had not finished when this was written. The
+maintenance engine, with RESTORE as a sweep, passed every criterion at the first attempt (44.5
+minutes, 9.2 GB), its worst setup path at WC running from an op ready to a walker's revisit map
+(+15 ps).
+The error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been laid
+out on this release's RTL.
 
 `make gate-reset` simulates the netlist of `make synth` in Icarus from X and checks that every
 control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
@@ -289,22 +299,28 @@ machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
 
-- Timing at 384 MHz (slow corner, `make synth UNIT=<module>`, see Synthesis by unit): under
-  budgets that add up across unit boundaries, every unit meets the clock register to register,
-  and all but two meet it from their ports. The MSHR unit fails by -131 ps on the DRAM's R beats,
-  which reach it through the AXI master without a register, and the error unit by -127 ps on the
-  APB read path through the registers and back. Both need RTL changes (a register on the R beats,
-  no gate on the error unit's read data after the APB access), not other budget splits. The
-  whole design has not been synthesized on this release's RTL (an earlier release failed by -770
-  ps, on the forwarding path that this release rebuilt, and by -41 ps from PADDR to PRDATA), so
-  paths between units and the gates of the top level are not timed on this release, and its
-  netlist has not passed the reset check from X or a top-level test.
-- Area: the bank (62,092), the port slice (41,637) and the bank arbiter (12,290) are above their
-  estimates of 60,000, 40,000 and 10,000; the units add up to about the architecture's 650,000.
-- Layout: the registers, the maintenance engine and the AXI master pass every layout criterion
-  on this release's RTL under the earlier port budgets; none has been laid out under the present
-  constraints. The error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer
-  (the rest of it) have not been laid out on this release's RTL. Release 1.0 is not made.
+- Timing at 384 MHz: the whole design (`make synth`, commit 0ee0f6a) meets the clock at WC by
+  +10.2 ps before placement, without wires, and its netlist leaves reset from X with every control
+  output known (`make gate-reset`). Under budgets that add up across unit boundaries (`make synth
+  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -98 ps on
+  the DRAM's R beats, which reach it through the AXI master without a register (+10 ps in the
+  whole design, with the external 40%), and -19 ps register to register on its read slots (+159
+  ps in the whole design). Its internal worst path moved by over 100 ps between syntheses of RTL
+  that behaves the same; real margin needs a deeper change, such as a free count kept
+  incrementally on the allocation path, or a register on the R beats, which costs a cycle of every
+  miss. The whole design's netlist has not run a top-level test, and it has not been laid out.
+- Area: the MSHR unit (67,881), the bank (62,092), the port slice (41,637), the writeback buffer
+  (47,041) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
+  45,000 and 10,000; the units add up to about 662,000 against the architecture's 650,000. Most of
+  the MSHR unit's excess is the victim line match, which only a line cached through two set
+  mappings needs.
+- Layout (`make pnr UNIT=<module>`, see Layout of units): the maintenance engine and the AXI
+  master pass every criterion on this release's RTL under the present constraints. The registers
+  failed setup at the first attempt (-206 ps at WC, from the error unit's answer to PRDATA), whose
+  cause was mended in the error unit; the second attempt had not finished when this was written.
+  The error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been
+  laid out on this release's RTL, and the whole design has not been laid out. Release 1.0 is not
+  made.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.472 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.455 with the DRAM model reordering and
   interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.209 when every miss
@@ -337,7 +353,7 @@ machine's 24 GB; a hierarchical build is the likely way.
   such a claim is dropped without being issued again (the error is found again on a later read).
 - The fill's set, way and primary fields leave the MSHR unit about 300 ps after the clock, from
   a register-file RAM through a four-way select, not from flops. That is inside the 20% arrival
-  that the constraints give a RAM output, but the whole design has not timed it.
+  that the constraints give a RAM output, and the whole-design synthesis meets it.
 - Error handling limits: when a set holds unreadable tags in several ways, port ops to it are
   refused until each has been handled one per lookup. A tag single-bit error is counted once, but
   not at all when its entry is rewritten before any report of it is kept: when the only lookups
@@ -376,7 +392,9 @@ machine's 24 GB; a hierarchical build is the likely way.
   not proven.
 - CI's two-core time was measured on two dedicated cores of the eight-core machine (`taskset -c
   6,7`, separate physical cores, empty HOME, cold compiler cache) while the other six cores ran
-  another CI run and a small layout, not on an idle machine: 40 minutes 48 seconds (see Running).
+  another CI run and a small layout, not on an idle machine, and on an earlier commit with 12 fewer
+  tests: 40 minutes 48 seconds (see Running). This release's tests have not been timed on two
+  cores.
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
@@ -386,6 +404,31 @@ machine's 24 GB; a hierarchical build is the likely way.
   models, lists what they leave out).
 - Both mutant rows marked equivalent were shown so by reading, not by eqy.
 - The maintenance engine has one writeback in flight per bank.
+- The regulator's guarantee is a long-run rate (Regulator in doc/interface.rst): a full guarantee
+  bucket gains nothing while its request waits for its turn, so a partition that always has a
+  read waiting is served somewhat less than reg_min times per 256 cycles, and in one window of
+  256 cycles it can get far fewer. A probe of the regulator alone, with reads always waiting and
+  one grant every two cycles, gave 73 grants in one window to a partition with reg_min 100 beside
+  one with 28 whose bucket had filled, and none in one window to a partition with reg_min 1
+  beside one with 127. No test of the suite measures it.
+- RESTORE of a way that is not retired in a selected bank writes that way's tags invalid there
+  and drops its lines, dirty ones included. The registers document restricts RESTORE to retired
+  ways; the block does not refuse it.
+- A restore runs two walks per bank (tag init, then the sweep), at least 512 internal slots, and a
+  partition that had fallen back to the pool or to bypass there has bypass misses until it ends.
+  The sweep proof checks a restore in two bounded runs, the tag init walk up to the sweep's start
+  and the sweep from the state that walk leaves; that the two join is argued, not proven.
+- Partitions without a reservation can still wait at run time for entries that the reservations
+  hold. With MSHR reservations summing to 31, one MSHR made unusable by eight orphaned IDs leaves
+  no spare entry, and their misses wait until a late response arrives or firmware releases the
+  orphans. With writeback reservations summing to 14, one held write of an unreserved partition
+  takes the spare entry, and every unreserved partition's dirty-victim misses and bypass writes
+  wait until firmware releases the hold, although Write holds says only the failing partition
+  runs short. Found by reading the allocation, not run.
+- The Murphi protocol and pipeline models do not model the re-query answered from the wait record
+  or writes that wait behind an older read of their line; those rules are covered by the writeback
+  and MSHR benches, the top-level ordering tests and the top level's read and write order
+  assertions.
 
 ## Repository
 
@@ -410,17 +453,16 @@ also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make e
 `make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
 (outside CI).
 
-The last full `.ci/run` (commit 49094fd, clean clone, empty HOME, cold compiler cache, on six
-cores that a two-core CI run left free and that a small layout also used) took 25 minutes 37
-seconds, 77 CPU minutes of user time and 5 of system time: lint 36 s, unit and top-level tests
-1,016 s, coverage report 8 s, elaboration 40 s, proofs 187 s beside the tests, and mutants 437 s.
-It gave 283 passed, 0 failed and 5 known failures: the three miss-bandwidth tests and the two
-mutant rows marked equivalent. 37 of the 39 mutants were killed.
+The last full `.ci/run` (commit 0d9aeca, clean clone, empty HOME, cold compiler cache, on the
+eight-core machine while a layout on six cores and unit syntheses ran beside it) took 22 minutes 2
+seconds: lint 30 s, unit and top-level tests 905 s, coverage report 6 s, elaboration 31 s, proofs
+212 s beside the tests, and mutants 345 s. It gave 295 passed, 0 failed and 5 known failures: the
+three miss-bandwidth tests and the two mutant rows marked equivalent. 37 of the 39 mutants were
+killed.
 
 A run restricted to two cores (`taskset -c 6,7`, two separate physical cores; the other six ran
-the run above and a layout) of commit 4ea1c16, which differs from 49094fd only in documents, the
-test plan's rows for the MSHR unit's cover points and the flow configuration, took 40 minutes 48
-seconds with 73 CPU minutes of user time:
+another CI run and a layout) of an earlier commit, 4ea1c16, with 12 fewer tests than this release,
+took 40 minutes 48 seconds with 73 CPU minutes of user time:
 
 | stage | wall time |
 | --- | --- |
