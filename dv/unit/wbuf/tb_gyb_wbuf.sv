@@ -1761,6 +1761,19 @@ module tb_gyb_wbuf;
     step();
   endtask
 
+  // Directed tests drive every open, read and query themselves, with no errors or stalls
+  task automatic knobs_directed();
+    knobs_default();
+    p_open = 0;
+    p_read = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+  endtask
+
   task automatic knobs_default();
     p_open = 40;
     p_partial = 30;
@@ -2265,15 +2278,7 @@ module tb_gyb_wbuf;
     int         r0;
 
     $display("holds: failed and timed-out writes hold their line");
-    knobs_default();
-    p_open = 0;
-    p_read = 0;
-    p_query = 0;
-    queries_on = 0;
-    p_slverr = 0;
-    p_release = 0;
-    p_awready = 100;
-    p_wready = 100;
+    knobs_directed();
     b_lat_min = 30;
     b_lat_max = 30;
     i_cfg.wr_timeout = 16'd64;
@@ -2444,15 +2449,7 @@ module tb_gyb_wbuf;
     int         young0;
 
     $display("re-query age: a waiting miss ignores the writes of its line younger than it");
-    knobs_default();
-    p_open = 0;
-    p_read = 0;
-    p_query = 0;
-    queries_on = 0;
-    p_slverr = 0;
-    p_release = 0;
-    p_awready = 100;
-    p_wready = 100;
+    knobs_directed();
     rd_live_forced = 1;
     rd_live_force = '0;
     b_lat_min = 60;
@@ -2493,15 +2490,7 @@ module tb_gyb_wbuf;
     int         e;
 
     $display("read block: writes held behind older reads of their line");
-    knobs_default();
-    p_open = 0;
-    p_read = 0;
-    p_query = 0;
-    queries_on = 0;
-    p_slverr = 0;
-    p_release = 0;
-    p_awready = 100;
-    p_wready = 100;
+    knobs_directed();
     rd_live_forced = 1;
     rd_live_force = '0;
     b_lat_min = 20;
@@ -2546,15 +2535,7 @@ module tb_gyb_wbuf;
 
     $display("hold waits: writes that fail after a full line of their line arrived, case %0d",
              which);
-    knobs_default();
-    p_open = 0;
-    p_read = 0;
-    p_query = 0;
-    queries_on = 0;
-    p_slverr = 0;
-    p_release = 0;
-    p_awready = 100;
-    p_wready = 100;
+    knobs_directed();
     i_cfg.wr_timeout = 16'd64;
     x = line_addr_t'({24'h0C_0001, 8'h10, 2'd0});
     y = line_addr_t'({24'h0C_0002, 8'h20, 2'd1});
@@ -2806,15 +2787,7 @@ module tb_gyb_wbuf;
     fwd_ans_e   got;
 
     $display("races: forwarding queries meeting an event of their line in their own cycle");
-    knobs_default();
-    p_open = 0;
-    p_read = 0;
-    p_query = 0;
-    queries_on = 0;
-    p_slverr = 0;
-    p_release = 0;
-    p_awready = 100;
-    p_wready = 100;
+    knobs_directed();
     // A B comes only when a case fires it
     b_lat_min = 1_000_000;
     b_lat_max = 1_000_000;
