@@ -265,36 +265,38 @@ load.
 | gyb_axi_master | 18d6c09 | 5,435 | 682 um2 | 40.8% | 5,976 of 5,976 | 0 | +90 / +9 ps | +137 / +25 ps | pass |
 | gyb_regs | 0ee0f6a | 20,684 | 2,692 um2 | 52.5% | 20,032 of 20,032 | 0 | -206 / +38 ps | -47 / +35 ps | fails setup |
 | gyb_maint | ab39457 | 24,519 | 3,093 um2 | 36.9% | 23,913 of 23,913 | 0 | +15 / +55 ps | +138 / +31 ps | pass |
+| gyb_regs | 0d9aeca | 20,686 | 2,691 um2 | 52.4% | 20,029 of 20,029 | 0 | +15 / +36 ps | +78 / +34 ps | pass |
 
 Under the present constraints the AXI master passed (7.5 minutes on six cores), with 245 hold
 buffers placed in clock tree synthesis. An earlier try with the unit's minimum delays counted from
-the ideal clock stopped there: 827 inputs missed hold by up to 84 ps, the
-insertion delay of the unit's own tree, and the resizer ran out of buffers. The constraints now
-count unit budgets from the clock at one of the unit's flops. The registers' first layout under
-the present constraints (31 minutes, 7.0 GB) failed setup on 33 endpoints, from the error unit's
-answer to PRDATA and PSLVERR (-206 ps at WC, -47 ps at BC): the answer arrived at 55% of the
-cycle, after the error unit's gate with the APB access, and the 20% left to the external output
-budget did not cover the select, the output buffer and the clock insertion delay that the unit
-budget counts from. The error unit's answer now leaves its registers directly (commit 0d9aeca).
-The second layout of the registers, on that commit, had not finished when this was written. The
-maintenance engine, with RESTORE as a sweep, passed every criterion at the first attempt (44.5
-minutes, 9.2 GB), its worst setup path at WC running from an op ready to a walker's revisit map
-(+15 ps).
+the ideal clock stopped there: 827 inputs missed hold by up to 84 ps, the insertion delay of the
+unit's own tree, and the resizer ran out of buffers. The constraints now count unit budgets from the
+clock at one of the unit's flops. The registers' first layout under the present constraints (31
+minutes, 7.0 GB) failed setup on 33 endpoints, from the error unit's answer to PRDATA and PSLVERR
+(-206 ps at WC, -47 ps at BC): the answer arrived at 55% of the cycle, after the error unit's gate
+with the APB access, and the 20% left to the external output budget did not cover the select, the
+output buffer and the clock insertion delay that the unit budget counts from. The error unit's
+answer now leaves its registers directly (commit 0d9aeca). The second layout of the registers, on
+that commit, passed every criterion (22.8 minutes, 6.8 GB); its worst setup path at WC runs from a
+retired-way input to the configuration output (+15 ps). The maintenance engine, with RESTORE as a
+sweep, passed every criterion at the first attempt (44.5 minutes, 9.2 GB), its worst setup path at
+WC running from an op ready to a walker's revisit map (+15 ps).
 The error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been laid
 out on this release's RTL.
 
 `make gate-reset` simulates the netlist of `make synth` in Icarus from X and checks that every
 control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
-netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_bank and gyb_port (netlists
-of the previous release) and for gyb_axi_master and gyb_bank of this release. `make gate-test`
-runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in Verilator with the netlist of
-`make synth` in place of the RTL top level; Yosys turns the cells into logic from their Liberty
-functions and the macros keep their models of rtl/macros/. `make gate-test UNIT=<module>` puts
-one unit's netlist into the RTL top level instead, for a unit that the top level instantiates
+netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_bank and gyb_port (netlists of
+the previous release), for gyb_axi_master and gyb_bank of this release and for the whole design's
+netlist of commit 0ee0f6a (all 13 control outputs known in the 8 cycles after reset). `make
+gate-test` runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in Verilator with the
+netlist of `make synth` in place of the RTL top level; Yosys turns the cells into logic from their
+Liberty functions and the macros keep their models of rtl/macros/. `make gate-test UNIT=<module>`
+puts one unit's netlist into the RTL top level instead, for a unit that the top level instantiates
 without parameters (gyb_maint, gyb_err, gyb_mshr, gyb_wbuf, gyb_regs). With the gyb_regs netlist,
-test_hit_latency passed and measured 10 and 13 cycles, as the RTL does. Neither check has run on
-the whole design's netlist. The gate model of the bank's netlist (100,605 cells) alone took 3.5 GB
-and 16 minutes in Verilator, so one Verilator build of the whole design is likely to exceed the
+test_hit_latency passed and measured 10 and 13 cycles, as the RTL does. `make gate-test` has not run
+on the whole design's netlist. The gate model of the bank's netlist (100,605 cells) alone took 3.5
+GB and 16 minutes in Verilator, so one Verilator build of the whole design is likely to exceed the
 machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
@@ -314,13 +316,11 @@ machine's 24 GB; a hierarchical build is the likely way.
   45,000 and 10,000; the units add up to about 662,000 against the architecture's 650,000. Most of
   the MSHR unit's excess is the victim line match, which only a line cached through two set
   mappings needs.
-- Layout (`make pnr UNIT=<module>`, see Layout of units): the maintenance engine and the AXI
-  master pass every criterion on this release's RTL under the present constraints. The registers
-  failed setup at the first attempt (-206 ps at WC, from the error unit's answer to PRDATA), whose
-  cause was mended in the error unit; the second attempt had not finished when this was written.
-  The error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been
-  laid out on this release's RTL, and the whole design has not been laid out. Release 1.0 is not
-  made.
+- Layout (`make pnr UNIT=<module>`, see Layout of units): the registers, the maintenance engine
+  and the AXI master pass every criterion on this release's RTL under the present constraints (the
+  registers at the second attempt, after the error unit's answer was moved to its flops). The
+  error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been laid
+  out on this release's RTL, and the whole design has not been laid out. Release 1.0 is not made.
 - Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.472 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.455 with the DRAM model reordering and
   interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.209 when every miss
