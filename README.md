@@ -308,9 +308,10 @@ machine's 24 GB; a hierarchical build is the likely way.
   the DRAM's R beats, which reach it through the AXI master without a register (+10 ps in the
   whole design, with the external 40%), and -19 ps register to register on its read slots (+159
   ps in the whole design). Its internal worst path moved by over 100 ps between syntheses of RTL
-  that behaves the same; real margin needs a deeper change, such as a free count kept
-  incrementally on the allocation path, or a register on the R beats, which costs a cycle of every
-  miss. The whole design's netlist has not run a top-level test, and it has not been laid out.
+  that behaves the same. Real margin needs deeper changes: a free count kept incrementally on the
+  allocation path for the internal paths, and a register on the R beats, which costs a cycle of
+  every miss. The whole design's netlist has not run a top-level test, and it has not been laid
+  out.
 - Area: the MSHR unit (67,881), the bank (62,092), the port slice (41,637), the writeback buffer
   (47,041) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
   45,000 and 10,000; the units add up to about 662,000 against the architecture's 650,000. Most of
