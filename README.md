@@ -392,10 +392,8 @@ machine's 24 GB; a hierarchical build is the likely way.
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
 - CI's two-core time was measured on two dedicated cores of the eight-core machine (`taskset -c
-  6,7`, separate physical cores, empty HOME, cold compiler cache) while the other six cores ran
-  another CI run and a small layout, not on an idle machine, and on an earlier commit with 12 fewer
-  tests: 40 minutes 48 seconds (see Running). This release's tests have not been timed on two
-  cores.
+  6,7`, separate physical cores, empty HOME, cold compiler cache) while a layout used the other
+  cores, not on a two-core machine: 35 minutes 19 seconds (see Running).
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
@@ -461,20 +459,18 @@ seconds: lint 30 s, unit and top-level tests 905 s, coverage report 6 s, elabora
 three miss-bandwidth tests and the two mutant rows marked equivalent. 37 of the 39 mutants were
 killed.
 
-A run restricted to two cores (`taskset -c 6,7`, two separate physical cores; the other six ran
-another CI run and a layout) of an earlier commit, 4ea1c16, with 12 fewer tests than this release,
-took 40 minutes 48 seconds with 73 CPU minutes of user time:
+A run of the same commit restricted to two cores (`taskset -c 6,7`, two separate physical cores,
+clean clone, empty HOME, cold compiler cache), while a layout used the other cores for its first
+21 minutes, took 35 minutes 19 seconds and gave the same 295 passed, 0 failed and 5 known failures:
 
 | stage | wall time |
 | --- | --- |
-| lint | 41 s |
-| unit and top-level tests, with the proofs beside them | 26 min 24 s |
-| coverage report | 7 s |
-| elaboration | 36 s |
-| proofs (beside the tests) | 399 s |
-| mutants | 780 s |
-
-It gave 282 passed and 1 failed, the cover-point check, which then lacked those plan rows.
+| lint | 39 s |
+| unit and top-level tests, with the proofs beside them | 24 min 54 s |
+| coverage report | 5 s |
+| elaboration | 28 s |
+| proofs (beside the tests) | 370 s |
+| mutants | 553 s |
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
