@@ -597,8 +597,9 @@ Write holds
 A write answered SLVERR or DECERR, or timed out, has lost its data, and DRAM keeps an older copy of
 the line. The event is logged as lost data (WR_RESP or WR_TIMEOUT), and the writeback entry stays
 as an address-only hold of the line. The entry stays charged to its partition and counts
-against that partition's writeback reservation, so only that partition runs short of entries
-when its writes keep failing. While a line is held:
+against that partition's writeback reservation. A hold beyond the reservation, and every hold of a
+partition without one, takes a shared entry, so partitions without a reservation can wait for an
+entry until firmware releases the hold. While a line is held:
 
 * a miss that needs the line's data (a read or partial write miss), and every MSHR that waits for
   the line in the buffer (a read behind a bypass write of it), answers SLVERR, and a write answered

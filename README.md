@@ -417,13 +417,10 @@ machine's 24 GB; a hierarchical build is the likely way.
   partition that had fallen back to the pool or to bypass there has bypass misses until it ends.
   The sweep proof checks a restore in two bounded runs, the tag init walk up to the sweep's start
   and the sweep from the state that walk leaves; that the two join is argued, not proven.
-- Partitions without a reservation can still wait at run time for entries that the reservations
-  hold. With MSHR reservations summing to 31, one MSHR made unusable by eight orphaned IDs leaves
-  no spare entry, and their misses wait until a late response arrives or firmware releases the
-  orphans. With writeback reservations summing to 14, one held write of an unreserved partition
-  takes the spare entry, and every unreserved partition's dirty-victim misses and bypass writes
-  wait until firmware releases the hold, although Write holds says only the failing partition
-  runs short. Found by reading the allocation, not run.
+- Partitions without an MSHR reservation can still wait at run time for MSHRs that the
+  reservations hold. With MSHR reservations summing to 31, one MSHR made unusable by eight
+  orphaned IDs leaves no spare entry, and their misses wait until a late response arrives or
+  firmware releases the orphans. Found by reading the allocation, not run.
 - The Murphi protocol and pipeline models do not model the re-query answered from the wait record
   or writes that wait behind an older read of their line; those rules are covered by the writeback
   and MSHR benches, the top-level ordering tests and the top level's read and write order
