@@ -180,7 +180,8 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
      - answer
    * - ALLOC_MISS
      - GRANT with an MSHR (and a writeback entry for a dirty victim), RETRY, or ERROR when no MSHR
-       has a usable read ID
+       that the request's partition may take has a usable read ID (none is usable, or the usable
+       ones are no more than the MSHR reservations and the partition has none)
    * - ALLOC_FULLW
      - GRANT without an MSHR, or PARK when the CAM finds the line
    * - ALLOC_SECONDARY

@@ -227,7 +227,8 @@ miss:
 * a line found only in an MSHR, which happens for a bypass MSHR or a line held under another set
   mapping;
 * a bypass (the request's allocation mask is empty);
-* a miss answered SLVERR because no MSHR has a usable read ID;
+* a miss answered SLVERR because no MSHR that its partition may take has a usable read ID (see
+  Timeouts and orphaned IDs);
 * a miss answered SLVERR because it matches a lost-line record (see Errors).
 
 A lookup is not conclusive when the request is turned back (RETRY) for lack of an MSHR, a writeback
@@ -551,23 +552,22 @@ poisoned (see Errors).
 Regulator
 ~~~~~~~~~
 
-Each partition has a guarantee bucket filled at reg_min lines per 256 cycles, reg_min deep, and a
-limit bucket filled at reg_rate lines per 256 cycles, reg_burst deep (a reg_burst of 0 counts as
-1). Both buckets are empty after reset, and a commit keeps each bucket's tokens, cut to the new
+Each partition has a guarantee bucket filled at reg_min lines per 256 cycles (reg_min deep while
+the partition has no request waiting, see below) and a limit bucket filled at reg_rate lines per
+256 cycles, reg_burst deep (a reg_burst of 0 counts as 1). Both buckets are empty after reset, and a commit keeps each bucket's tokens, cut to the new
 depth. Every downstream request costs one token of the charged partition. Partitions with
 guarantee tokens are served first, round-robin, then partitions within their limit. A rate of 0
 means no limit.
 
 * Over any window of W cycles a partition with a nonzero rate issues at most
   reg_burst + ceil(reg_rate x W / 256) requests.
-* The guarantee bucket gains reg_min/256 of a token in every cycle in which it holds fewer than
-  reg_min tokens, and nothing while it is full. When the reg_min values sum to at most 128 and the
-  controller accepts one request every two cycles, a partition with requests waiting is served
-  about reg_min times per 256 cycles over a long run, less by the cycles in which its full bucket
-  waits for its turn.
+* A partition with requests waiting is served at least reg_min times per 256 cycles when the
+  reg_min values sum to at most 128 and the controller accepts one request every two cycles.
 * That is a long-run rate, not a count in every window of 256 cycles. In one window a partition
-  can be served fewer times, because the other partitions can spend up to reg_min saved tokens
-  each in it, and a partition whose reg_min is 1 can go a whole window without a grant.
+  can be served fewer times, because the other partitions can spend saved tokens in it.
+* The guarantee bucket gains reg_min/256 of a token in every cycle. While its partition has no
+  request waiting it holds at most reg_min tokens and gains nothing while full; while a request
+  waits it keeps every gain, so a partition waiting for its turn loses nothing.
 
 Timeouts and orphaned IDs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -579,9 +579,14 @@ late response to an orphaned ID is dropped and ends the orphaning. Firmware can 
 orphaned read ID at once through a register. It must do so only for responses known to be lost,
 because a response that arrives after the release is taken as the answer to the ID's next use.
 
-An MSHR whose eight IDs are all orphaned is taken out of allocation and shown in MSHR_UNUSABLE. When
-no MSHR is usable, every miss that needs a DRAM read is answered SLVERR. Full-line write misses and
-bypass writes need no read ID and go on.
+An MSHR whose eight IDs are all orphaned is taken out of allocation and shown in MSHR_UNUSABLE. A
+partition without an MSHR reservation takes only MSHRs beyond the reservations, so while the number
+of usable MSHRs is at most the sum of the active table's MSHR reservations, every miss of such a
+partition that needs a DRAM read is answered SLVERR. When no MSHR is usable, every miss that needs a
+DRAM read is answered SLVERR, whatever its partition's reservation. A partition with a reservation
+is not answered so while an MSHR is usable: its misses wait for its own MSHRs. Full-line write
+misses and bypass writes need no read ID and go on. Once a late response or a release ends enough
+orphanings, misses are granted again.
 
 A write that has no B wr_timeout cycles after its AW handshake times out (0 disables). Its ID
 (entry, generation) is orphaned until the late B arrives, and the late B is then dropped. The write
