@@ -129,9 +129,9 @@ module gyb_mshr
   logic         [NUM_MSHR-1:0]               busy;
   logic         [NUM_MSHR-1:0]               fresh;
   logic         [NUM_MSHR-1:0]               unusable;
+  logic         [NUM_MSHR-1:0]               unusable_r;
   logic         [NUM_MSHR-1:0]               usable_free;
   bank_t        [NUM_MSHR-1:0]               entry_bank;
-  logic                                      all_unusable;
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
@@ -140,7 +140,18 @@ module gyb_mshr
       unusable[i]   = (i >= ENTRIES) || &orphan[i];
       entry_bank[i] = line_bank(fields_r[i].addr);
     end
-    all_unusable = &unusable;
+  end
+
+  // An entry turns unusable only at its read's timeout, while it is held, so a free entry that
+  // is unusable now was unusable in the last cycle as well. The allocation takes the registered
+  // view: an entry that turns usable is offered from the next cycle, when the allocation's
+  // refusal flags have counted it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_MSHR; i++) unusable_r[i] <= i >= ENTRIES;
+    end else begin
+      unusable_r <= unusable;
+    end
   end
 
   // RELEASE IN THE FILL'S B2
@@ -180,7 +191,7 @@ module gyb_mshr
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      usable_free[i] = (!busy[i] || freeing_r[i]) && !unusable[i]
+      usable_free[i] = (!busy[i] || freeing_r[i]) && !unusable_r[i]
                        && !(wake_pending_r[i] && one_gen_r[i]);
     end
   end
@@ -221,7 +232,7 @@ module gyb_mshr
       .i_part         (part_now),
       .i_gen          (gen_r),
       .i_orphan       (orphan),
-      .i_all_unusable (all_unusable),
+      .i_unusable     (unusable),
       .i_release      (stage_valid[RELEASE_STAGE-1]),
       .i_release_part (release_part),
       .i_wb_free      (i_wb_free),
@@ -945,6 +956,13 @@ module gyb_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_we[b] && wake_pending_r[grant_mshr[b]]
       |-> grant_gen[b] != gen_r[grant_mshr[b]]);
+  end
+
+  // An entry turns unusable only while held, so the registered view is enough for a free one
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unusable
+    a_unusable_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unusable[i] && !unusable_r[i] |-> busy[i] && !freeing_r[i]);
   end
 `endif
 

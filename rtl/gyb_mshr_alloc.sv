@@ -12,11 +12,13 @@ module gyb_mshr_alloc
     input  logic      [NUM_BANKS-1:0]             i_maint,
     input  part_t     [NUM_BANKS-1:0]             i_part,
     input  logic      [ NUM_MSHR-1:0]             i_mshr_free,
+    input  logic      [ NUM_MSHR-1:0]             i_mshr_unusable,
     input  logic                                  i_mshr_release,
     input  part_t                                 i_mshr_release_part,
     input  logic      [ NUM_MSHR-1:0]             i_mshr_busy,
     input  part_t     [ NUM_MSHR-1:0]             i_mshr_part,
     input  logic      [   NUM_WB-1:0]             i_wb_free,
+    output logic      [NUM_PARTS-1:0]             o_refuse,
     output logic      [NUM_BANKS-1:0]             o_grant,
     output mshr_idx_t [NUM_BANKS-1:0]             o_mshr_idx,
     output logic      [NUM_BANKS-1:0][       1:0] o_mshr_pick,
@@ -224,6 +226,41 @@ module gyb_mshr_alloc
     mshr_slack = slack_t'(mshr_free_count) - slack_t'(mshr_sum);
     wb_slack = slack_t'(wb_free_count) - slack_t'(wb_sum);
   end
+
+  // REFUSALS
+  // A request beyond its partition's reservation needs slack. Once the held entries that have
+  // turned unusable are released, the slack is at most the usable MSHRs less the reservations'
+  // sum, so while that is not above zero a read of a partition without a reservation could wait
+  // for good and is refused instead, as is every read while no MSHR is usable. The flags are
+  // registered from this cycle's usable entries and from the reservations that mshr_rsv_r takes
+  // at the same edge, which keeps the count off the grant path. An entry is offered as free only
+  // from the cycle after it turns usable, so no grant counts an entry that the flags have not
+  // counted yet.
+  logic [NUM_PARTS-1:0] refuse_r;
+  logic [NUM_PARTS-1:0] refuse_nxt;
+
+  always_comb begin
+    logic  [          5:0] usable_count;
+    mcnt_t [NUM_PARTS-1:0] rsv_wide;
+    logic  [    SUM_W-1:0] rsv_sum;
+    usable_count = count32(~i_mshr_unusable);
+    for (int p = 0; p < NUM_PARTS; p++) rsv_wide[p] = mcnt_t'(i_mshr_rsv[p]);
+    rsv_sum = sum8(rsv_wide);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      refuse_nxt[p] = (usable_count == '0)
+                      || ((i_mshr_rsv[p] == '0) && (SUM_W'(usable_count) <= rsv_sum));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refuse_r <= '0;
+    end else begin
+      refuse_r <= refuse_nxt;
+    end
+  end
+
+  assign o_refuse = refuse_r;
 
   // THRESHOLDS
   // Every comparison that a grant needs is made here from registers, ahead of the requests, for
@@ -510,6 +547,11 @@ module gyb_mshr_alloc
 
   a_wb_free_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wb_free & ~wb_busy_r) == '0);
+
+  // An entry is offered only after a cycle in which it was usable
+  a_free_usable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_mshr_free & (i_mshr_unusable | $past(i_mshr_unusable))) == '0);
 
   // Free writeback entries left in front of each position
   logic [NUM_BANKS-1:0][MCNT_W:0] pos_wb_left;

@@ -19,7 +19,7 @@ module gyb_mshr_req
     input  part_t      [ NUM_MSHR-1:0]             i_part,
     input  gen_t       [ NUM_MSHR-1:0]             i_gen,
     input  logic       [ NUM_MSHR-1:0][(1<<GEN_W)-1:0] i_orphan,
-    input  logic                                   i_all_unusable,
+    input  logic       [ NUM_MSHR-1:0]             i_unusable,
     input  logic                                   i_release,
     input  part_t                                  i_release_part,
     input  logic       [   NUM_WB-1:0]             i_wb_free,
@@ -87,11 +87,13 @@ module gyb_mshr_req
   logic      [NUM_BANKS-1:0] maint;
   logic      [NUM_BANKS-1:0] park;
   logic      [NUM_BANKS-1:0] refuse_error;
+  logic      [NUM_PARTS-1:0] refuse;
 
   // Whether a request needs an MSHR or a writeback entry does not depend on the CAM, so the
   // allocation judges it while the CAM compares; only want waits for the CAM.
   // A maintenance writeback arrives as a full-line request that is not a write. Only it may
-  // take the writeback entry kept for maintenance.
+  // take the writeback entry kept for maintenance. A read of a partition that the allocation
+  // flags as refused is answered with an error.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       want[b]         = 1'b0;
@@ -103,8 +105,8 @@ module gyb_mshr_req
       case (i_alloc[b].kind)
         ALLOC_MISS, ALLOC_BYPASS_RD: begin
           park[b]         = cam_hit[b];
-          refuse_error[b] = !cam_hit[b] && i_all_unusable;
-          want[b]         = !cam_hit[b] && !i_all_unusable;
+          refuse_error[b] = !cam_hit[b] && refuse[i_alloc[b].part];
+          want[b]         = !cam_hit[b] && !refuse[i_alloc[b].part];
           need_mshr[b]    = 1'b1;
           need_wb[b]      = i_alloc[b].kind == ALLOC_MISS && i_alloc[b].need_wb;
         end
@@ -154,11 +156,13 @@ module gyb_mshr_req
       .i_maint            (maint),
       .i_part             (req_part),
       .i_mshr_free        (i_free),
+      .i_mshr_unusable    (i_unusable),
       .i_mshr_release     (i_release),
       .i_mshr_release_part(i_release_part),
       .i_mshr_busy        (i_held),
       .i_mshr_part        (i_part),
       .i_wb_free          (i_wb_free),
+      .o_refuse           (refuse),
       .o_grant            (grant),
       .o_mshr_idx         (grant_mshr),
       .o_mshr_pick        (grant_pick),
@@ -337,6 +341,35 @@ module gyb_mshr_req
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid[b] |-> line_bank(
         i_alloc[b].addr
     ) == bank_t'(b));
+  end
+
+  // An error answer only for a read that no grant could serve: no MSHR that the allocation may
+  // offer is usable, or its partition has no reservation and the usable MSHRs do not exceed the
+  // sum of the reservations. The allocation offers entries usable in this cycle and the last,
+  // under the reservations of the last cycle.
+  logic        [ NUM_MSHR-1:0]             unusable_seen_r;
+  logic        [NUM_PARTS-1:0][MSHR_W-1:0] rsv_seen_r;
+  int unsigned                             usable_seen;
+  int unsigned                             rsv_seen_sum;
+
+  always_ff @(posedge i_clk) begin
+    unusable_seen_r <= i_unusable;
+    rsv_seen_r      <= i_mshr_rsv;
+  end
+
+  always_comb begin
+    usable_seen  = $countones(~(i_unusable | unusable_seen_r));
+    rsv_seen_sum = 0;
+    for (int p = 0; p < NUM_PARTS; p++) rsv_seen_sum += int'(rsv_seen_r[p]);
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_refuse
+    a_refuse_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid[b] && ans_nxt[b].ans == ANS_ERROR
+      |-> (i_alloc[b].kind inside {ALLOC_MISS, ALLOC_BYPASS_RD})
+          && (usable_seen == 0
+              || (rsv_seen_r[i_alloc[b].part] == '0 && usable_seen <= rsv_seen_sum)));
   end
 `endif
 
