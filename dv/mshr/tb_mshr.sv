@@ -234,6 +234,8 @@ module tb_mshr;
   bit m_exp_poison[NUM_MSHR];
   bit m_orphan[NUM_MSHR][8];
   bit one_gen_prev[NUM_MSHR];  // every other generation orphaned, as of the last decision
+  bit lo_prev[NUM_MSHR];  // unusable surely, as of the last decision
+  bit hi_prev[NUM_MSHR];  // unusable possibly, as of the last decision
   bit w_busy[NUM_WB];
   part_t w_part[NUM_WB];
   bit w_maint[NUM_WB];
@@ -353,6 +355,8 @@ module tb_mshr;
   err_kind_e rec_log_kind[$];
   longint rec_log_at[$];
   int n_error_after_release;
+  int n_refused_usable;  // reads of partitions without a reservation refused with MSHRs usable
+  int n_granted_over;  // reads of reserved partitions granted with no MSHR beyond the reservations
   bit released;
   longint n_inflight_sum;
   longint n_window_fills;
@@ -617,8 +621,6 @@ module tb_mshr;
     int shared_w;
     int total_m;
     int total_w;
-    bit lo;
-    bit hi;
     bit taken_m[NUM_MSHR];
     bit released_now[NUM_MSHR];
     bit wake_pend[NUM_MSHR];
@@ -634,6 +636,11 @@ module tb_mshr;
     int port_w;
     int maint_w;
     int keep_w;
+    int usable_min;
+    int usable_max;
+    int rsv_sum;
+    bit lo_now[NUM_MSHR];
+    bit hi_now[NUM_MSHR];
 
     /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       held_m[p] = 0;
@@ -645,8 +652,21 @@ module tb_mshr;
     free_w = 0;
     port_w = 0;
     maint_w = 0;
-    lo = 1'b1;
-    hi = 1'b1;
+    // A read miss is refused when its partition can take no MSHR: none is usable, or the
+    // partition has no reservation and the usable MSHRs are no more than the reservations' sum.
+    // The unit counts the usable MSHRs of the cycle before the decision, and offers an MSHR
+    // only from the cycle after it turns usable.
+    usable_min = 0;
+    usable_max = 0;
+    rsv_sum = 0;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      lo_now[i] = fully_orphaned(i);
+      hi_now[i] = unusable_hi(i);
+      if (!hi_prev[i]) usable_min++;
+      if (!lo_prev[i]) usable_max++;
+    end
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++)
+      rsv_sum += int'(cfg.table_active[p].mshr_rsv);
     // An MSHR released in the decision cycle (its fill's B2) is still in the CAM and may be
     // granted in that cycle under a new generation. Until its fill's wake has left the bank it
     // is not granted under the generation of that wake; when every other generation is
@@ -666,12 +686,10 @@ module tb_mshr;
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) gen_of[i] = m_gen[i];
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       if (m_busy[i] && !released_now[i]) held_m[m_part[i]]++;
-      else if (fully_orphaned(i) || (wake_pend[i] && (next_gen_model(i) == m_gen[i]
-                                                       || one_gen_prev[i])))
+      else if (lo_now[i] || lo_prev[i] || (wake_pend[i] && (next_gen_model(i) == m_gen[i]
+                                                             || one_gen_prev[i])))
         taken_m[i] = 1'b1;
       else free_m++;
-      if (!fully_orphaned(i)) lo = 1'b0;
-      if (!unusable_hi(i)) hi = 1'b0;
     end
     /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++) begin
       taken_w[e] = 1'b0;
@@ -696,6 +714,7 @@ module tb_mshr;
       alloc_ans_t a;
       int cam;
       int vic;
+      int rsv_of;
       bit resource;
       refused[b] = 1'b0;
       rneed_m[b] = 1'b0;
@@ -713,6 +732,7 @@ module tb_mshr;
       a = ans[b];
       last_ans[b] = a;
       last_ans_new[b] = 1'b1;
+      rsv_of = int'(cfg.table_active[r.part].mshr_rsv);
       // A maintenance writeback is a full-line request that is not a write
       rmaint[b] = r.kind == ALLOC_FULLW && !r.is_write;
       cam = cam_of[b];
@@ -724,12 +744,15 @@ module tb_mshr;
             if (a.ans != ANS_PARK || a.mref.idx != mshr_idx_t'(cam) || a.mref.gen != gen_t'(gen_of[cam]))
               fail($sformatf(
                    "bank %0d miss on a CAM line: want PARK(%0d) got %s", b, cam, a.ans.name()));
-          end else if (lo) begin
+          end else if (usable_max == 0 || (rsv_of == 0 && usable_max <= rsv_sum)) begin
             if (a.ans != ANS_ERROR)
-              fail($sformatf("bank %0d no usable MSHR: want ERROR got %s", b, a.ans.name()));
-          end else if (hi) begin
-            if (a.ans != ANS_ERROR && a.ans != ANS_RETRY)
-              fail($sformatf("bank %0d: want ERROR or RETRY got %s", b, a.ans.name()));
+              fail($sformatf(
+                   "bank %0d partition %0d (reservation %0d) with %0d usable MSHRs, reservations %0d: want ERROR got %s",
+                   b, r.part, rsv_of, usable_max, rsv_sum, a.ans.name()));
+            else if (usable_min > 0) n_refused_usable++;
+          end else if ((usable_min == 0 || (rsv_of == 0 && usable_min <= rsv_sum))
+                       && a.ans == ANS_ERROR) begin
+            // Refused while an MSHR's timeout or late response is still on its way to the model
           end else begin
             resource   = 1'b1;
             rneed_m[b] = 1'b1;
@@ -781,6 +804,7 @@ module tb_mshr;
       if (resource) begin
         if (a.ans == ANS_GRANT) begin
           n_part_grant[r.part]++;
+          if (rneed_m[b] && rsv_of > 0 && usable_max <= rsv_sum) n_granted_over++;
           if (rmaint[b]) n_maint_grant++;
           if (rneed_m[b]) begin
             int i;
@@ -921,6 +945,8 @@ module tb_mshr;
     /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
       one_gen_prev[i] = 1'b1;
       for (int g = 0; g < 8; g++) if (g != m_gen[i] && !m_orphan[i][g]) one_gen_prev[i] = 1'b0;
+      lo_prev[i] = lo_now[i];
+      hi_prev[i] = hi_now[i];
     end
 
     // Writeback entries opened with the answer
@@ -1886,6 +1912,8 @@ module tb_mshr;
       m_busy[i]  = 1'b0;
       m_phase[i] = P_IDLE;
       m_gen[i]   = 0;
+      lo_prev[i] = 1'b0;
+      hi_prev[i] = 1'b0;
       /*verilator unroll_disable*/ for (int g = 0; g < 8; g++) m_orphan[i][g] = 1'b0;
     end
     /*verilator unroll_disable*/ for (int e = 0; e < NUM_WB; e++) begin
@@ -3195,6 +3223,198 @@ module tb_mshr;
     drain();
   endtask
 
+  // RESERVATIONS AND UNUSABLE MSHRS
+  // A partition without an MSHR reservation takes only MSHRs beyond the reservations. While the
+  // usable MSHRs are no more than the reservations' sum its read misses are answered ERROR, and
+  // without a usable MSHR every partition's are. A partition with a reservation is granted while
+  // an MSHR is usable. The expected answer comes from the table and the bench's own count of
+  // MSHRs whose eight read IDs have timed out, with every entry idle.
+  function automatic int rsv_total();
+    int sum;
+    sum = 0;
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++)
+      sum += int'(cfg.table_active[p].mshr_rsv);
+    return sum;
+  endfunction
+
+  function automatic int usable_count();
+    int n;
+    n = 0;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) if (!fully_orphaned(i)) n++;
+    return n;
+  endfunction
+
+  function automatic alloc_ans_e rule_answer(part_t part, alloc_kind_e kind);
+    int usable;
+    usable = usable_count();
+    if (kind == ALLOC_FULLW) return ANS_GRANT;
+    if (usable == 0) return ANS_ERROR;
+    if (cfg.table_active[part].mshr_rsv == '0 && usable <= rsv_total()) return ANS_ERROR;
+    return ANS_GRANT;
+  endfunction
+
+  // One request of an idle unit, answered by the rule; the MSHR of a granted read, or -1
+  task automatic rule_request(string what, int b, longint tag, part_t part, alloc_kind_e kind,
+                              output int m);
+    alloc_req_t r;
+    alloc_ans_t a;
+    alloc_ans_e want;
+    r = miss_req(b, tag, kind);
+    r.part = part;
+    want = rule_answer(part, kind);
+    request(b, r, a);
+    m = -1;
+    if (a.ans != want) begin
+      fail($sformatf(
+           "%s: partition %0d (reservation %0d) %s with %0d usable MSHRs, reservations %0d: want %s got %s",
+           what, part, cfg.table_active[part].mshr_rsv, kind.name(), usable_count(), rsv_total(),
+           want.name(), a.ans.name()));
+    end else if (a.ans == ANS_GRANT && kind != ALLOC_FULLW) begin
+      m = int'(a.mref.idx);
+    end
+  endtask
+
+  // A granted read answered by DRAM in time
+  task automatic complete_read(int m);
+    if (m < 0) return;
+    wait_phase(m, P_DRAM, 50);
+    release_rsp(rsp_of(m, m_gen[m]));
+    wait_idle(m, 400);
+    repeat (10) @(negedge clk);
+  endtask
+
+  // Reads of one partition, one at a time and never answered, until the wanted number of MSHRs
+  // is unusable
+  task automatic make_unusable(int target, part_t part, ref longint tag);
+    int reads;
+    reads = 0;
+    while (NUM_MSHR - usable_count() < target) begin
+      int m;
+      rule_request("read to time out", 0, tag++, part, ALLOC_MISS, m);
+      if (m < 0 || ++reads > 16 * target) begin
+        fail($sformatf("%0d of %0d MSHRs unusable after %0d reads", NUM_MSHR - usable_count(),
+                       target, reads));
+        return;
+      end
+      wait_phase(m, P_DRAM, 50);
+      wait_idle(m, 400);
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_rsv_refuse();
+    int m;
+    int late;
+    int waited;
+    longint tag;
+    fwd_w = '{100, 0, 0, 0};
+    slot_pct = 100;
+    err_pct = 0;
+    poison_pct = 0;
+    r_pct = 100;
+    ar_ready_pct = 100;
+    hold_new = 1'b1;
+    cfg.rd_timeout = 16'd60;
+    tag = 5000;
+
+    // Reservations of 0, 5, 5, 5, 4, 4, 4, 4: a sum of 31, so one MSHR is beyond them
+    cfg.table_active[0].mshr_rsv = 5'd0;
+    /*verilator unroll_disable*/ for (int p = 1; p < NUM_PARTS; p++)
+      cfg.table_active[p].mshr_rsv = p < 4 ? 5'd5 : 5'd4;
+    repeat (4) @(negedge clk);
+    make_unusable(1, part_t'(0), tag);
+    rule_request("31 usable, sum 31", 1, tag++, part_t'(0), ALLOC_MISS, m);
+    rule_request("31 usable, sum 31", 2, tag++, part_t'(0), ALLOC_BYPASS_RD, m);
+    rule_request("31 usable, sum 31", 3, tag++, part_t'(0), ALLOC_FULLW, m);
+    rule_request("31 usable, sum 31", 2, tag++, part_t'(1), ALLOC_MISS, m);
+    complete_read(m);
+    rule_request("31 usable, sum 31", 3, tag++, part_t'(7), ALLOC_BYPASS_RD, m);
+    complete_read(m);
+    rule_request("31 usable, sum 31, again", 0, tag++, part_t'(0), ALLOC_MISS, m);
+
+    // The held responses are lost for good, and firmware releases their IDs
+    rsp_q.delete();
+    release_req = 1'b1;
+    repeat (4) @(negedge clk);
+    if (usable_count() != NUM_MSHR) fail("orphans left after the release");
+    rule_request("after the release", 1, tag++, part_t'(0), ALLOC_MISS, m);
+    complete_read(m);
+
+    // Reservations of 0, 4, 4, 4, 4, 4, 8, 0: a sum of 28. With 29 usable MSHRs one is beyond
+    // the reservations, with 28 none.
+    /*verilator unroll_disable*/ for (int p = 1; p < 6; p++) cfg.table_active[p].mshr_rsv = 5'd4;
+    cfg.table_active[6].mshr_rsv = 5'd8;
+    cfg.table_active[7].mshr_rsv = 5'd0;
+    repeat (4) @(negedge clk);
+    make_unusable(3, part_t'(0), tag);
+    rule_request("29 usable, sum 28", 1, tag++, part_t'(7), ALLOC_MISS, m);
+    if (m < 0) fail("no read granted with one MSHR beyond the reservations");
+    complete_read(m);
+    make_unusable(4, part_t'(7), tag);
+    rule_request("28 usable, sum 28", 0, tag++, part_t'(0), ALLOC_MISS, m);
+    rule_request("28 usable, sum 28", 1, tag++, part_t'(7), ALLOC_BYPASS_RD, m);
+    rule_request("28 usable, sum 28", 2, tag++, part_t'(7), ALLOC_FULLW, m);
+    rule_request("28 usable, sum 28", 3, tag++, part_t'(6), ALLOC_MISS, m);
+    if (m < 0) fail("reserved partition refused while MSHRs are usable");
+    complete_read(m);
+
+    // A late response ends one orphaning and brings back the MSHR beyond the reservations
+    late = -1;
+    foreach (rsp_q[k]) if (late < 0 && fully_orphaned(rsp_q[k].idx)) late = rsp_q[k].serial;
+    if (late < 0) begin
+      fail("no held response of an unusable MSHR");
+    end else begin
+      release_rsp(late);
+      while (find_rsp(late) >= 0) @(negedge clk);
+      repeat (4) @(negedge clk);
+    end
+    rule_request("after a late response", 2, tag++, part_t'(0), ALLOC_MISS, m);
+    if (m < 0) fail("no read granted after the late response");
+    complete_read(m);
+    $display("refused with MSHRs usable: %0d answers ERROR, %0d timeouts", n_error_ans,
+             n_to_model);
+    if (n_error_ans != 5) fail($sformatf("%0d ERROR answers, want 5", n_error_ans));
+    rsp_q.delete();
+    release_req = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // Reads of every partition while MSHRs turn unusable under them, down to 8 usable
+    cfg.rd_timeout = 16'd24;
+    kind_w = '{70, 5, 5, 5, 15, 0, 0};
+    lines_per_bank = 0;
+    req_pct = 60;
+    part_count = NUM_PARTS;
+    n_refused_usable = 0;
+    n_granted_over = 0;
+    traffic_on = 1'b1;
+    waited = 0;
+    while (usable_count() > 8) begin
+      @(negedge clk);
+      if (++waited > 40000) begin
+        fail($sformatf("only %0d MSHRs unusable under traffic", NUM_MSHR - usable_count()));
+        break;
+      end
+    end
+    traffic_on = 1'b0;
+    waited = 0;
+    while (model_busy_count() != 0) begin
+      @(negedge clk);
+      if (++waited > 2000) begin
+        fail("entries stay busy");
+        break;
+      end
+    end
+    $display("under traffic: %0d refused with MSHRs usable, %0d reserved grants within the sum",
+             n_refused_usable, n_granted_over);
+    if (n_refused_usable < 10 || n_granted_over < 10)
+      fail("refusals and reserved grants with no MSHR beyond the reservations not both reached");
+    rsp_q.delete();
+    release_req = 1'b1;
+    repeat (4) @(negedge clk);
+    hold_new = 1'b0;
+    drain();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mshr_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -3217,6 +3437,7 @@ module tb_mshr;
       "mshr_lost": test_lost();
       "mshr_fill_issue": test_fill_issue();
       "mshr_forward": test_forward();
+      "mshr_rsv_refuse": test_rsv_refuse();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (n_to_dut + n_err_dut != n_to_model + n_err_model + n_ambig || n_to_dut < n_to_model

@@ -4,6 +4,7 @@ module gyb_cover_mshr
 (
     input logic                          i_clk,
     input logic                          i_rst_n,
+    input cfg_t                          i_cfg,
     input logic          [NUM_BANKS-1:0] i_alloc_valid,
     input alloc_req_t    [NUM_BANKS-1:0] i_alloc,
     input logic          [NUM_BANKS-1:0] o_ans_valid,
@@ -62,6 +63,34 @@ module gyb_cover_mshr
       granted = o_ans_valid[b] && read_req_r[b] && (o_ans[b].ans == ANS_GRANT);
       fwd_data |= granted && (i_fwd_ans[b] == FWD_DATA);
       fwd_held |= granted && (i_fwd_ans[b] == FWD_HELD);
+    end
+  end
+
+  // REFUSAL BEYOND THE RESERVATIONS
+  // A read of a partition without an MSHR reservation answered ERROR while some MSHR is usable
+  logic [NUM_BANKS-1:0] no_rsv_read_r;
+  logic                 some_usable_r;
+  logic                 refused_no_rsv;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      no_rsv_read_r <= '0;
+      some_usable_r <= 1'b0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        no_rsv_read_r[b] <= i_alloc_valid[b]
+            && (i_alloc[b].kind inside {ALLOC_MISS, ALLOC_BYPASS_RD})
+            && (i_cfg.table_active[i_alloc[b].part].mshr_rsv == '0);
+      end
+      some_usable_r <= o_unusable != '1;
+    end
+  end
+
+  always_comb begin
+    refused_no_rsv = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refused_no_rsv |= o_ans_valid[b] && no_rsv_read_r[b] && (o_ans[b].ans == ANS_ERROR)
+          && some_usable_r;
     end
   end
 
@@ -208,6 +237,7 @@ module gyb_cover_mshr
 
   alloc_secondary_miss : cover property (@(posedge i_clk) disable iff (!i_rst_n) alloc_secondary);
   mshr_table_full : cover property (@(posedge i_clk) disable iff (!i_rst_n) &(o_busy | o_unusable));
+  mshr_refuse_no_rsv : cover property (@(posedge i_clk) disable iff (!i_rst_n) refused_no_rsv);
   fwd_from_writeback : cover property (@(posedge i_clk) disable iff (!i_rst_n) fwd_data);
   fwd_held_line : cover property (@(posedge i_clk) disable iff (!i_rst_n) fwd_held);
 
