@@ -294,6 +294,7 @@ module gyb_dram_model
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
     end else begin
+      if (i_arvalid && o_arready && dram_ar_gap > dram_ar_hold) dram_ar_hold = dram_ar_gap;
       o_arready <= rng.chance(dram_ready_pct) && dram_ar_hold == 0;
       if (dram_ar_hold != 0) dram_ar_hold--;
       o_awready <= rng.chance(dram_ready_pct);

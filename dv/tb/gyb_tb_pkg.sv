@@ -128,6 +128,7 @@ gyb_ref_model ref_model = new();
   bit dram_hold_b;  // B responses held while set
   int unsigned dram_b_lat;  // cycles from a write's data to its B, 0 for the read latency
   int unsigned dram_ar_hold;  // ARREADY low for this many more cycles, counted down by the model
+  int unsigned dram_ar_gap;  // ARREADY low for this many cycles after every AR handshake
   bit dram_rd_newest;  // R beats carry DRAM as it is when sent, writes since the AR included
   bit dram_check_wr_rd;  // no AW of a line while a read of it waits at ARVALID or is in flight
 
@@ -168,6 +169,7 @@ gyb_ref_model ref_model = new();
     dram_hold_b = 1'b0;
     dram_b_lat = 0;
     dram_ar_hold = 0;
+    dram_ar_gap = 0;
     dram_rd_newest = 1'b0;
     dram_check_wr_rd = 1'b0;
     dram_beat_gap_min = 0;
