@@ -938,6 +938,7 @@ module gyb_tb_tests
   `include "gyb_tb_fill_tests.svh"
   `include "gyb_tb_restore_tests.svh"
   `include "gyb_tb_bypass_order_tests.svh"
+  `include "gyb_tb_guarantee_tests.svh"
 
   task automatic run_test();
     bit found;
@@ -972,6 +973,7 @@ module gyb_tb_tests
         if (!found) run_fill_test(test_name, found);
         if (!found) run_restore_test(test_name, found);
         if (!found) run_bypass_order_test(test_name, found);
+        if (!found) run_guarantee_test(test_name, found);
         if (!found) tb_error({"unknown test ", test_name});
       end
     endcase
