@@ -939,6 +939,7 @@ module gyb_tb_tests
   `include "gyb_tb_restore_tests.svh"
   `include "gyb_tb_bypass_order_tests.svh"
   `include "gyb_tb_unusable_tests.svh"
+  `include "gyb_tb_guarantee_tests.svh"
 
   task automatic run_test();
     bit found;
@@ -974,6 +975,7 @@ module gyb_tb_tests
         if (!found) run_restore_test(test_name, found);
         if (!found) run_bypass_order_test(test_name, found);
         if (!found) run_unusable_test(test_name, found);
+        if (!found) run_guarantee_test(test_name, found);
         if (!found) tb_error({"unknown test ", test_name});
       end
     endcase
