@@ -513,6 +513,9 @@ module tb_gyb_wbuf;
   rd_inflight_t rd_fly         [        $];
   bit           rd_id_busy     [      256];
   int           rd_outstanding;
+  part_t        rd_id_part     [      256];
+  int           rd_part_out    [NUM_PARTS];  // reads offered or in flight, per partition
+  longint       rd_take_cycle  [NUM_PARTS];
   typedef struct {
     logic [M_DATA_W-1:0] data;
     logic [M_STRB_W-1:0] strb;
@@ -609,6 +612,9 @@ module tb_gyb_wbuf;
   int unsigned late_after;
   bit forced_open_poison;
   int unsigned ar_period;  // nonzero: arready every ar_period cycles only
+  bit rd_steady;  // reads offered on a free ID, oldest R beat first
+  int unsigned rd_cap[NUM_PARTS];  // reads per partition, as its MSHR reservation
+  int unsigned rd_gap;  // cycles between a taken read and the next offer
   int unsigned aw_period;
   int unsigned b_lat_min;
   int unsigned b_lat_max;
@@ -633,6 +639,7 @@ module tb_gyb_wbuf;
   int n_held_ans_part[NUM_PARTS];
   int aw_count[NUM_PARTS];
   int ar_count[NUM_PARTS];
+  int ar_idle_slots;  // arready with no AR offered
 
   function automatic line_addr_t footprint_line(int bank);
     int unsigned k;
@@ -678,6 +685,10 @@ module tb_gyb_wbuf;
     rd_fly.delete();
     for (int i = 0; i < 256; i++) rd_id_busy[i] = 0;
     rd_outstanding = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      rd_part_out[p]   = 0;
+      rd_take_cycle[p] = 0;
+    end
     aw_q.delete();
     wbeat_q.delete();
     w_beat = 0;
@@ -1160,6 +1171,7 @@ module tb_gyb_wbuf;
   // DRAM SLAVE CHECKS
   task automatic dram_sample();
     // AR
+    if (m_arready && !m_arvalid) ar_idle_slots++;
     if (m_arvalid && m_arready) begin
       rd_req_t x;
       rd_inflight_t f;
@@ -1558,16 +1570,21 @@ module tb_gyb_wbuf;
 
     // Downstream reads, one slot per partition, each held until granted
     for (int p = 0; p < NUM_PARTS; p++) begin
+      if (rd_valid[p] && rd_ready[p] && rst_n) rd_take_cycle[p] = cycle;
       if (!(rd_valid[p] && !rd_ready[p] && rst_n)) begin
         rd_valid[p] <= 1'b0;
-        if (traffic_on && read_parts[p] && chance(p_read) && rd_outstanding < RD_MAX) begin
+        if (traffic_on && read_parts[p] && chance(p_read) && rd_outstanding < RD_MAX &&
+            rd_part_out[p] < rd_cap[p] && cycle >= rd_take_cycle[p] + rd_gap) begin
           int id;
           id = rnd() % 256;
+          if (rd_steady) while (rd_id_busy[id]) id = (id + 1) % 256;
           if (!rd_id_busy[id]) begin
             rd_cur[p].id   = M_ID_W'(id);
             rd_cur[p].addr = footprint_line(rnd() % NUM_BANKS);
             rd_cur[p].part = part_t'(p);
             rd_id_busy[id] = 1;
+            rd_id_part[id] = part_t'(p);
+            rd_part_out[p]++;
             rd_outstanding++;
             rd_valid[p] <= 1'b1;
             rd[p].id    <= rd_cur[p].id;
@@ -1637,6 +1654,10 @@ module tb_gyb_wbuf;
       if (rd_fly.size() > 0 && chance(p_rvalid)) begin
         int i;
         i = rnd() % rd_fly.size();
+        if (rd_steady) begin
+          i = 0;
+          while (i < rd_fly.size() - 1 && rd_fly[i].ready_cycle > cycle) i++;
+        end
         if (rd_fly[i].ready_cycle <= cycle) begin
           m_rvalid <= 1'b1;
           m_rid    <= rd_fly[i].id;
@@ -1646,6 +1667,7 @@ module tb_gyb_wbuf;
           m_rlast  <= (rd_fly[i].beat == 1);
           if (rd_fly[i].beat == 1) begin
             rd_id_busy[rd_fly[i].id] = 0;
+            rd_part_out[rd_id_part[rd_fly[i].id]]--;
             rd_outstanding--;
             rd_fly.delete(i);
           end else begin
@@ -1803,6 +1825,9 @@ module tb_gyb_wbuf;
     forced_open_poison = 0;
     ar_period = 0;
     aw_period = 0;
+    rd_steady = 0;
+    for (int p = 0; p < NUM_PARTS; p++) rd_cap[p] = RD_MAX;
+    rd_gap = 0;
     b_lat_min = 2;
     b_lat_max = 30;
     r_lat_min = 4;
@@ -2039,6 +2064,105 @@ module tb_gyb_wbuf;
     if (aw_count[3] > exp_lines * 3 / 2) fail("partition 3 took more than its minimum and share");
     drain(4000);
     cfg_default();
+  endtask
+
+  // GUARANTEED MINIMUM
+  // The controller takes one AR every two cycles and every reading partition always has a read
+  // offered, up to its reservation of reads in flight. Each partition must be served reg_min
+  // times per 256 cycles of the window, less at most one bucket of reg_min, and no AR slot may
+  // go unused. A window may begin with cycles in which the controller takes no AR: the
+  // partitions wait through them and keep what they gain.
+  localparam int unsigned GUAR_START = 3000;
+
+  task automatic guarantee_run(string name, int unsigned min_lines[NUM_PARTS],
+                               int unsigned cap[NUM_PARTS], int unsigned gap, int unsigned window,
+                               int unsigned stall);
+    int unsigned sum;
+    int unsigned served;
+    int unsigned backlog_max;
+    sum = 0;
+    for (int p = 0; p < NUM_PARTS; p++) sum += min_lines[p];
+    if (sum > 128) fail($sformatf("%s: reg_min sum %0d is above 128", name, sum));
+    $display("guarantee %s: reg_min sum %0d, %0d cycles after %0d, read gap %0d, stall %0d",
+             name, sum, window, GUAR_START, gap, stall);
+
+    knobs_default();
+    p_open = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_read = 100;
+    p_rvalid = 100;
+    r_lat_min = 12;
+    r_lat_max = 12;
+    ar_period = 2;
+    rd_steady = 1;
+    rd_gap = gap;
+    read_parts = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      i_cfg.table_active[p].reg_min = 8'(min_lines[p]);
+      i_cfg.table_active[p].reg_rate = 8'd0;
+      rd_cap[p] = cap[p];
+      read_parts[p] = (cap[p] != 0);
+    end
+    run(GUAR_START);
+
+    for (int p = 0; p < NUM_PARTS; p++) ar_count[p] = 0;
+    ar_idle_slots = 0;
+    backlog_max = 0;
+    ar_period = 0;
+    p_arready = 0;
+    for (int c = 0; c < window; c++) begin
+      if (c == stall) ar_period = 2;
+      step();
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (int'(u_dut.u_regulator.guar_tok_r[p]) > backlog_max)
+          backlog_max = int'(u_dut.u_regulator.guar_tok_r[p]);
+      end
+    end
+
+    served = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      int unsigned target;
+      served += ar_count[p];
+      if (!read_parts[p]) continue;
+      target = min_lines[p] * window / 256;
+      $display("guarantee %s: partition %0d reg_min %0d served %0d, target %0d", name, p,
+               min_lines[p], ar_count[p], target);
+      if (ar_count[p] + min_lines[p] < target)
+        fail($sformatf("%s: partition %0d served %0d times, below %0d less its reg_min %0d",
+                       name, p, ar_count[p], target, min_lines[p]));
+    end
+    $display("guarantee %s: %0d ARs in %0d slots, %0d slots unused, largest bucket %0d", name,
+             served, (window - stall) / 2, ar_idle_slots, backlog_max);
+    if (ar_idle_slots != 0) fail($sformatf("%s: %0d AR slots unused", name, ar_idle_slots));
+    if (backlog_max >= 255) fail($sformatf("%s: a guarantee bucket reached its top", name));
+    drain(4000);
+    cfg_default();
+  endtask
+
+  task automatic test_guarantee();
+    int unsigned min_lines[NUM_PARTS];
+    int unsigned cap[NUM_PARTS];
+
+    // One partition barely guaranteed beside three that share the rest unevenly, reg_min sum 128
+    min_lines = '{1, 42, 42, 43, 0, 0, 0, 0};
+    cap = '{2, 9, 9, 9, 0, 0, 0, 0};
+    guarantee_run("uneven", min_lines, cap, 0, 40_960, 0);
+    guarantee_run("uneven, slot refill", min_lines, cap, 1, 40_960, 0);
+
+    // Every partition reading, six at 18 and one at 19
+    min_lines = '{1, 18, 18, 19, 18, 18, 18, 18};
+    cap = '{2, 4, 4, 4, 4, 4, 4, 4};
+    guarantee_run("eight, slot refill", min_lines, cap, 1, 40_960, 0);
+    guarantee_run("eight, slow refill", min_lines, cap, 2, 40_960, 0);
+
+    // Three partitions wait through a stall of the controller beside five without a guarantee,
+    // which share the slots that the three leave
+    min_lines = '{0, 24, 24, 24, 0, 0, 0, 0};
+    cap = '{4, 9, 9, 9, 4, 4, 4, 4};
+    guarantee_run("stall", min_lines, cap, 1, 6144, 2048);
   endtask
 
   // ERROR RECORDS AND WUSER POISON
@@ -3144,6 +3268,7 @@ module tb_gyb_wbuf;
       "wbuf_races": test_races();
       "wbuf_requery_age": test_requery_age();
       "wbuf_read_block": test_read_block();
+      "wbuf_guarantee": test_guarantee();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
