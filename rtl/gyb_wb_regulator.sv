@@ -26,6 +26,14 @@ module gyb_wb_regulator
   typedef logic [FRAC_W-1:0] frac_t;
   typedef logic [TOKENS_W-1:0] tokens_t;
 
+  localparam tokens_t TOKENS_TOP = '1;
+
+  // A partition still counts as waiting this many cycles after its last request, which covers
+  // the refill of its read slot in the MSHR unit
+  localparam int unsigned WAIT_HOLD = 7;
+
+  typedef logic [$clog2(WAIT_HOLD+1)-1:0] quiet_t;
+
   // GRANT OF THIS CYCLE
   // The grant is chosen one cycle ahead from registered state, so no ready depends on a valid.
   // A read whose partition holds no ready waits a cycle in its MSHR slot.
@@ -51,8 +59,37 @@ module gyb_wb_regulator
   tokens_t [NUM_PARTS-1:0] limit_tok_nxt;
   frac_t   [NUM_PARTS-1:0] limit_frac_nxt;
   logic    [NUM_PARTS-1:0] charged;
+  logic    [NUM_PARTS-1:0] waiting;
   logic    [NUM_PARTS-1:0] guar_ok_nxt;
+  logic    [NUM_PARTS-1:0] guar_ok_wait;
+  logic    [NUM_PARTS-1:0] guar_two_nxt;
+  logic    [NUM_PARTS-1:0] guar_full_nxt;
   logic    [NUM_PARTS-1:0] limit_ok_nxt;
+
+  // WAITING PARTITIONS
+  // A partition waits while a read is offered or a write is pending, with or without room on
+  // the master, and for WAIT_HOLD cycles after
+  logic   [NUM_PARTS-1:0] offered;
+  quiet_t [NUM_PARTS-1:0] quiet_r;  // cycles since the last request, up to WAIT_HOLD
+
+  assign offered = i_rd_valid | i_wr_req_nxt;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      waiting[p] = offered[p] || (quiet_r[p] != quiet_t'(WAIT_HOLD));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= {NUM_PARTS{quiet_t'(WAIT_HOLD)}};
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (offered[p]) quiet_r[p] <= '0;
+        else if (quiet_r[p] != quiet_t'(WAIT_HOLD)) quiet_r[p] <= quiet_r[p] + quiet_t'(1);
+      end
+    end
+  end
 
   // A charged bucket has a token left after the charge when it held two before it.
   // Both answers come from registers and the charge only selects one.
@@ -60,7 +97,11 @@ module gyb_wb_regulator
     for (int p = 0; p < NUM_PARTS; p++) begin
       logic    [  FRAC_W:0] guar_sum;
       logic    [TOKENS_W:0] guar_inc;
+      logic                 guar_cap_idle;
+      logic                 guar_cap_wait;
       logic                 guar_cap;
+      logic                 guar_charge;
+      logic                 guar_ok_idle;
       tokens_t              guar_fill;
       logic    [  FRAC_W:0] limit_sum;
       logic    [TOKENS_W:0] limit_inc;
@@ -71,23 +112,36 @@ module gyb_wb_regulator
 
       charged[p] = (o_rd_fire || o_wr_grant) && (part_r == part_t'(p));
 
-      // Guarantee: reg_min lines per 256 cycles, reg_min deep
+      // Guarantee: reg_min lines per 256 cycles, reg_min deep while the partition does not
+      // wait. A waiting partition keeps every gain up to the top of the count.
       min_lines = i_cfg.table_active[p].reg_min;
       guar_sum = {1'b0, guar_frac_r[p]} + {1'b0, min_lines};
       guar_inc = {1'b0, guar_tok_r[p]} + (TOKENS_W + 1)'(guar_sum[FRAC_W]);
-      guar_cap = guar_inc >= {1'b0, min_lines};
-      guar_fill = guar_cap ? min_lines : guar_inc[TOKENS_W-1:0];
+      guar_cap_idle = guar_inc >= {1'b0, min_lines};
+      guar_cap_wait = guar_inc >= {1'b0, TOKENS_TOP};
+      guar_cap = waiting[p] ? guar_cap_wait : guar_cap_idle;
+      guar_fill = !guar_cap ? guar_inc[TOKENS_W-1:0] : waiting[p] ? TOKENS_TOP : min_lines;
       guar_frac_nxt[p] = guar_cap ? '0 : guar_sum[FRAC_W-1:0];
       guar_tok_nxt[p] = guar_fill;
-      if (charged[p] && (guar_tok_r[p] != '0)) begin
+      guar_charge = charged[p] && (guar_tok_r[p] != '0);
+      if (guar_charge) begin
         if (guar_fill != '0) begin
           guar_tok_nxt[p] = guar_fill - tokens_t'(1);
         end else begin
           guar_frac_nxt[p] = '0;
         end
       end
-      guar_ok_nxt[p] = (charged[p] && (guar_tok_r[p] != '0)) ? (guar_fill > tokens_t'(1)) :
-                                                              (guar_fill != '0);
+
+      // Token answers of a bucket that keeps its sum and of one cut to reg_min. A requesting
+      // partition is waiting, so the picks take the first answer and its levels directly, which
+      // keeps the late waiting flag off their path.
+      guar_ok_wait[p] = guar_charge ? (guar_inc > (TOKENS_W + 1)'(1)) : (guar_inc != '0);
+      guar_ok_idle = guar_charge ? ((guar_inc > (TOKENS_W + 1)'(1)) && (min_lines > tokens_t'(1))) :
+                                   ((guar_inc != '0) && (min_lines != '0));
+      guar_ok_nxt[p] = waiting[p] ? guar_ok_wait[p] : guar_ok_idle;
+      guar_two_nxt[p] = guar_charge ? (guar_inc > (TOKENS_W + 1)'(2)) :
+                                      (guar_inc > (TOKENS_W + 1)'(1));
+      guar_full_nxt[p] = guar_charge ? (guar_inc > {1'b0, min_lines}) : guar_cap_idle;
 
       // Limit: reg_rate lines per 256 cycles, reg_burst deep. A burst of 0 still holds one
       // token, so a limited partition always progresses.
@@ -117,21 +171,33 @@ module gyb_wb_regulator
   logic [NUM_PARTS-1:0] wr_req;
   logic [NUM_PARTS-1:0] any_req;
   logic [NUM_PARTS-1:0] guar_elig;
+  logic [NUM_PARTS-1:0] two_elig;
+  logic [NUM_PARTS-1:0] full_elig;
   logic [NUM_PARTS-1:0] limit_elig;
 
   assign rd_req     = (run && i_rd_room_nxt) ? (i_rd_valid & ~rd_ready_r) : '0;
   assign wr_req     = (run && i_wr_room_nxt) ? i_wr_req_nxt : '0;
   assign any_req    = rd_req | wr_req;
-  assign guar_elig  = any_req & guar_ok_nxt;
+  assign guar_elig  = any_req & guar_ok_wait;
+  assign two_elig   = guar_elig & guar_two_nxt;
+  assign full_elig  = guar_elig & guar_full_nxt;
   assign limit_elig = any_req & limit_ok_nxt;
 
   // GUARANTEE CLASS FIRST, THEN LIMIT CLASS
+  // Within the guarantee class a full bucket goes first, then two tokens, then one, all levels
+  // taking turns from one pointer. Equal turns alone would serve a partition above the mean
+  // reg_min less often than it gains tokens, and its turns would go to the limit class.
   part_t guar_ptr_r;
   part_t limit_ptr_r;
   logic [NUM_PARTS-1:0] wr_turn_r;
   logic guar_any;
+  logic two_any;
+  logic full_any;
   logic limit_any;
   part_t guar_idx;
+  part_t two_idx;
+  part_t full_idx;
+  part_t guar_pick;
   part_t limit_idx;
 
   gyb_wb_rr_pick #(
@@ -142,6 +208,26 @@ module gyb_wb_regulator
       .o_any(guar_any),
       .o_idx(guar_idx)
   );
+
+  gyb_wb_rr_pick #(
+      .N(NUM_PARTS)
+  ) u_two_pick (
+      .i_req(two_elig),
+      .i_ptr(guar_ptr_r),
+      .o_any(two_any),
+      .o_idx(two_idx)
+  );
+
+  gyb_wb_rr_pick #(
+      .N(NUM_PARTS)
+  ) u_full_pick (
+      .i_req(full_elig),
+      .i_ptr(guar_ptr_r),
+      .o_any(full_any),
+      .o_idx(full_idx)
+  );
+
+  assign guar_pick = full_any ? full_idx : two_any ? two_idx : guar_idx;
 
   gyb_wb_rr_pick #(
       .N(NUM_PARTS)
@@ -165,7 +251,7 @@ module gyb_wb_regulator
 
   always_comb begin
     pick_any = guar_any || limit_any;
-    pick = guar_any ? guar_idx : limit_idx;
+    pick = guar_any ? guar_pick : limit_idx;
     pick_rd = rd_req[pick];
     pick_wr = wr_req[pick];
     wr_sel = pick_any && pick_wr && (!pick_rd || wr_turn_r[pick]);
@@ -194,7 +280,7 @@ module gyb_wb_regulator
       limit_tok_r  <= limit_tok_nxt;
       limit_frac_r <= limit_frac_nxt;
       if (guar_any) begin
-        guar_ptr_r <= guar_idx + part_t'(1);
+        guar_ptr_r <= guar_pick + part_t'(1);
       end else if (limit_any) begin
         limit_ptr_r <= limit_idx + part_t'(1);
       end
@@ -235,6 +321,31 @@ module gyb_wb_regulator
     a_work_conserving_unlimited :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       any_req[p] && (i_cfg.table_active[p].reg_rate == '0) |=> ((o_rd_ready != '0) || o_wr_grant));
+  end
+
+  // A waiting partition's guarantee keeps every gain below the top of its count, less the
+  // token of a charge. The expected count is registered here, as Verilator's $past of it does
+  // not line up with the sampled count.
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_keep
+    localparam int unsigned LEVEL_W = TOKENS_W + FRAC_W + 1;
+    logic [LEVEL_W-1:0] level_gained;
+    logic [LEVEL_W-1:0] level_kept;
+    logic [LEVEL_W-1:0] level_kept_r;
+    logic               keep_r;
+
+    assign level_gained = {1'b0, guar_tok_r[p], guar_frac_r[p]} +
+                          LEVEL_W'(i_cfg.table_active[p].reg_min);
+    assign level_kept = level_gained - ((charged[p] && (guar_tok_r[p] != '0)) ?
+                                        LEVEL_W'(1 << FRAC_W) : '0);
+
+    always_ff @(posedge i_clk) begin
+      keep_r       <= i_rst_n && waiting[p] && (level_gained < {1'b0, TOKENS_TOP, FRAC_W'(0)});
+      level_kept_r <= level_kept;
+    end
+
+    a_waiting_keeps_gain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      keep_r |-> ({1'b0, guar_tok_r[p], guar_frac_r[p]} == level_kept_r));
   end
 
   // A partition is charged only with a guarantee or limit token, or with no limit
