@@ -442,6 +442,18 @@ laid out. Each was worked through as a concrete case and mended in the RTL.
        maintenance and one for partitions without a reservation. The MSHR limit of 31 was worked
        through the same way and holds.
      - regs_rsv_limit, test_wb_resv_limit, test_mshr_resv_limit
+   * - 29
+     - MSHR reservations sum to 31 and partition 0 has none. Eight reads of MSHR 0 time out and
+       orphan all its IDs. Partition 0's next read miss finds 31 free MSHRs, all held for the
+       reservations, and is turned back for as long as the MSHR stays unusable: no answer in
+       4,000 cycles. The answer without a usable MSHR applied only when none at all was usable.
+     - high
+     - The allocation keeps a registered refusal flag per partition: no MSHR usable, or the
+       partition has no reservation and the usable MSHRs are at most the reservations' sum. A
+       read miss or bypass read of a flagged partition is answered SLVERR without a DRAM read.
+       An entry that turns usable is offered from the cycle after, when the flags count it.
+     - mshr_rsv_refuse, test_unusable_rsv31, test_unusable_sum_edge, test_unusable_bypass,
+       test_unusable_fullwrite, test_unusable_none, test_unusable_release
 
 Error handling tests
 ====================

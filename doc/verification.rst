@@ -109,6 +109,11 @@ The top-level tests fall into these groups:
   are accepted, after which a partition without a reservation still gets its dirty victim written
   back (test_wb_resv_limit), and MSHR reservations summing to 31 leave an MSHR to a partition
   without one (test_mshr_resv_limit).
+- Reads left no MSHR they may take: with MSHRs made unusable by orphaned IDs, a partition without
+  an MSHR reservation is answered SLVERR without a DRAM read while the usable MSHRs are at most
+  the reservations' sum (31 and 20), and granted at one more; reserved partitions, full-line write
+  misses and bypass writes go on; with none usable every read is answered SLVERR; late responses
+  and a release end it (test_unusable_rsv31, _sum_edge, _bypass, _fullwrite, _none, _release).
 - Bypass ordering: a bypass read miss that waits for a write of its line returns the line as the
   writes older than the read left it, also when a write that the read passed enters the buffer
   meanwhile (test_bypass_read_passed_write), and a bypass write waits in the writeback buffer
@@ -199,6 +204,10 @@ Cover points
    * - ``mshr_reservation_full``
      - a partition that holds all its reserved MSHRs asks for another
      - test_fullwrite_bypass_mshr
+   * - ``mshr_refuse_no_rsv``
+     - a read of a partition without an MSHR reservation is answered SLVERR while some MSHR is
+       usable
+     - mshr_rsv_refuse
    * - ``wb_buffer_full``
      - at most one writeback entry is free, which traffic may not take
      - test_dirty_evict_4banks, test_maint_wb_reserve

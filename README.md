@@ -156,7 +156,7 @@ differs from it only in comments and assertions.
 | gyb_bank (one of four) | caf4c61 | 62,092 | 6,702 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +109 ps | +467 ps | 60,000 |
 | gyb_bank_arb (one of four) | caf4c61 | 12,290 | 801 | | +42 ps | +1,585 ps | 10,000 |
 | gyb_port (one of four) | caf4c61 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +57 ps | +639 ps | 40,000 |
-| gyb_mshr | ed3decc | 67,881 | 4,721 | 14 fakeregfile_128x64 | -98 ps (161 endpoints) | -19 ps | at most 60,000 |
+| gyb_mshr | 322630f | 67,048 | 4,761 | 14 fakeregfile_128x64 | -117 ps (107 endpoints) | +20 ps | at most 60,000 |
 | gyb_wbuf (with gyb_axi_master) | ed3decc | 47,041 | 3,187 | 9 fakeregfile_128x64 | +43 ps | +880 ps | 45,000 |
 | gyb_axi_master | 0ee0f6a | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
 | gyb_err | 0d9aeca | 40,343 | 4,853 | | +109 ps | +994 ps | 85,000 with regs and maint |
@@ -172,15 +172,14 @@ port load.
 - MSHR unit: the DRAM's R beats pass through the AXI master to the MSHR unit without a register (the
   master registers only RREADY), so the constraints give them 45%, the external 40% and a gate in
   the master. From the R ID (i_rbeat[265]) the beat match, the fill record and the entry state
-  update need about 1.5 ns: -98 ps on 161 endpoints. In the whole design the same path, from the
-  external 40%, meets by +10 ps. Register to register, entry state through the read slots' pool pick
-  to the slot's lost flag misses by -19 ps. The unit met register to register by +79 ps before the
-  read flags were added, and that path meets by +159 ps in the whole design below. Syntheses of RTL
-  that behaves the same moved the unit's worst internal path by over 100 ps: with two of the flags'
-  state decodes moved into flops, the read slot path met by +261 ps but the allocation path (entry
-  state, free count, reservation slack, grant) then missed by -30 ps, so that change was not taken.
-  The unit grew by about 10,300 cells with the read order rules, nearly all of it the victim line
-  match (32 comparators of 32 bits, each behind a 4-way select of its bank's victim).
+  update need about 1.5 ns: -117 ps on 107 endpoints (-98 ps on 161 at ed3decc, before the refusal
+  flags; the refusal flags are not on this path, and the difference is in how the last gates of
+  the entry state were mapped). In the whole design the same path, from the external 40%, met by
+  +10 ps at 0ee0f6a. Register to register the unit meets by +20 ps; at ed3decc the read slots'
+  pool pick to the slot's lost flag missed by -19 ps, and syntheses of RTL that behaves the same
+  have moved the unit's worst internal path by over 100 ps. The unit grew by about 10,300 cells
+  with the read order rules, nearly all of it the victim line match (32 comparators of 32 bits,
+  each behind a 4-way select of its bank's victim).
 - Error unit: its answer to an APB access now leaves straight from its registers. The earlier
   gate with the access's valid and write bits put the APB access on the PRDATA path and missed
   the unit budgets by -127 ps, and the registers' layout by -206 ps (Layout of units).
@@ -208,8 +207,8 @@ Where the units go over their estimates or come close:
   7,914, the read slots 5,863, the beats, timeouts and orphans 4,763, the fill issue 2,788 and the
   record RAM's logic 1,527 (figures of commit f77c5e2). The fill buffer (8 macros) and the fields
   only a fill reads (set, way, primary's tag and strobes, 6 macros) are register-file RAMs. The
-  read order rules added the victim line match, which takes the unit to 67,881 cells, above its
-  estimate.
+  read order rules added the victim line match, which takes the unit to 67,048 cells (commit
+  322630f), above its estimate.
 - Bank arbiter: the port requests' index translation and domain lookup for four ports, and the
   one-op-per-cycle choice with fill slots, withheld ports and internal ops.
 - Registers, counters, error unit and maintenance: 83,746 cells together. Each set walker keeps a
@@ -304,15 +303,14 @@ machine's 24 GB; a hierarchical build is the likely way.
 - Timing at 384 MHz: the whole design (`make synth`, commit 0ee0f6a) meets the clock at WC by
   +10.2 ps before placement, without wires, and its netlist leaves reset from X with every control
   output known (`make gate-reset`). Under budgets that add up across unit boundaries (`make synth
-  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -98 ps on
-  the DRAM's R beats, which reach it through the AXI master without a register (+10 ps in the
-  whole design, with the external 40%), and -19 ps register to register on its read slots (+159
-  ps in the whole design). Its internal worst path moved by over 100 ps between syntheses of RTL
-  that behaves the same. Real margin needs deeper changes: a free count kept incrementally on the
-  allocation path for the internal paths, and a register on the R beats, which costs a cycle of
-  every miss. The whole design's netlist has not run a top-level test, and it has not been laid
+  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -117 ps
+  on the DRAM's R beats, which reach it through the AXI master without a register (+10 ps in the
+  whole design at 0ee0f6a, with the external 40%); it meets register to register by +20 ps. Its
+  internal worst path has moved by over 100 ps between syntheses of RTL that behaves the same.
+  Real margin needs deeper changes: a free count kept incrementally on the allocation path for
+  the internal paths, and a register on the R beats, which costs a cycle of every miss. The whole design's netlist has not run a top-level test, and it has not been laid
   out.
-- Area: the MSHR unit (67,881), the bank (62,092), the port slice (41,637), the writeback buffer
+- Area: the MSHR unit (67,048), the bank (62,092), the port slice (41,637), the writeback buffer
   (47,041) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
   45,000 and 10,000; the units add up to about 662,000 against the architecture's 650,000. Most of
   the MSHR unit's excess is the victim line match, which only a line cached through two set
@@ -417,10 +415,6 @@ machine's 24 GB; a hierarchical build is the likely way.
   partition that had fallen back to the pool or to bypass there has bypass misses until it ends.
   The sweep proof checks a restore in two bounded runs, the tag init walk up to the sweep's start
   and the sweep from the state that walk leaves; that the two join is argued, not proven.
-- Partitions without an MSHR reservation can still wait at run time for MSHRs that the
-  reservations hold. With MSHR reservations summing to 31, one MSHR made unusable by eight
-  orphaned IDs leaves no spare entry, and their misses wait until a late response arrives or
-  firmware releases the orphans. Found by reading the allocation, not run.
 - The Murphi protocol and pipeline models do not model the re-query answered from the wait record
   or writes that wait behind an older read of their line; those rules are covered by the writeback
   and MSHR benches, the top-level ordering tests and the top level's read and write order
