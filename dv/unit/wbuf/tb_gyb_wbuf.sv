@@ -640,6 +640,10 @@ module tb_gyb_wbuf;
   int aw_count[NUM_PARTS];
   int ar_count[NUM_PARTS];
   int ar_idle_slots;  // arready with no AR offered
+  // Cycles of every regulator grant and of every AR and AW handshake, by charged partition
+  bit lim_watch = 0;
+  longint unsigned lim_grant_cycles[NUM_PARTS][$];
+  longint unsigned lim_port_cycles[NUM_PARTS][$];
 
   function automatic line_addr_t footprint_line(int bank);
     int unsigned k;
@@ -1711,6 +1715,7 @@ module tb_gyb_wbuf;
     if (rst_n) begin
       sample ();
       dram_sample();
+      if (lim_watch) limit_sample();
     end
     if (reset_end_pending) begin
       model_reset();
@@ -2163,6 +2168,221 @@ module tb_gyb_wbuf;
     min_lines = '{0, 24, 24, 24, 0, 0, 0, 0};
     cap = '{4, 9, 9, 9, 4, 4, 4, 4};
     guarantee_run("stall", min_lines, cap, 1, 6144, 2048);
+  endtask
+
+  // LIMIT OVER THE GUARANTEE
+  task automatic limit_sample();
+    if (u_dut.u_regulator.o_rd_fire || u_dut.u_regulator.o_wr_grant)
+      lim_grant_cycles[u_dut.u_regulator.o_part].push_back(cycle);
+    if (m_arvalid && m_arready) lim_port_cycles[m_aruser].push_back(cycle);
+    if (m_awvalid && m_awready) lim_port_cycles[m_awuser].push_back(cycle);
+  endtask
+
+  // Every window of the run against the interface specification (Regulator): at most
+  // burst + ceil(rate x W / 256) requests in W cycles, a burst of 0 counting as 1. The limit
+  // grows with W, so the shortest window that holds j requests decides for every j.
+  task automatic limit_check(string name, string where, int p, int unsigned rate,
+                             int unsigned burst, longint unsigned cycles[$],
+                             longint unsigned length);
+    int unsigned depth;
+    int n;
+    int most;
+    int excess;
+    int bad_count;
+    longint unsigned bad_span;
+    longint unsigned bad_from;
+    longint unsigned bad_limit;
+
+    depth = (burst == 0) ? 1 : burst;
+    n = cycles.size();
+    excess = 0;
+    for (int j = 1; j <= n; j++) begin
+      longint unsigned span;
+      longint unsigned from;
+      longint unsigned limit;
+      span = '1;
+      from = 0;
+      for (int i = 0; i + j <= n; i++) begin
+        if (cycles[i+j-1] - cycles[i] + 1 < span) begin
+          span = cycles[i+j-1] - cycles[i] + 1;
+          from = cycles[i];
+        end
+      end
+      limit = depth + (rate * span + 255) / 256;
+      if (j > limit && j - int'(limit) > excess) begin
+        excess    = j - int'(limit);
+        bad_count = j;
+        bad_span  = span;
+        bad_from  = from;
+        bad_limit = limit;
+      end
+    end
+
+    // Windows of 256 cycles
+    most = 0;
+    for (int i = 0, k = 0; i < n; i++) begin
+      while (k < n && cycles[k] < cycles[i] + 256) k++;
+      if (k - i > most) most = k - i;
+    end
+
+    $display("limit %s: partition %0d %s %0d in %0d cycles (limit %0d), %0d in 256 (limit %0d)",
+             name, p, where, n, length, depth + (rate * length + 255) / 256, most, depth + rate);
+    if (excess > 0)
+      fail($sformatf("%s: partition %0d %s %0d in %0d cycles from cycle %0d, limit %0d", name, p,
+                     where, bad_count, bad_span, bad_from, bad_limit));
+  endtask
+
+  // Partitions read, and those of writers also write, on the timing of guarantee_run. The
+  // record starts with the configuration and runs for LIMIT_SETTLE cycles, then a stall of the
+  // controller's AR channel, then the rest of the window. Served counts are shown for the window
+  // after LIMIT_SETTLE.
+  localparam int unsigned LIMIT_SETTLE = 1000;
+
+  task automatic limit_run(string name, int unsigned min_lines[NUM_PARTS],
+                           int unsigned rate[NUM_PARTS], int unsigned burst[NUM_PARTS],
+                           int unsigned cap[NUM_PARTS], bit [NUM_PARTS-1:0] writers,
+                           int unsigned gap, int unsigned window, int unsigned stall);
+    longint unsigned start;
+    longint unsigned stall_end;
+    int writer_list[$];
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      i_cfg.table_active[p].reg_min   = 8'(min_lines[p]);
+      i_cfg.table_active[p].reg_rate  = 8'(rate[p]);
+      i_cfg.table_active[p].reg_burst = 8'(burst[p]);
+    end
+    knobs_default();
+    p_open = (writers != '0) ? 90 : 0;
+    p_partial = 0;
+    p_rd_dep = 0;
+    p_query = 0;
+    queries_on = 0;
+    p_slverr = 0;
+    p_release = 0;
+    p_awready = 100;
+    p_wready = 100;
+    b_lat_min = 1;
+    b_lat_max = 4;
+    p_read = 100;
+    p_rvalid = 100;
+    r_lat_min = 12;
+    r_lat_max = 12;
+    ar_period = 2;
+    rd_steady = 1;
+    rd_gap = gap;
+    read_parts = '0;
+    open_parts = writers;
+    part_lines = 1;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      rd_cap[p] = cap[p];
+      read_parts[p] = (cap[p] != 0);
+      if (writers[p]) writer_list.push_back(p);
+    end
+    for (int e = 0; e < NUM_WB; e++)
+      entry_part[e] = (writer_list.size() != 0) ? writer_list[e%writer_list.size()] : -1;
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      lim_grant_cycles[p].delete();
+      lim_port_cycles[p].delete();
+    end
+    lim_watch = 1;
+    start = cycle;
+    run(LIMIT_SETTLE);
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      ar_count[p] = 0;
+      aw_count[p] = 0;
+    end
+    if (stall != 0) begin
+      ar_period = 0;
+      p_arready = 0;
+      run(stall);
+      ar_period = 2;
+    end
+    stall_end = cycle;
+    run(window - stall);
+    lim_watch = 0;
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (cap[p] == 0 && !writers[p]) continue;
+      $display("limit %s: partition %0d reg_min %0d rate %0d burst %0d served %0d in %0d cycles",
+               name, p, min_lines[p], rate[p], burst[p], ar_count[p] + aw_count[p], window);
+      if (rate[p] == 0) continue;
+      $display("limit %s: partition %0d reg_min share %0d, limit %0d", name, p,
+               min_lines[p] * window / 256,
+               ((burst[p] == 0) ? 1 : burst[p]) + (rate[p] * window + 255) / 256);
+      if (stall != 0) begin
+        int after;
+        after = 0;
+        foreach (lim_port_cycles[p][i]) begin
+          if (lim_port_cycles[p][i] >= stall_end && lim_port_cycles[p][i] < stall_end + 512) begin
+            after++;
+          end
+        end
+        $display("limit %s: partition %0d issued %0d in the 512 cycles after the stall", name, p,
+                 after);
+      end
+      limit_check(name, "granted", p, rate[p], burst[p], lim_grant_cycles[p], cycle - start);
+      limit_check(name, "issued", p, rate[p], burst[p], lim_port_cycles[p], cycle - start);
+      // A partition held far below its rate would pass those checks without testing them
+      if (2 * 256 * (ar_count[p] + aw_count[p]) < rate[p] * (window - stall))
+        fail($sformatf("%s: partition %0d served %0d times, below half its rate", name, p,
+                       ar_count[p] + aw_count[p]));
+    end
+    drain(4000);
+    cfg_default();
+  endtask
+
+  task automatic test_limit_guarantee();
+    int unsigned min_lines[NUM_PARTS];
+    int unsigned rate[NUM_PARTS];
+    int unsigned burst[NUM_PARTS];
+    int unsigned cap[NUM_PARTS];
+
+    // A guarantee above, at and below the rate, beside an unlimited partition
+    rate = '{0, 16, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 2, 0, 0, 0, 0, 0, 0};
+    cap = '{9, 9, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 32, 0, 0, 0, 0, 0, 0};
+    limit_run("min above rate", min_lines, rate, burst, cap, '0, 0, 4096, 0);
+    min_lines = '{0, 16, 0, 0, 0, 0, 0, 0};
+    limit_run("min at rate", min_lines, rate, burst, cap, '0, 0, 4096, 0);
+    rate = '{0, 32, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 4, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 8, 0, 0, 0, 0, 0, 0};
+    limit_run("min below rate", min_lines, rate, burst, cap, '0, 0, 4096, 0);
+
+    // The guarantee bucket of the waiting partition fills through a long AR stall
+    rate = '{0, 16, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 2, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 16, 0, 0, 0, 0, 0, 0};
+    limit_run("stall", min_lines, rate, burst, cap, '0, 0, 4096, 3000);
+
+    // Reads and writes of both partitions
+    rate = '{0, 24, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 3, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 48, 0, 0, 0, 0, 0, 0};
+    cap = '{4, 4, 0, 0, 0, 0, 0, 0};
+    limit_run("writes", min_lines, rate, burst, cap, 8'b0000_0011, 0, 4096, 0);
+
+    // Alone, with a pause before each read, so reads meet the ready held by the last read's
+    // partition
+    rate = '{0, 8, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 0, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 64, 0, 0, 0, 0, 0, 0};
+    cap = '{0, 4, 0, 0, 0, 0, 0, 0};
+    limit_run("alone", min_lines, rate, burst, cap, '0, 3, 4096, 0);
+
+    // A rate at or above reg_min beside saturating partitions, reg_min sum 128. The served
+    // counts are shown against the reg_min share, which is not checked here.
+    min_lines = '{0, 20, 36, 36, 36, 0, 0, 0};
+    cap = '{0, 9, 9, 9, 9, 0, 0, 0};
+    rate = '{0, 40, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 4, 0, 0, 0, 0, 0, 0};
+    limit_run("rate 40 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0);
+    rate = '{0, 20, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 1, 0, 0, 0, 0, 0, 0};
+    limit_run("rate 20 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0);
   endtask
 
   // ERROR RECORDS AND WUSER POISON
@@ -3269,6 +3489,7 @@ module tb_gyb_wbuf;
       "wbuf_requery_age": test_requery_age();
       "wbuf_read_block": test_read_block();
       "wbuf_guarantee": test_guarantee();
+      "wbuf_limit_guarantee": test_limit_guarantee();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
