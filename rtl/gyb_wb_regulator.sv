@@ -61,7 +61,6 @@ module gyb_wb_regulator
   logic    [NUM_PARTS-1:0] charged;
   logic    [NUM_PARTS-1:0] waiting;
   logic    [NUM_PARTS-1:0] guar_ok_nxt;
-  logic    [NUM_PARTS-1:0] guar_ok_wait;
   logic    [NUM_PARTS-1:0] guar_two_nxt;
   logic    [NUM_PARTS-1:0] guar_full_nxt;
   logic    [NUM_PARTS-1:0] limit_ok_nxt;
@@ -101,7 +100,6 @@ module gyb_wb_regulator
       logic                 guar_cap_wait;
       logic                 guar_cap;
       logic                 guar_charge;
-      logic                 guar_ok_idle;
       tokens_t              guar_fill;
       logic    [  FRAC_W:0] limit_sum;
       logic    [TOKENS_W:0] limit_inc;
@@ -132,13 +130,9 @@ module gyb_wb_regulator
         end
       end
 
-      // Token answers of a bucket that keeps its sum and of one cut to reg_min. A requesting
-      // partition is waiting, so the picks take the first answer and its levels directly, which
-      // keeps the late waiting flag off their path.
-      guar_ok_wait[p] = guar_charge ? (guar_inc > (TOKENS_W + 1)'(1)) : (guar_inc != '0);
-      guar_ok_idle = guar_charge ? ((guar_inc > (TOKENS_W + 1)'(1)) && (min_lines > tokens_t'(1))) :
-                                   ((guar_inc != '0) && (min_lines != '0));
-      guar_ok_nxt[p] = waiting[p] ? guar_ok_wait[p] : guar_ok_idle;
+      // Token answers of a waiting bucket, which keeps its sum. Only requesting partitions are
+      // picked, and they are waiting, so the late waiting flag stays off the picks.
+      guar_ok_nxt[p] = guar_charge ? (guar_inc > (TOKENS_W + 1)'(1)) : (guar_inc != '0);
       guar_two_nxt[p] = guar_charge ? (guar_inc > (TOKENS_W + 1)'(2)) :
                                       (guar_inc > (TOKENS_W + 1)'(1));
       guar_full_nxt[p] = guar_charge ? (guar_inc > {1'b0, min_lines}) : guar_cap_idle;
@@ -166,7 +160,8 @@ module gyb_wb_regulator
   end
 
   // REQUESTS OF THE NEXT CYCLE
-  // A read offered now whose partition holds the ready is taken now.
+  // A read offered now whose partition holds the ready is taken now. A partition with a rate
+  // needs a limit token in the guarantee class too, so its guarantee never passes its limit.
   logic [NUM_PARTS-1:0] rd_req;
   logic [NUM_PARTS-1:0] wr_req;
   logic [NUM_PARTS-1:0] any_req;
@@ -178,7 +173,7 @@ module gyb_wb_regulator
   assign rd_req     = (run && i_rd_room_nxt) ? (i_rd_valid & ~rd_ready_r) : '0;
   assign wr_req     = (run && i_wr_room_nxt) ? i_wr_req_nxt : '0;
   assign any_req    = rd_req | wr_req;
-  assign guar_elig  = any_req & guar_ok_wait;
+  assign guar_elig  = any_req & guar_ok_nxt & limit_ok_nxt;
   assign two_elig   = guar_elig & guar_two_nxt;
   assign full_elig  = guar_elig & guar_full_nxt;
   assign limit_elig = any_req & limit_ok_nxt;
@@ -239,8 +234,8 @@ module gyb_wb_regulator
   );
 
   // NEXT GRANT
-  // With no request known, the partition of the last read holds the ready, so its next fresh
-  // read is taken in the cycle it is offered.
+  // With no request known, the partition of the last read holds the ready while its limit
+  // allows, so its next fresh read is taken in the cycle it is offered.
   logic  pick_any;
   part_t pick;
   logic  pick_rd;
@@ -256,8 +251,7 @@ module gyb_wb_regulator
     pick_wr = wr_req[pick];
     wr_sel = pick_any && pick_wr && (!pick_rd || wr_turn_r[pick]);
     rd_sel = pick_any && pick_rd && !wr_sel;
-    spec_sel = run && !pick_any && i_rd_room_nxt &&
-               (guar_ok_nxt[spec_part_r] || limit_ok_nxt[spec_part_r]);
+    spec_sel = run && !pick_any && i_rd_room_nxt && limit_ok_nxt[spec_part_r];
   end
 
   // REGISTERS
@@ -348,12 +342,12 @@ module gyb_wb_regulator
       keep_r |-> ({1'b0, guar_tok_r[p], guar_frac_r[p]} == level_kept_r));
   end
 
-  // A partition is charged only with a guarantee or limit token, or with no limit
+  // A partition with a rate is charged only with a limit token, whatever its guarantee
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_token
     a_charge_token :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) charged[p] && $past(
         i_rst_n
-    ) |-> (guar_tok_r[p] != '0) || (limit_tok_r[p] != '0) || $past(
+    ) |-> (limit_tok_r[p] != '0) || $past(
         i_cfg.table_active[p].reg_rate == '0
     ));
   end

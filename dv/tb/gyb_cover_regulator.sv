@@ -17,7 +17,10 @@ module gyb_cover_regulator
     input logic [NUM_PARTS-1:0][TOKENS_W-1:0] guar_tok_r,
     input logic [NUM_PARTS-1:0]               guar_elig,
     input logic [NUM_PARTS-1:0]               two_elig,
-    input logic [NUM_PARTS-1:0]               full_elig
+    input logic [NUM_PARTS-1:0]               full_elig,
+    input logic [NUM_PARTS-1:0]               any_req,
+    input logic [NUM_PARTS-1:0]               guar_ok_nxt,
+    input logic [NUM_PARTS-1:0]               limit_ok_nxt
 );
 
   // Picking a partition takes at most one cycle, so four cycles of waiting with room on the
@@ -48,6 +51,12 @@ module gyb_cover_regulator
   regulator_two_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       (full_elig == '0) && (two_elig != '0) && ((guar_elig & ~two_elig) != '0));
+
+  // LIMIT OVER GUARANTEE
+  // A requesting partition with a guarantee token waits for a limit token
+  regulator_limit_holds_guarantee :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (any_req & guar_ok_nxt & ~limit_ok_nxt) != '0);
 
 endmodule
 
