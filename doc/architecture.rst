@@ -285,8 +285,12 @@ only waits for what was allocated before it.
 The regulator chooses the grant of the next cycle from registered state: the buckets after this
 cycle's charge, the reads offered now and the writes that stay ready. The read ready is a
 register held by at most one partition. With no request known, the partition of the last read
-keeps the ready, so its next fresh read is taken in the cycle it is offered. A fresh read of
-another partition waits one cycle in its MSHR slot.
+keeps the ready while it is within its limit, so its next fresh read is taken in the cycle it is
+offered. A fresh read of another partition waits one cycle in its MSHR slot. A partition counts as
+waiting for seven cycles after its last request, because its MSHR read slot refills a cycle after
+each take; while waiting, its guarantee bucket keeps its gains. The guarantee class picks in three
+levels (at least reg_min tokens, at least two, at least one) from one round-robin pointer, each
+level a separate pick from registered token levels, so the levels add a select, not a chain.
 
 The master holds one line for W. The next line is read from the RAM while the last beat of the
 current one is on the bus, and it stays on the RAM output until that beat is accepted. A forward

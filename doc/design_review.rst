@@ -454,6 +454,18 @@ laid out. Each was worked through as a concrete case and mended in the RTL.
        An entry that turns usable is offered from the cycle after, when the flags count it.
      - mshr_rsv_refuse, test_unusable_rsv31, test_unusable_sum_edge, test_unusable_bypass,
        test_unusable_fullwrite, test_unusable_none, test_unusable_release
+   * - 30
+     - reg_min 1, 42, 42 and 43 (sum 128) with reads always waiting and one AR every two cycles:
+       the partition with 43 was served 12,700 to 12,836 times in 76,800 cycles against 12,900.
+       A full guarantee bucket gained nothing while its partition waited for its turn, and equal
+       turns served a partition above the mean less often than it gained tokens.
+     - high
+     - A waiting partition's bucket keeps every gain (up to 255 tokens), waiting lasting seven
+       cycles past the last request to cover the read slot's refill; the guarantee class serves
+       buckets holding reg_min tokens first, then two, then one. A guarantee grant of a
+       partition with a nonzero rate also needs a limit token, so the limit always holds.
+     - wbuf_guarantee, wbuf_limit_guarantee, test_guarantee_a_s1, a_s2, b_s1, b_s2,
+       test_guarantee_sum121
 
 Error handling tests
 ====================

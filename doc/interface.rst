@@ -552,22 +552,33 @@ poisoned (see Errors).
 Regulator
 ~~~~~~~~~
 
-Each partition has a guarantee bucket filled at reg_min lines per 256 cycles (reg_min deep while
-the partition has no request waiting, see below) and a limit bucket filled at reg_rate lines per
-256 cycles, reg_burst deep (a reg_burst of 0 counts as 1). Both buckets are empty after reset, and a commit keeps each bucket's tokens, cut to the new
-depth. Every downstream request costs one token of the charged partition. Partitions with
-guarantee tokens are served first, round-robin, then partitions within their limit. A rate of 0
-means no limit.
+Each partition has a guarantee bucket filled at reg_min lines per 256 cycles and a limit bucket
+filled at reg_rate lines per 256 cycles, reg_burst deep (a reg_burst of 0 counts as 1). Both
+buckets are empty after reset, and a commit keeps each bucket's tokens, cut to the new depth (a
+waiting partition's guarantee bucket once it stops waiting).
+Every downstream request costs one token from each bucket of the charged partition that holds
+one. Partitions with guarantee tokens are served first, then partitions within their limit. A
+rate of 0 means no limit; a partition with a nonzero rate is served only while it holds a limit
+token, in either class.
 
 * Over any window of W cycles a partition with a nonzero rate issues at most
   reg_burst + ceil(reg_rate x W / 256) requests.
 * A partition with requests waiting is served at least reg_min times per 256 cycles when the
   reg_min values sum to at most 128 and the controller accepts one request every two cycles.
+  For a partition with a nonzero rate the limit holds as well, so the guarantee holds only where
+  its limit bucket passes reg_min lines per 256 cycles; set reg_rate at or above reg_min. A limit
+  bucket of depth 1 (reg_burst 0 or 1) drops the gains of the cycles in which it is full, so it
+  passes at most 256 / (ceil(256 / reg_rate) + 1) lines per 256 cycles, fewer than reg_rate.
 * That is a long-run rate, not a count in every window of 256 cycles. In one window a partition
   can be served fewer times, because the other partitions can spend saved tokens in it.
-* The guarantee bucket gains reg_min/256 of a token in every cycle. While its partition has no
-  request waiting it holds at most reg_min tokens and gains nothing while full; while a request
-  waits it keeps every gain, so a partition waiting for its turn loses nothing.
+* A partition waits while it has a read offered to the regulator or a write pending, whether or
+  not the master has room, and for seven cycles after. The guarantee bucket gains reg_min/256 of a
+  token in every cycle. While its partition waits it keeps every gain, up to 255 tokens; otherwise
+  it is reg_min deep and gains nothing while full.
+* Within the guarantee class, partitions whose bucket holds at least reg_min tokens go first, then
+  those holding at least two, then those holding one, each level round-robin from one pointer
+  shared by the three. With equal turns alone, a partition whose reg_min is above the others'
+  would be served less often than it gains tokens.
 
 Timeouts and orphaned IDs
 ~~~~~~~~~~~~~~~~~~~~~~~~~

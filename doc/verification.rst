@@ -114,6 +114,14 @@ The top-level tests fall into these groups:
   the reservations' sum (31 and 20), and granted at one more; reserved partitions, full-line write
   misses and bypass writes go on; with none usable every read is answered SLVERR; late responses
   and a release end it (test_unusable_rsv31, _sum_edge, _bypass, _fullwrite, _none, _release).
+- The regulator's guarantee at a reg_min sum of 128 with the master taking one AR every two cycles
+  and every partition's reads always waiting, counted over 76,800 cycles (test_guarantee_a_s1,
+  a_s2: reg_min 1, 42, 42, 43 on four ports; test_guarantee_b_s1, b_s2: 1, six of 18 sharing two
+  ports, 19), and at a sum of 121 (test_guarantee_sum121). Each partition must reach reg_min
+  times the window's 300 periods of 256 cycles, less one bucket of reg_min for the window's edges.
+- The regulator's limit for partitions that also have a guarantee: every window of any length,
+  reg_min above, at and below the rate, reads and writes, and the cycles after a 3,000-cycle AR
+  stall (wbuf_limit_guarantee).
 - Bypass ordering: a bypass read miss that waits for a write of its line returns the line as the
   writes older than the read left it, also when a write that the read passed enters the buffer
   meanwhile (test_bypass_read_passed_write), and a bypass write waits in the writeback buffer
@@ -328,6 +336,20 @@ Cover points
    * - ``regulator_throttle``
      - a partition's downstream request waits with room on the master, held by its token buckets
      - test_cover_regulator
+   * - ``regulator_wait_backlog``
+     - a waiting partition's guarantee bucket holds more than reg_min tokens
+     - wbuf_guarantee
+   * - ``regulator_full_first``
+     - the guarantee class picks a partition holding reg_min tokens while a partition holding
+       fewer also has a token
+     - wbuf_guarantee
+   * - ``regulator_two_first``
+     - the guarantee class picks a partition holding two tokens while one holding one also asks
+     - wbuf_guarantee
+   * - ``regulator_limit_holds_guarantee``
+     - a partition with guarantee tokens and a request is held back because its limit bucket is
+       empty
+     - wbuf_limit_guarantee
    * - ``tag_single_bit_from_lookup``
      - a lookup reports a tag single-bit error together with its fix request
      - test_tag_ce_traffic_s1
