@@ -77,6 +77,7 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
 | error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 4 (about 600,000 words and 600 single-bit flips each) | `make test T=test_err_rate` |
 | scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
+| regulator guarantee, reg_min sum 128, one AR every two cycles, reads always waiting | a guaranteed minimum: reg_min lines per 256 cycles over a long run (doc/interface.rst, Regulator) | over 76,800 cycles every partition within one bucket of reg_min x 300: reg_min 43 served 12,871 and 12,883 times of 12,900, 42 served 12,600 to 12,617 of 12,600, 19 served 5,693 and 5,694 of 5,700, 18 served 5,399 to 5,405 of 5,400, 1 served 300 of 300 | `make test T=test_guarantee` |
 
 Unloaded, a read hit takes 10 cycles from the AR handshake (cycle 0) to the first R beat: the
 line request is split in cycle 1, offered and granted in cycle 2, passes B0 to B4 in cycles 3 to
@@ -157,13 +158,13 @@ differs from it only in comments and assertions.
 | gyb_bank_arb (one of four) | caf4c61 | 12,290 | 801 | | +42 ps | +1,585 ps | 10,000 |
 | gyb_port (one of four) | caf4c61 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +57 ps | +639 ps | 40,000 |
 | gyb_mshr | 322630f | 67,048 | 4,761 | 14 fakeregfile_128x64 | -117 ps (107 endpoints) | +20 ps | at most 60,000 |
-| gyb_wbuf (with gyb_axi_master) | ed3decc | 47,041 | 3,187 | 9 fakeregfile_128x64 | +43 ps | +880 ps | 45,000 |
+| gyb_wbuf (with gyb_axi_master) | e2563dd | 47,034 | 3,211 | 9 fakeregfile_128x64 | +43 ps | +786 ps | 45,000 |
 | gyb_axi_master | 0ee0f6a | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
 | gyb_err | 0d9aeca | 40,343 | 4,853 | | +109 ps | +994 ps | 85,000 with regs and maint |
 | gyb_maint | 0ee0f6a | 23,303 | 3,033 | | +83 ps | +1,539 ps | (with err) |
 | gyb_regs | 0d9aeca | 19,630 | 2,606 | | +54 ps | +1,748 ps | (with err) |
 
-The units add up to about 662,000 cells with the four bank arbiters, against the architecture's
+The units add up to about 661,000 cells with the four bank arbiters, against the architecture's
 650,000. The bank arbiter's worst path runs from a port request's partition through the domain
 lookup, index translation, the held-set compare and the round-robin grant to o_req_grant, 1.39 ns
 of its 1.43 ns. Register-to-register slack fell where a flop drives a port as well, because of the
@@ -311,8 +312,8 @@ machine's 24 GB; a hierarchical build is the likely way.
   the internal paths, and a register on the R beats, which costs a cycle of every miss. The whole design's netlist has not run a top-level test, and it has not been laid
   out.
 - Area: the MSHR unit (67,048), the bank (62,092), the port slice (41,637), the writeback buffer
-  (47,041) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
-  45,000 and 10,000; the units add up to about 662,000 against the architecture's 650,000. Most of
+  (47,034) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
+  45,000 and 10,000; the units add up to about 661,000 against the architecture's 650,000. Most of
   the MSHR unit's excess is the victim line match, which only a line cached through two set
   mappings needs.
 - Layout (`make pnr UNIT=<module>`, see Layout of units): the registers, the maintenance engine
@@ -401,13 +402,12 @@ machine's 24 GB; a hierarchical build is the likely way.
   models, lists what they leave out).
 - Both mutant rows marked equivalent were shown so by reading, not by eqy.
 - The maintenance engine has one writeback in flight per bank.
-- The regulator's guarantee is a long-run rate (Regulator in doc/interface.rst): a full guarantee
-  bucket gains nothing while its request waits for its turn, so a partition that always has a
-  read waiting is served somewhat less than reg_min times per 256 cycles, and in one window of
-  256 cycles it can get far fewer. A probe of the regulator alone, with reads always waiting and
-  one grant every two cycles, gave 73 grants in one window to a partition with reg_min 100 beside
-  one with 28 whose bucket had filled, and none in one window to a partition with reg_min 1
-  beside one with 127. No test of the suite measures it.
+- The regulator's guarantee for a partition with a nonzero rate needs a limit bucket that passes
+  reg_min lines per 256 cycles, because the limit bounds guarantee grants too (Regulator in
+  doc/interface.rst). A limit bucket of depth 1 passes fewer than reg_rate lines: in the
+  writeback unit bench, at a reg_min sum of 128 over 40,960 cycles, a partition with reg_min 20,
+  reg_rate 20 and reg_burst 1 was served 2,926 times against 3,200, and with reg_burst 4 and
+  reg_rate 40 its full 3,200. These two figures were printed, not checked, by wbuf_limit_guarantee.
 - RESTORE of a way that is not retired in a selected bank writes that way's tags invalid there
   and drops its lines, dirty ones included. The registers document restricts RESTORE to retired
   ways; the block does not refuse it.
