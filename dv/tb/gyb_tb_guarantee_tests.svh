@@ -7,12 +7,17 @@ localparam int unsigned GT_DRAM_LATENCY = 12;
 localparam int unsigned GT_DRAIN = 50_000;  // cycles the reads left after the window may take
 localparam bit [ADDR_W-1:0] GT_BASE = 40'h02_0000_0000;
 localparam bit [ADDR_W-1:0] GT_STEP = 40'h00_0100_0000;  // address space of one partition
+// MSHR reservations of the high arrangements, with room above what gt_measure requires
+localparam int unsigned GT_RSV_HIGH = 20;  // reg_min 100
+localparam int unsigned GT_RSV_LOW = 8;  // reg_min 28
+localparam int unsigned GT_RSV_MIN128 = 26;  // reg_min 128
+localparam int unsigned GT_PROBE_LINE = 200_000;  // line of the round-trip probe, past the feed
 
 // STIMULUS STATE
 bit gt_track;  // set while a test of this file runs
 bit gt_feed_on;
-int gt_port_of[NUM_PARTS];  // -1 for a partition without traffic
-int unsigned gt_id_base[NUM_PARTS];
+bit [NUM_PORTS-1:0] gt_ports[NUM_PARTS];  // ports carrying the partition's reads
+int unsigned gt_id_base[NUM_PARTS][NUM_PORTS];
 int unsigned gt_feed_from[NUM_PARTS];
 int unsigned gt_first_line[NUM_PARTS];
 int unsigned gt_issued[NUM_PARTS];
@@ -29,10 +34,16 @@ int unsigned gt_served[NUM_PARTS];  // AR handshakes in the window, by ARUSER
 int unsigned gt_ar_all[NUM_PARTS];  // AR handshakes of the test, by ARUSER
 int unsigned gt_port_reads[NUM_PARTS];  // AR handshakes at the slave ports, by AxUSER
 int unsigned gt_idle_cycles[NUM_PARTS];  // window cycles with no read inside the block
+int unsigned gt_r_beats[NUM_PORTS];  // R beats of each slave port in the window
 int unsigned gt_ar_close;  // handshakes one cycle after the one before
 int unsigned gt_user_wrong;
 int unsigned gt_last_ar;
 bit gt_ar_seen;
+
+// DOWNSTREAM REQUEST LOG
+bit gt_log_on;
+int unsigned gt_req_cycles[NUM_PARTS][$];  // cycle of every AR and AW handshake, by user
+int unsigned gt_aw_all[NUM_PARTS];
 
 function automatic bit [ADDR_W-1:0] gt_line_addr(int unsigned p, int unsigned n);
   return GT_BASE + GT_STEP * ADDR_W'(p) + ADDR_W'(LINE_BYTES) * ADDR_W'(n);
@@ -73,44 +84,70 @@ always @(posedge i_clk) begin
       end
       gt_ar_all[gyb_tb_top.m_aruser]++;
       if (gt_in_window()) gt_served[gyb_tb_top.m_aruser]++;
+      if (gt_log_on) gt_req_cycles[gyb_tb_top.m_aruser].push_back(cycle);
     end
-    if (gt_in_window())
+    if (gyb_tb_top.rst_n && gyb_tb_top.m_awvalid && gyb_tb_top.m_awready) begin
+      gt_aw_all[gyb_tb_top.m_awuser]++;
+      if (gt_log_on) gt_req_cycles[gyb_tb_top.m_awuser].push_back(cycle);
+    end
+    if (gt_in_window()) begin
       foreach (gt_idle_cycles[p])
-      if (gt_port_of[p] >= 0 && gt_port_reads[p] == gt_ar_all[p]) gt_idle_cycles[p]++;
+      if (gt_ports[p] != 0 && gt_port_reads[p] == gt_ar_all[p]) gt_idle_cycles[p]++;
+      foreach (gt_r_beats[q]) if (gyb_tb_top.s_rvalid[q] && gyb_tb_top.s_rready[q]) gt_r_beats[q]++;
+    end
   end
 end
 
-// Keeps GT_QUEUED reads of every active partition queued at its port, each a new line
+// Keeps GT_QUEUED reads of every active partition queued at each of its ports, each a new line
 always @(posedge i_clk) begin
-  int unsigned queued[NUM_PARTS];
-  int port;
+  int unsigned queued[NUM_PORTS][NUM_PARTS];
+  int unsigned out;
+  bit empty;
   bit [ADDR_W-1:0] addr;
   if (gt_feed_on) begin
-    foreach (queued[p]) queued[p] = 0;
+    foreach (queued[q, p]) queued[q][p] = 0;
     /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++)
-    foreach (port_q[q][k]) queued[port_q[q][k].part]++;
+    foreach (port_q[q][k]) queued[q][port_q[q][k].part]++;
     /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      port = gt_port_of[p];
-      if (port < 0) continue;
+      if (gt_ports[p] == 0) continue;
       if (gt_in_window()) begin
-        if (queued[p] == 0) gt_empty_cycles[p]++;
-        if (port_part_out[port][p] < gt_out_min[p]) gt_out_min[p] = port_part_out[port][p];
-        gt_out_sum[p] += port_part_out[port][p];
+        out   = 0;
+        empty = 1'b0;
+        /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++)
+        if (gt_ports[p][q]) begin
+          out += port_part_out[q][p];
+          if (queued[q][p] == 0) empty = 1'b1;
+        end
+        if (empty) gt_empty_cycles[p]++;
+        if (out < gt_out_min[p]) gt_out_min[p] = out;
+        gt_out_sum[p] += out;
       end
       if (cycle < gt_feed_from[p]) continue;
-      while (queued[p] < GT_QUEUED) begin
-        addr = gt_line_addr(p, gt_first_line[p] + gt_issued[p]);
-        push(port, stim.line(1'b0, addr, gt_id_base[p] + gt_issued[p] % 16, p));
-        gt_issued[p]++;
-        queued[p]++;
+      /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+        if (!gt_ports[p][q]) continue;
+        while (queued[q][p] < GT_QUEUED) begin
+          addr = gt_line_addr(p, gt_first_line[p] + gt_issued[p]);
+          push(q, stim.line(1'b0, addr, gt_id_base[p][q] + gt_issued[p] % 16, p));
+          gt_issued[p]++;
+          queued[q][p]++;
+        end
       end
     end
   end
 end
+
+function automatic string gt_port_list(bit [NUM_PORTS-1:0] ports);
+  string s;
+  s = "";
+  /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++)
+  if (ports[q]) s = {s, s == "" ? "" : "+", $sformatf("%0d", q)};
+  return s;
+endfunction
 
 // Every entry owns two ways of every set, so no partition's misses touch another's lines or
 // wait for another's fills, and each partition's outcomes are predicted
-task automatic gt_configure(int unsigned reg_min[NUM_PARTS], int unsigned mshr_rsv[NUM_PARTS],
+task automatic gt_configure(int unsigned reg_min[NUM_PARTS], int unsigned reg_rate[NUM_PARTS],
+                            int unsigned reg_burst[NUM_PARTS], int unsigned mshr_rsv[NUM_PARTS],
                             output bit ok);
   gyb_maint_regs maint_regs;
   int unsigned   wb_count;
@@ -118,7 +155,7 @@ task automatic gt_configure(int unsigned reg_min[NUM_PARTS], int unsigned mshr_r
   ok = 1'b1;
   /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS && ok; p++) begin
     regs.set_partition(p, 1'b0, 8'h00, SET_W, NUM_WAYS'(16'h3 << (2 * p)), mshr_rsv[p], 0, ok);
-    if (ok) regs.set_regulator(p, 0, 0, reg_min[p], ok);
+    if (ok) regs.set_regulator(p, reg_rate[p], reg_burst[p], reg_min[p], ok);
   end
   if (ok) regs.set_pool(0, ok);
   if (ok) maint_regs.commit(ok, wb_count);
@@ -128,21 +165,46 @@ task automatic gt_configure(int unsigned reg_min[NUM_PARTS], int unsigned mshr_r
     ref_model.set_private(p, 8'h00, SET_W, NUM_WAYS'(16'h3 << (2 * p)));
 endtask
 
-// One measurement. port_of gives each partition's port (-1 for none), port_limit the reads of a
-// partition in flight at its port (0 for the port's own limit of 16).
-task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
-                          int unsigned mshr_rsv[NUM_PARTS], int port_of[NUM_PARTS],
-                          int unsigned port_limit[NUM_PARTS]);
+// Cycles from the AR handshake of one read of a new line, alone in the block, to its last R beat
+task automatic gt_round_trip(int unsigned p, int unsigned port, output int unsigned round_trip);
+  bit [ADDR_W-1:0] addr;
+  int unsigned ar_at;
+  bit ar_seen;
+  addr = gt_line_addr(p, GT_PROBE_LINE);
+  push(port, stim.line(1'b0, addr, 0, p));
+  ar_seen = 1'b0;
+  round_trip = 0;
+  /*verilator unroll_disable*/ for (int unsigned n = 0; n < 10_000 && round_trip == 0; n++) begin
+    @(posedge i_clk);
+    if (!ar_seen && gyb_tb_top.s_arvalid[port] && gyb_tb_top.s_arready[port]) begin
+      ar_seen = 1'b1;
+      ar_at   = cycle;
+    end else if (ar_seen && gyb_tb_top.s_rvalid[port] && gyb_tb_top.s_rready[port] &&
+                 gyb_tb_top.s_rlast[port]) begin
+      round_trip = cycle - ar_at;
+    end
+  end
+  if (round_trip == 0) tb_error("bench: the round-trip probe read did not complete");
+  wait_idle(GT_DRAIN, "round-trip probe");
+endtask
+
+function automatic int unsigned gt_first_port(bit [NUM_PORTS-1:0] ports);
+  /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++) if (ports[q]) return q;
+  return 0;
+endfunction
+
+// Reset, partition table, controller model and feed state of one run. ports gives each
+// partition's ports (none for a partition without traffic), port_limit the reads of a partition in
+// flight at each of its ports (0 for the port's own limit of 16). With probe set, one read of
+// probe_part measures the unloaded round trip first.
+task automatic gt_start(string arrangement, int unsigned reg_min[NUM_PARTS],
+                        int unsigned reg_rate[NUM_PARTS], int unsigned reg_burst[NUM_PARTS],
+                        int unsigned mshr_rsv[NUM_PARTS], bit [NUM_PORTS-1:0] ports[NUM_PARTS],
+                        int unsigned port_limit[NUM_PARTS], bit probe, int unsigned probe_part,
+                        output int unsigned round_trip, output bit ok);
   int unsigned on_port[NUM_PORTS];
-  int unsigned target;
-  int unsigned need;
-  int unsigned slots;
-  int unsigned reads;
-  bit waiting[NUM_PARTS];
-  bit bench_ok;
-  bit ok;
   do_reset();
-  gt_configure(reg_min, mshr_rsv, ok);
+  gt_configure(reg_min, reg_rate, reg_burst, mshr_rsv, ok);
   if (!ok) begin
     tb_error("the partition table could not be committed");
     return;
@@ -155,29 +217,108 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
   dram_interleave = 1'b0;
   dram_ar_gap = 1;
 
+  round_trip = 0;
+  if (probe) begin
+    gt_round_trip(probe_part, gt_first_port(ports[probe_part]), round_trip);
+    tb_info(
+        $sformatf(
+        "%s: unloaded round trip of partition %0d %0d cycles", arrangement, probe_part, round_trip
+        ));
+  end
+
   foreach (on_port[q]) on_port[q] = 0;
   /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-    gt_port_of[p] = port_of[p];
+    gt_ports[p] = ports[p];
     gt_issued[p] = 0;
     gt_empty_cycles[p] = 0;
     gt_out_min[p] = '1;
     gt_out_sum[p] = 0;
     gt_served[p] = 0;
     gt_ar_all[p] = 0;
+    gt_aw_all[p] = 0;
     gt_port_reads[p] = 0;
     gt_idle_cycles[p] = 0;
-    if (port_of[p] < 0) continue;
-    gt_id_base[p] = 16 * on_port[port_of[p]];
-    on_port[port_of[p]]++;
-    port_part_max_out[port_of[p]][p] = port_limit[p];
+    gt_req_cycles[p].delete();
+    if (ports[p] == 0) continue;
+    /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++) begin
+      if (!ports[p][q]) continue;
+      gt_id_base[p][q] = 16 * on_port[q];
+      on_port[q]++;
+      port_part_max_out[q][p] = port_limit[p];
+    end
     // The seed moves each partition's first line and first cycle, and with them the banks that
     // the partitions' misses meet in
     gt_first_line[p] = stim.rng.below(4096);
-    gt_feed_from[p] = cycle + stim.rng.below(256);
+    gt_feed_from[p]  = cycle + stim.rng.below(256);
   end
+  foreach (gt_r_beats[q]) gt_r_beats[q] = 0;
   gt_ar_close = 0;
   gt_user_wrong = 0;
   gt_ar_seen = 1'b0;
+endtask
+
+// Every read is a miss of a line never read before, so it reads DRAM exactly once, and no line
+// is dirty, so nothing is written
+function automatic int unsigned gt_check_reads();
+  int unsigned reads;
+  reads = 0;
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+    reads += gt_issued[p];
+    if (gt_ar_all[p] != gt_issued[p])
+      tb_error($sformatf(
+               "design: partition %0d made %0d reads of new lines and %0d master reads",
+               p,
+               gt_issued[p],
+               gt_ar_all[p]
+               ));
+    if (gt_aw_all[p] != 0)
+      tb_error($sformatf(
+               "design: partition %0d made %0d master writes of clean lines", p, gt_aw_all[p]));
+  end
+  return reads;
+endfunction
+
+// One guarantee measurement over GT_WINDOW cycles after GT_START. With probe set, every
+// reservation must cover reg_min x round trip / 256 reads in flight and two more that wait at
+// the regulator.
+task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
+                          int unsigned mshr_rsv[NUM_PARTS], bit [NUM_PORTS-1:0] ports[NUM_PARTS],
+                          int unsigned port_limit[NUM_PARTS], bit probe = 1'b0,
+                          int unsigned probe_part = 0);
+  int unsigned no_limit[NUM_PARTS];
+  int unsigned round_trip;
+  int unsigned target;
+  int unsigned need;
+  int unsigned slots;
+  int unsigned reads;
+  bit waiting[NUM_PARTS];
+  bit bench_ok;
+  bit ok;
+  no_limit = '{default: 0};
+  gt_start(arrangement, reg_min, no_limit, no_limit, mshr_rsv, ports, port_limit, probe, probe_part,
+           round_trip, ok);
+  if (!ok) return;
+
+  bench_ok = 1'b1;
+  if (probe)
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      if (reg_min[p] == 0) continue;
+      need = (reg_min[p] * round_trip + 255) / 256 + 2;
+      tb_info($sformatf(
+              "%s: partition %0d reg_min %0d needs %0d MSHRs, has %0d reserved",
+              arrangement,
+              p,
+              reg_min[p],
+              need,
+              mshr_rsv[p]
+              ));
+      if (mshr_rsv[p] < need) begin
+        tb_error($sformatf(
+                 "bench: partition %0d has %0d MSHRs reserved, below %0d", p, mshr_rsv[p], need));
+        bench_ok = 1'b0;
+      end
+    end
+
   gt_track = 1'b1;
   gt_win_start = cycle + GT_START;
   gt_win_end = gt_win_start + GT_WINDOW;
@@ -189,21 +330,22 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
   gt_track = 1'b0;
 
   // A count is a verdict on the design only when the controller kept to one AR every two cycles
-  // and the partition had requests waiting: reads queued at its port in every cycle of the
+  // and the partition had requests waiting: reads queued at its ports in every cycle of the
   // window, and at least one accepted there and not yet sent to DRAM
-  bench_ok = 1'b1;
   if (gt_ar_close != 0) begin
     tb_error($sformatf("bench: the controller took %0d ARs one cycle after another", gt_ar_close));
     bench_ok = 1'b0;
   end
   /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
     waiting[p] = 1'b1;
-    if (port_of[p] < 0) continue;
+    if (ports[p] == 0) continue;
     if (gt_empty_cycles[p] != 0) begin
       tb_error($sformatf(
-               "bench: partition %0d had no read queued at port %0d in %0d cycles of the window",
+               "bench: partition %0d had no read queued at port %s in %0d cycles of the window",
                p,
-               port_of[p],
+               gt_port_list(
+                   ports[p]
+               ),
                gt_empty_cycles[p]
                ));
       waiting[p] = 1'b0;
@@ -218,18 +360,7 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
     end
   end
 
-  // Every read is a miss of a line never read before, so it reads DRAM exactly once
-  reads = 0;
-  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-    reads += gt_issued[p];
-    if (gt_ar_all[p] != gt_issued[p])
-      tb_error($sformatf(
-               "design: partition %0d made %0d reads of new lines and %0d master reads",
-               p,
-               gt_issued[p],
-               gt_ar_all[p]
-               ));
-  end
+  reads = gt_check_reads();
 
   // The guarantee is a long-run rate, so one window's count can fall short of
   // reg_min x W / 256 by tokens earned in the window and still unspent at its end, or by tokens
@@ -239,15 +370,25 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
   foreach (gt_served[p]) slots += gt_served[p];
   tb_info($sformatf(
           "%s: the master took %0d reads in %0d AR slots", arrangement, slots, GT_WINDOW / 2));
+  foreach (gt_r_beats[q])
+    tb_info($sformatf(
+            "%s: port %0d returned an R beat in %0d of %0d cycles",
+            arrangement,
+            q,
+            gt_r_beats[q],
+            GT_WINDOW
+            ));
   /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-    if (port_of[p] < 0) continue;
+    if (ports[p] == 0) continue;
     target = reg_min[p] * GT_WINDOW / 256;
     need   = target - reg_min[p];
     tb_info($sformatf(
-            "%s: partition %0d on port %0d reg_min %0d served %0d, target %0d, at least %0d; in flight at the port min %0d mean %0.1f; %0d cycles with none inside the block",
+            "%s: partition %0d on port %s reg_min %0d served %0d, target %0d, at least %0d; in flight at the port min %0d mean %0.1f; %0d cycles with none inside the block",
             arrangement,
             p,
-            port_of[p],
+            gt_port_list(
+                ports[p]
+            ),
             reg_min[p],
             gt_served[p],
             target,
@@ -258,7 +399,7 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
             ));
     $display("MEASURE guarantee_%s_part%0d_lines %0d.000 %0d.000", arrangement, p, gt_served[p],
              need);
-    if (gt_served[p] < need) begin
+    if (reg_min[p] != 0 && gt_served[p] < need) begin
       if (bench_ok && waiting[p])
         tb_error($sformatf(
                  "design: partition %0d served %0d times in %0d cycles with reads always waiting, below %0d (reg_min %0d)",
@@ -284,14 +425,14 @@ endtask
 task automatic gt_arrangement_a(string arrangement, int unsigned heavy[3]);
   int unsigned reg_min[NUM_PARTS];
   int unsigned mshr_rsv[NUM_PARTS];
-  int port_of[NUM_PARTS];
+  bit [NUM_PORTS-1:0] ports[NUM_PARTS];
   int unsigned port_limit[NUM_PARTS];
   reg_min = '{1, heavy[0], heavy[1], heavy[2], 0, 0, 0, 0};
   mshr_rsv = '{2, 9, 9, 9, 0, 0, 0, 0};
-  port_of = '{0, 1, 2, 3, -1, -1, -1, -1};
+  ports = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 0, 0, 0, 0};
   port_limit = '{default: 0};
   port_max_out[0] = 2;
-  gt_measure(arrangement, reg_min, mshr_rsv, port_of, port_limit);
+  gt_measure(arrangement, reg_min, mshr_rsv, ports, port_limit);
 endtask
 
 // reg_min sums to 128
@@ -309,15 +450,298 @@ endtask
 task automatic test_guarantee_b();
   int unsigned reg_min[NUM_PARTS];
   int unsigned mshr_rsv[NUM_PARTS];
-  int port_of[NUM_PARTS];
+  bit [NUM_PORTS-1:0] ports[NUM_PARTS];
   int unsigned port_limit[NUM_PARTS];
   reg_min = '{1, 18, 18, 19, 18, 18, 18, 18};
   mshr_rsv = '{2, 4, 4, 4, 4, 4, 4, 4};
-  port_of = '{0, 1, 2, 3, 1, 2, 2, 1};
+  ports = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0010, 4'b0100, 4'b0100, 4'b0010};
   // Five reads of each of the three partitions in flight fit the port's sixteen
   port_limit = '{0, 5, 5, 0, 5, 5, 5, 5};
   port_max_out[0] = 2;
-  gt_measure("b", reg_min, mshr_rsv, port_of, port_limit);
+  gt_measure("b", reg_min, mshr_rsv, ports, port_limit);
+endtask
+
+// With the reg_min values at 128 the filler is served only in AR slots that the guaranteed
+// partitions leave, so its reads can wait through the whole window
+function automatic void gt_filler_wait();
+  if (rsp_timeout < GT_START + GT_WINDOW + GT_DRAIN) rsp_timeout = GT_START + GT_WINDOW + GT_DRAIN;
+endfunction
+
+// Partition 1 at reg_min 100 and partition 2 at 28, beside partition 0 with no guarantee and
+// no limit, which takes every AR slot the other two leave. A port returns one line every four
+// cycles (64 lines per 256), so partition 1 is fed through two ports.
+task automatic gt_arrangement_high(string arrangement, bit [NUM_PORTS-1:0] high_ports);
+  int unsigned reg_min[NUM_PARTS];
+  int unsigned mshr_rsv[NUM_PARTS];
+  bit [NUM_PORTS-1:0] ports[NUM_PARTS];
+  int unsigned port_limit[NUM_PARTS];
+  reg_min = '{0, 100, 28, 0, 0, 0, 0, 0};
+  mshr_rsv = '{0, GT_RSV_HIGH, GT_RSV_LOW, 0, 0, 0, 0, 0};
+  ports = '{4'b0001, high_ports, 4'b0100, 0, 0, 0, 0, 0};
+  port_limit = '{default: 0};
+  gt_filler_wait();
+  gt_measure(arrangement, reg_min, mshr_rsv, ports, port_limit, 1'b1, 1);
+endtask
+
+task automatic test_guarantee_high();
+  gt_arrangement_high("high", 4'b1010);
+endtask
+
+// Partition 1 through port 1 alone, whose R channel carries at most 64 lines per 256 cycles
+task automatic test_guarantee_high_one_port();
+  gt_arrangement_high("high_one_port", 4'b0010);
+endtask
+
+// Partition 1 holds the whole reg_min sum of 128, fed through three ports
+task automatic test_guarantee_min128();
+  int unsigned reg_min[NUM_PARTS];
+  int unsigned mshr_rsv[NUM_PARTS];
+  bit [NUM_PORTS-1:0] ports[NUM_PARTS];
+  int unsigned port_limit[NUM_PARTS];
+  reg_min = '{0, 128, 0, 0, 0, 0, 0, 0};
+  mshr_rsv = '{0, GT_RSV_MIN128, 0, 0, 0, 0, 0, 0};
+  ports = '{4'b0001, 4'b1110, 0, 0, 0, 0, 0, 0};
+  port_limit = '{default: 0};
+  gt_filler_wait();
+  gt_measure("min128", reg_min, mshr_rsv, ports, port_limit, 1'b1, 1);
+endtask
+
+// REGULATOR LIMIT WITH A GUARANTEE
+localparam int unsigned LG_PART = 1;
+localparam int unsigned LG_RATE = 16;
+localparam int unsigned LG_BURST = 2;
+localparam int unsigned LG_STEADY = 20_000;  // phase 1
+localparam int unsigned LG_STALL = 3_000;  // cycles of ARREADY low at the start of phase 2
+localparam int unsigned LG_AFTER = 7_000;  // rest of phase 2
+localparam int unsigned LG_W = 256;
+
+function automatic int unsigned lg_bound(int unsigned width);
+  return LG_BURST + (LG_RATE * width + 255) / 256;
+endfunction
+
+// Requests of the limited partition from cycle from to cycle to, exclusive
+function automatic int unsigned lg_count(int unsigned from, int unsigned to);
+  int unsigned n;
+  n = 0;
+  foreach (gt_req_cycles[LG_PART][k])
+  if (gt_req_cycles[LG_PART][k] >= from && gt_req_cycles[LG_PART][k] < to) n++;
+  return n;
+endfunction
+
+// Worst window of LG_W cycles starting from cycle from to cycle to; a window holding the most
+// requests starts at one of them
+function automatic int unsigned lg_worst_window(int unsigned from, int unsigned to,
+                                                output int unsigned worst_start);
+  int unsigned n;
+  int unsigned worst;
+  int unsigned j;
+  n = gt_req_cycles[LG_PART].size();
+  worst = 0;
+  worst_start = from;
+  j = 0;
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
+    if (gt_req_cycles[LG_PART][i] < from || gt_req_cycles[LG_PART][i] >= to) continue;
+    if (j < i) j = i;
+    while (j < n && gt_req_cycles[LG_PART][j] < gt_req_cycles[LG_PART][i] + LG_W) j++;
+    if (j - i > worst) begin
+      worst = j - i;
+      worst_start = gt_req_cycles[LG_PART][i];
+    end
+  end
+  return worst;
+endfunction
+
+// Greatest excess over the limit among all windows of any width; 0 when the limit holds
+function automatic int unsigned lg_worst_excess(output int unsigned at, output int unsigned width,
+                                                output int unsigned count);
+  int unsigned n;
+  int unsigned w;
+  int unsigned excess;
+  n = gt_req_cycles[LG_PART].size();
+  excess = 0;
+  at = 0;
+  width = 0;
+  count = 0;
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned j = i; j < n; j++) begin
+      w = gt_req_cycles[LG_PART][j] - gt_req_cycles[LG_PART][i] + 1;
+      if (j - i + 1 > lg_bound(w) && j - i + 1 - lg_bound(w) > excess) begin
+        excess = j - i + 1 - lg_bound(w);
+        at = gt_req_cycles[LG_PART][i];
+        width = w;
+        count = j - i + 1;
+      end
+    end
+  end
+  return excess;
+endfunction
+
+task automatic lg_check_phase(string name, string phase, int unsigned from, int unsigned to);
+  int unsigned count;
+  int unsigned bound;
+  int unsigned worst;
+  int unsigned worst_start;
+  count = lg_count(from, to);
+  bound = lg_bound(to - from);
+  worst = lg_worst_window(from, to, worst_start);
+  tb_info($sformatf(
+          "%s %s: cycles %0d to %0d, partition %0d issued %0d, limit %0d; worst %0d-cycle window from cycle %0d holds %0d, limit %0d",
+          name,
+          phase,
+          from,
+          to,
+          LG_PART,
+          count,
+          bound,
+          LG_W,
+          worst_start,
+          worst,
+          lg_bound(
+              LG_W
+          )
+          ));
+  $display("MEASURE limit_guarantee_%s_%s_window %0d.000 %0d.000", name, phase, worst, lg_bound(
+           LG_W));
+  if (count > bound)
+    tb_error($sformatf(
+             "design: partition %0d issued %0d requests in the %0d cycles of %s, limit %0d",
+             LG_PART,
+             count,
+             to - from,
+             phase,
+             bound
+             ));
+  if (worst > lg_bound(LG_W))
+    tb_error($sformatf(
+             "design: partition %0d issued %0d requests in the %0d cycles from cycle %0d, limit %0d",
+             LG_PART,
+             worst,
+             LG_W,
+             worst_start,
+             lg_bound(
+                 LG_W
+             )
+             ));
+endtask
+
+// Partition 1 limited to LG_RATE with reg_min guarantee, reads always queued on port 1, beside
+// partition 2 with neither, fed through ports 0, 2 and 3 to keep the master busy. Phase 1 is
+// steady traffic, phase 2 holds ARREADY low for LG_STALL cycles and then releases it.
+task automatic lg_run(string name, int unsigned guarantee);
+  int unsigned reg_min[NUM_PARTS];
+  int unsigned reg_rate[NUM_PARTS];
+  int unsigned reg_burst[NUM_PARTS];
+  int unsigned mshr_rsv[NUM_PARTS];
+  bit [NUM_PORTS-1:0] ports[NUM_PARTS];
+  int unsigned port_limit[NUM_PARTS];
+  int unsigned round_trip;
+  int unsigned steady_from;
+  int unsigned stall_from;
+  int unsigned end_at;
+  int unsigned steady_slots;
+  int unsigned need;
+  int unsigned excess;
+  int unsigned at;
+  int unsigned width;
+  int unsigned count;
+  int unsigned reads;
+  bit ok;
+  reg_min = '{0, guarantee, 0, 0, 0, 0, 0, 0};
+  reg_rate = '{0, LG_RATE, 0, 0, 0, 0, 0, 0};
+  reg_burst = '{0, LG_BURST, 0, 0, 0, 0, 0, 0};
+  mshr_rsv = '{0, 8, 20, 0, 0, 0, 0, 0};
+  ports = '{0, 4'b0010, 4'b1101, 0, 0, 0, 0, 0};
+  port_limit = '{default: 0};
+  gt_start(name, reg_min, reg_rate, reg_burst, mshr_rsv, ports, port_limit, 1'b0, 0, round_trip,
+           ok);
+  if (!ok) return;
+  gt_feed_from[LG_PART] = cycle;
+  gt_track = 1'b1;
+  gt_log_on = 1'b1;
+  gt_feed_on = 1'b1;
+
+  // Phase 1 starts in the cycle after the feed has queued the first reads of partition 1
+  while (gt_issued[LG_PART] == 0) clocks(1);
+  clocks(1);
+  steady_from = cycle;
+  stall_from = steady_from + LG_STEADY;
+  end_at = stall_from + LG_STALL + LG_AFTER;
+  gt_win_start = steady_from;
+  gt_win_end = end_at;
+  clocks(LG_STEADY);
+  steady_slots = 0;
+  foreach (gt_served[p]) steady_slots += gt_served[p];
+
+  // The controller model counts the hold down once a cycle
+  dram_ar_hold = LG_STALL;
+  clocks(LG_STALL + LG_AFTER);
+  gt_feed_on = 1'b0;
+  wait_idle(GT_DRAIN, "reads after phase 2");
+  gt_log_on = 1'b0;
+  gt_track  = 1'b0;
+
+  // Stimulus: reads of partition 1 queued in every cycle, the master busy in phase 1 and the
+  // controller at one AR every two cycles
+  if (gt_ar_close != 0)
+    tb_error($sformatf("bench: the controller took %0d ARs one cycle after another", gt_ar_close));
+  if (gt_empty_cycles[LG_PART] != 0)
+    tb_error(
+        $sformatf(
+        "bench: partition %0d had no read queued in %0d cycles", LG_PART, gt_empty_cycles[LG_PART]
+        ));
+  tb_info($sformatf(
+          "%s: the master took %0d reads in the %0d AR slots of phase 1",
+          name,
+          steady_slots,
+          LG_STEADY / 2
+          ));
+  if (steady_slots < LG_STEADY / 2 * 9 / 10)
+    tb_error(
+        $sformatf(
+        "bench: the master took %0d reads in %0d AR slots of phase 1", steady_slots, LG_STEADY / 2
+        ));
+  reads = gt_check_reads();
+
+  lg_check_phase(name, "phase1", steady_from, stall_from);
+  lg_check_phase(name, "phase2", stall_from, end_at);
+  excess = lg_worst_excess(at, width, count);
+  if (excess != 0)
+    tb_error($sformatf(
+             "design: partition %0d issued %0d requests in the %0d cycles from cycle %0d, limit %0d",
+             LG_PART,
+             count,
+             width,
+             at,
+             lg_bound(
+                 width
+             )
+             ));
+
+  // Where the guarantee fits under the limit, phase 1 must also meet it, less one bucket
+  if (guarantee <= LG_RATE) begin
+    need  = guarantee * LG_STEADY / 256 - guarantee;
+    count = lg_count(steady_from, stall_from);
+    tb_info($sformatf("%s: guarantee in phase 1 at least %0d, served %0d", name, need, count));
+    if (count < need)
+      tb_error($sformatf(
+               "design: partition %0d served %0d times in phase 1, below %0d (reg_min %0d)",
+               LG_PART,
+               count,
+               need,
+               guarantee
+               ));
+  end
+  require_checks(longint'(reads) * LINE_BYTES);
+endtask
+
+// reg_min equal to reg_rate
+task automatic test_limit_guarantee();
+  lg_run("min16", 16);
+endtask
+
+// reg_min above reg_rate: the limit still holds
+task automatic test_limit_guarantee_above();
+  lg_run("min32", 32);
 endtask
 
 // Dispatch for the tests of this file
@@ -327,6 +751,11 @@ task automatic run_guarantee_test(string name, output bit found);
     "test_guarantee_a": test_guarantee_a();
     "test_guarantee_b": test_guarantee_b();
     "test_guarantee_sum121": test_guarantee_sum121();
+    "test_guarantee_high": test_guarantee_high();
+    "test_guarantee_high_one_port": test_guarantee_high_one_port();
+    "test_guarantee_min128": test_guarantee_min128();
+    "test_limit_guarantee": test_limit_guarantee();
+    "test_limit_guarantee_above": test_limit_guarantee_above();
     default: found = 1'b0;
   endcase
 endtask
