@@ -465,7 +465,7 @@ laid out. Each was worked through as a concrete case and mended in the RTL.
        buckets holding reg_min tokens first, then two, then one. A guarantee grant of a
        partition with a nonzero rate also needs a limit token, so the limit always holds.
      - wbuf_guarantee, wbuf_limit_guarantee, test_guarantee_a_s1, a_s2, b_s1, b_s2,
-       test_guarantee_sum121
+       test_guarantee_sum121, test_guarantee_high, test_limit_guarantee, test_limit_guarantee_above
 
 Error handling tests
 ====================

@@ -119,9 +119,14 @@ The top-level tests fall into these groups:
   a_s2: reg_min 1, 42, 42, 43 on four ports; test_guarantee_b_s1, b_s2: 1, six of 18 sharing two
   ports, 19), and at a sum of 121 (test_guarantee_sum121). Each partition must reach reg_min
   times the window's 300 periods of 256 cycles, less one bucket of reg_min for the window's edges.
+  Also reg_min 100 through two ports beside 28 (test_guarantee_high), 128 through three ports
+  (test_guarantee_min128), and reg_min 100 through one port (test_guarantee_high_one_port, a known
+  failure: one port returns at most 64 lines per 256 cycles).
 - The regulator's limit for partitions that also have a guarantee: every window of any length,
   reg_min above, at and below the rate, reads and writes, and the cycles after a 3,000-cycle AR
-  stall (wbuf_limit_guarantee).
+  stall (wbuf_limit_guarantee), and at the top level every window of a partition with rate 16,
+  burst 2 and reg_min 16 or 32 around a 3,000-cycle AR stall (test_limit_guarantee,
+  test_limit_guarantee_above).
 - Bypass ordering: a bypass read miss that waits for a write of its line returns the line as the
   writes older than the read left it, also when a write that the read passed enters the buffer
   meanwhile (test_bypass_read_passed_write), and a bypass write waits in the writeback buffer

@@ -408,6 +408,15 @@ machine's 24 GB; a hierarchical build is the likely way.
   writeback unit bench, at a reg_min sum of 128 over 40,960 cycles, a partition with reg_min 20,
   reg_rate 20 and reg_burst 1 was served 2,926 times against 3,200, and with reg_burst 4 and
   reg_rate 40 its full 3,200. These two figures were printed, not checked, by wbuf_limit_guarantee.
+- The guarantee is missed for a partition with reg_min above 64 whose reads all come through one
+  slave port: the port returns a line in four 128-bit R beats, so at most 64 lines per 256 cycles.
+  test_guarantee_high_one_port (reg_min 100 on one port beside 28, sum 128) gives 19,200 of
+  29,900 over 76,800 cycles and is a known failure; through two ports (test_guarantee_high) the
+  same partition gets 29,993.
+- With the reg_min values at their limit of 128 and every guaranteed partition always waiting, a
+  partition without a guarantee is served only in the slots the others leave: in
+  test_guarantee_high it got 5 reads in 76,800 cycles, and its reads waited over 50,000 cycles.
+  Every request is still answered, but the specification sets no bound on that wait.
 - RESTORE of a way that is not retired in a selected bank writes that way's tags invalid there
   and drops its lines, dirty ones included. The registers document restricts RESTORE to retired
   ways; the block does not refuse it.
