@@ -569,9 +569,9 @@ token, in either class.
   its limit bucket passes reg_min lines per 256 cycles; set reg_rate at or above reg_min. A limit
   bucket of depth 1 (reg_burst 0 or 1) drops the gains of the cycles in which it is full, so it
   passes at most 256 / (ceil(256 / reg_rate) + 1) lines per 256 cycles, fewer than reg_rate.
-  A slave port returns a line in four R beats, so the reads of one port reach the regulator at
-  most 64 times per 256 cycles; a reg_min above 64 needs the partition's reads on more than one
-  port.
+  A slave port returns a line in four R beats, so over a long run the reads of one port reach
+  the regulator at most 64 times per 256 cycles; a reg_min above 64 needs the partition's reads
+  on more than one port.
 * That is a long-run rate, not a count in every window of 256 cycles. In one window a partition
   can be served fewer times, because the other partitions can spend saved tokens in it.
 * A partition waits while it has a read offered to the regulator or a write pending, whether or
