@@ -2184,6 +2184,19 @@ module tb_mshr;
     drain();
   endtask
 
+  // Waits until the model holds no busy entry, at most 2,000 cycles
+  task automatic wait_entries_idle();
+    int waited;
+    waited = 0;
+    while (model_busy_count() != 0) begin
+      @(negedge clk);
+      if (++waited > 2000) begin
+        fail("entries stay busy");
+        break;
+      end
+    end
+  endtask
+
   task automatic test_orphans();
     alloc_ans_t a;
     int waited;
@@ -2215,14 +2228,7 @@ module tb_mshr;
     if (a.ans != ANS_ERROR) fail("miss without usable MSHR not answered ERROR");
     request(3, miss_req(3, 79, ALLOC_FULLW), a);
     if (a.ans != ANS_GRANT) fail("full write miss refused while MSHRs are unusable");
-    waited = 0;
-    while (model_busy_count() != 0) begin
-      @(negedge clk);
-      if (++waited > 2000) begin
-        fail("entries stay busy");
-        break;
-      end
-    end
+    wait_entries_idle();
     repeat (4) @(negedge clk);
     if (n_to_dut != n_to_model)
       fail($sformatf("%0d timeout events, model %0d", n_to_dut, n_to_model));
@@ -2246,14 +2252,7 @@ module tb_mshr;
     traffic_on = 1'b1;
     repeat (400) @(negedge clk);
     traffic_on = 1'b0;
-    waited = 0;
-    while (model_busy_count() != 0) begin
-      @(negedge clk);
-      if (++waited > 2000) begin
-        fail("entries stay busy");
-        break;
-      end
-    end
+    wait_entries_idle();
 
     // The remaining responses are lost for good before firmware releases their IDs
     foreach (rsp_q[k]) begin
@@ -3396,14 +3395,7 @@ module tb_mshr;
       end
     end
     traffic_on = 1'b0;
-    waited = 0;
-    while (model_busy_count() != 0) begin
-      @(negedge clk);
-      if (++waited > 2000) begin
-        fail("entries stay busy");
-        break;
-      end
-    end
+    wait_entries_idle();
     $display("under traffic: %0d refused with MSHRs usable, %0d reserved grants within the sum",
              n_refused_usable, n_granted_over);
     if (n_refused_usable < 10 || n_granted_over < 10)
