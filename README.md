@@ -175,8 +175,8 @@ port load.
   the master. From the R ID (i_rbeat[265]) the beat match, the fill record and the entry state
   update need about 1.5 ns: -117 ps on 107 endpoints (-98 ps on 161 at ed3decc, before the refusal
   flags; the refusal flags are not on this path, and the difference is in how the last gates of
-  the entry state were mapped). In the whole design the same path, from the external 40%, met by
-  +10 ps at 0ee0f6a. Register to register the unit meets by +20 ps; at ed3decc the read slots'
+  the entry state were mapped). In the whole design the same path, from the external 40%, meets
+  by +21 ps (bfa2a98). Register to register the unit meets by +20 ps; at ed3decc the read slots'
   pool pick to the slot's lost flag missed by -19 ps, and syntheses of RTL that behaves the same
   have moved the unit's worst internal path by over 100 ps. The unit grew by about 10,300 cells
   with the read order rules, nearly all of it the victim line match (32 comparators of 32 bits,
@@ -222,29 +222,28 @@ Where the units go over their estimates or come close:
 
 `make synth` of the whole design (stock flow with syn/config.mk, then OpenSTA at WC, where only
 the external interface carries budgets) times every path between units and through the top
-level's gates. On commit 0ee0f6a, which has this release's fill path, forwarding, ordering and
-RESTORE changes, synthesis took 49 minutes on two cores beside other jobs with a peak of 2.1 GB,
-and the netlist meets the clock:
+level's gates. On commit bfa2a98, whose RTL is this release's, synthesis took 33 minutes on two
+cores beside other jobs with a peak of 2.1 GB, and the netlist meets the clock:
 
 | part | cells | flops | macros | failing endpoints | worst setup slack |
 | --- | --- | --- | --- | --- | --- |
-| four port slices | 166,790 | 21,276 | 68 | 0 | +471 ps |
+| four port slices | 166,101 | 21,276 | 68 | 0 | +551 ps |
 | four bank arbiters | 48,647 | 3,204 | | 0 | +994 ps |
-| four banks | 245,822 | 26,808 | 256 | 0 | +344 ps |
-| MSHR unit | 66,258 | 4,721 | 14 | 0 | +10 ps |
-| writeback buffer and master | 46,398 | 3,187 | 9 | 0 | +62 ps |
-| registers | 19,570 | 2,606 | | 0 | +612 ps |
-| top level with error unit and maintenance | 73,894 | 7,886 | | 0 | +99 ps |
-| whole design | 667,379 | 69,688 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 0 of 95,439 | +10.2 ps |
+| four banks | 243,645 | 26,808 | 256 | 0 | +396 ps |
+| MSHR unit | 66,855 | 4,761 | 14 | 0 | +21 ps |
+| writeback buffer and master | 46,666 | 3,211 | 9 | 0 | +92 ps |
+| registers | 19,542 | 2,606 | | 0 | +725 ps |
+| top level with error unit and maintenance | 73,951 | 7,886 | | 0 | +222 ps |
+| whole design | 665,407 | 69,752 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 0 of 95,503 | +20.9 ps |
 
 The worst paths run from the DRAM's R ID (i_m_rid, with the external 40% input budget) through
-the AXI master to MSHR entry state (+10 ps) and the fill record (+29 ps), and from the B ID to the
-writeback buffer's forwarding wait (+62 ps). The worst register-to-register path is in the MSHR
-unit, from entry state to entry state (+80 ps). PENABLE to PRDATA through the registers and the
-error unit meets by +99 ps; the error unit's answer has since come straight from its registers
-(commit 0d9aeca), which shortens that path. A run on commit 3a0096b, before the ordering and
-RESTORE changes, gave 657,903 cells and +27.2 ps. The run times the netlist before placement, so
-wire delays between and inside units are not included.
+the AXI master to MSHR entry state (+21 ps) and the fill record (+73 ps), and from the B ID to the
+writeback buffer's forwarding wait (+92 ps). The worst register-to-register path is in the MSHR
+unit, from entry state to a read slot's lost flag (+118 ps). PENABLE to PRDATA meets by +222 ps.
+Earlier runs gave 667,379 cells and +10.2 ps (commit 0ee0f6a, before the error unit's answer
+left its flops, the MSHR refusal flags and the regulator's guarantee levels) and 657,903 cells
+and +27.2 ps (commit 3a0096b, before the ordering and RESTORE changes). The run times the netlist
+before placement, so wire delays between and inside units are not included.
 
 ## Layout of units
 
@@ -288,7 +287,7 @@ out on this release's RTL.
 control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
 netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_bank and gyb_port (netlists of
 the previous release), for gyb_axi_master and gyb_bank of this release and for the whole design's
-netlist of commit 0ee0f6a (all 13 control outputs known in the 8 cycles after reset). `make
+netlist of commit bfa2a98 (all 13 control outputs known in the 8 cycles after reset). `make
 gate-test` runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in Verilator with the
 netlist of `make synth` in place of the RTL top level; Yosys turns the cells into logic from their
 Liberty functions and the macros keep their models of rtl/macros/. `make gate-test UNIT=<module>`
@@ -301,12 +300,12 @@ machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
 
-- Timing at 384 MHz: the whole design (`make synth`, commit 0ee0f6a) meets the clock at WC by
-  +10.2 ps before placement, without wires, and its netlist leaves reset from X with every control
+- Timing at 384 MHz: the whole design (`make synth`, commit bfa2a98) meets the clock at WC by
+  +20.9 ps before placement, without wires, and its netlist leaves reset from X with every control
   output known (`make gate-reset`). Under budgets that add up across unit boundaries (`make synth
   UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -117 ps
-  on the DRAM's R beats, which reach it through the AXI master without a register (+10 ps in the
-  whole design at 0ee0f6a, with the external 40%); it meets register to register by +20 ps. Its
+  on the DRAM's R beats, which reach it through the AXI master without a register (+21 ps in the
+  whole design, with the external 40%); it meets register to register by +20 ps. Its
   internal worst path has moved by over 100 ps between syntheses of RTL that behaves the same.
   Real margin needs deeper changes: a free count kept incrementally on the allocation path for
   the internal paths, and a register on the R beats, which costs a cycle of every miss. The whole design's netlist has not run a top-level test, and it has not been laid
