@@ -95,17 +95,17 @@ The cover points are `cover property` statements in bind modules of the top-leve
 (dv/tb/gyb_cover_*.sv). dv/coverage.vlt lists what is left out (the testbench, the macro models,
 the simulator's library and the assertions' checker code), each with its reason.
 
-The figures below are from the last full `.ci/run` (commit 0d9aeca, 194 passing unit and
-top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (938 of 939) and
-branches 99.3% (1,154 of 1,162).
+The figures below are from the last full `.ci/run` (commit 7ce5aca, 212 passing unit and
+top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (949 of 950) and
+branches 99.3% (1,174 of 1,182).
 
 | unit | files | lines | branches |
 | --- | --- | --- | --- |
 | bank | 9 | 99.3% (140 of 141) | 98.6% (207 of 210) |
 | bank arbiter | 1 | 100.0% (20 of 20) | 100.0% (22 of 22) |
 | port slice | 5 | 100.0% (97 of 97) | 99.5% (191 of 192) |
-| MSHR and fill | 10 | 100.0% (232 of 232) | 99.5% (217 of 218) |
-| writeback buffer and master | 8 | 100.0% (114 of 114) | 99.5% (201 of 202) |
+| MSHR and fill | 10 | 100.0% (238 of 238) | 99.5% (221 of 222) |
+| writeback buffer and master | 8 | 100.0% (119 of 119) | 99.5% (217 of 218) |
 | error unit | 7 | 100.0% (147 of 147) | 99.3% (149 of 150) |
 | maintenance | 3 | 100.0% (43 of 43) | 98.6% (69 of 70) |
 | registers | 4 | 100.0% (116 of 116) | 100.0% (70 of 70) |
@@ -113,7 +113,7 @@ branches 99.3% (1,154 of 1,162).
 | shared (round-robin arbiter, RAM wrappers, SECDED) | 5 | 100.0% (22 of 22) | 100.0% (28 of 28) |
 
 The figures are Verilator's, where a line point is a block of statements. The one event line
-left in gyb_bank_event is the spill overflow, which an assertion rules out. Cover points: all 83
+left in gyb_bank_event is the spill overflow, which an assertion rules out. Cover points: all 88
 of the test plan are hit, and dv/coverage_known.tsv lists none. The MSHR unit's fill_after_init is
 hit by its unit bench only.
 
@@ -423,10 +423,10 @@ machine's 24 GB; a hierarchical build is the likely way.
   partition that had fallen back to the pool or to bypass there has bypass misses until it ends.
   The sweep proof checks a restore in two bounded runs, the tag init walk up to the sweep's start
   and the sweep from the state that walk leaves; that the two join is argued, not proven.
-- The Murphi protocol and pipeline models do not model the re-query answered from the wait record
-  or writes that wait behind an older read of their line; those rules are covered by the writeback
-  and MSHR benches, the top-level ordering tests and the top level's read and write order
-  assertions.
+- The Murphi protocol and pipeline models do not model the re-query answered from the wait record,
+  writes that wait behind an older read of their line, or the refusal of reads left no MSHR they
+  may take; those rules are covered by the writeback and MSHR benches, the top-level ordering and
+  unusable-MSHR tests and the top level's read and write order assertions.
 
 ## Repository
 
@@ -451,14 +451,14 @@ also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make e
 `make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
 (outside CI).
 
-The last full `.ci/run` (commit 0d9aeca, clean clone, empty HOME, cold compiler cache, on the
-eight-core machine while a layout on six cores and unit syntheses ran beside it) took 22 minutes 2
-seconds: lint 30 s, unit and top-level tests 905 s, coverage report 6 s, elaboration 31 s, proofs
-212 s beside the tests, and mutants 345 s. It gave 295 passed, 0 failed and 5 known failures: the
-three miss-bandwidth tests and the two mutant rows marked equivalent. 37 of the 39 mutants were
-killed.
+The last full `.ci/run` (commit 7ce5aca, clean clone, empty HOME, cold compiler cache, JOBS=6 on
+the eight-core machine while the whole-design synthesis used two cores) took 17 minutes 39
+seconds: lint 21 s, unit and top-level tests 712 s, coverage report 5 s, elaboration 22 s, proofs
+93 s beside the tests, and mutants 296 s. It gave 317 passed, 0 failed and 6 known failures: the
+three miss-bandwidth tests, the guarantee through one port and the two mutant rows marked
+equivalent. 39 of the 41 mutants were killed.
 
-A run of the same commit restricted to two cores (`taskset -c 6,7`, two separate physical cores,
+A run of the previous release's commit 0d9aeca restricted to two cores (`taskset -c 6,7`, two separate physical cores,
 clean clone, empty HOME, cold compiler cache), while a layout used the other cores for its first
 21 minutes, took 35 minutes 19 seconds and gave the same 295 passed, 0 failed and 5 known failures:
 
