@@ -194,7 +194,11 @@ The bank sends one allocation request per op from B2 and gets exactly one answer
 
 Partition p gets an entry when it holds fewer than its reservation, or when the free entries
 exceed the sum of the other partitions' unused reservations (for writeback entries, that sum plus
-the one entry kept for maintenance). The writeback buffer matches the same
+the one entry kept for maintenance). Free MSHRs count only usable ones. A registered flag per
+partition, set when no MSHR is usable or when the partition has no reservation and the usable
+MSHRs are at most the sum of the reservations, turns its reads into ERROR answers, because no
+grant can come for them; an entry that turns usable again is offered from the cycle after, once
+the flags count it. The writeback buffer matches the same
 registered allocation request in B3 and registers its answer, so in the cycle after the grant the
 MSHR knows whether the line is buffered (the line is forwarded into the MSHR's fill buffer line),
 in flight as a partial write (wait for a later write-done event and ask again on the re-query
