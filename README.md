@@ -458,18 +458,18 @@ seconds: lint 21 s, unit and top-level tests 712 s, coverage report 5 s, elabora
 three miss-bandwidth tests, the guarantee through one port and the two mutant rows marked
 equivalent. 39 of the 41 mutants were killed.
 
-A run of the previous release's commit 0d9aeca restricted to two cores (`taskset -c 6,7`, two separate physical cores,
-clean clone, empty HOME, cold compiler cache), while a layout used the other cores for its first
-21 minutes, took 35 minutes 19 seconds and gave the same 295 passed, 0 failed and 5 known failures:
+A run of commit 3fb011e (the same RTL and tests) restricted to two cores (`taskset -c 6,7`, two
+separate physical cores, clean clone, empty HOME, cold compiler cache), with the other cores
+idle, took 36 minutes 33 seconds and gave the same 317 passed, 0 failed and 6 known failures:
 
 | stage | wall time |
 | --- | --- |
-| lint | 39 s |
-| unit and top-level tests, with the proofs beside them | 24 min 54 s |
+| lint | 27 s |
+| unit and top-level tests, with the proofs beside them | 24 min 20 s |
 | coverage report | 5 s |
-| elaboration | 28 s |
-| proofs (beside the tests) | 370 s |
-| mutants | 553 s |
+| elaboration | 25 s |
+| proofs (beside the tests) | 253 s |
+| mutants | 676 s |
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
