@@ -390,8 +390,8 @@ machine's 24 GB; a hierarchical build is the likely way.
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
 - CI's two-core time was measured on two dedicated cores of the eight-core machine (`taskset -c
-  6,7`, separate physical cores, empty HOME, cold compiler cache) while a layout used the other
-  cores, not on a two-core machine: 35 minutes 19 seconds (see Running).
+  6,7`, separate physical cores, empty HOME, cold compiler cache) with the other cores idle, not
+  on a two-core machine: 36 minutes 33 seconds (see Running).
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
