@@ -458,9 +458,9 @@ seconds: lint 21 s, unit and top-level tests 712 s, coverage report 5 s, elabora
 three miss-bandwidth tests, the guarantee through one port and the two mutant rows marked
 equivalent. 39 of the 41 mutants were killed.
 
-A run of commit 3fb011e (the same RTL and tests) restricted to two cores (`taskset -c 6,7`, two
-separate physical cores, clean clone, empty HOME, cold compiler cache), with the other cores
-idle, took 36 minutes 33 seconds and gave the same 317 passed, 0 failed and 6 known failures:
+A run of commit 3fb011e (the same RTL and tests, one bench loop made a task) restricted to two
+cores (`taskset -c 6,7`, two separate physical cores, clean clone, empty HOME, cold compiler
+cache), with the other cores idle, took 36 minutes 33 seconds and gave the same 317 passed, 0 failed and 6 known failures:
 
 | stage | wall time |
 | --- | --- |
