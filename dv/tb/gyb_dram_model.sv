@@ -64,11 +64,6 @@ module gyb_dram_model
   gyb_rng                     rng = new(64'd1);
   bit                         trace = $test$plusargs("DRAM_TRACE");
 
-  // Reads whose ARID[4:0] (the MSHR index) has its bit set are never answered, or are answered
-  // dram_late_cycles late while rd_mshr_late is set. Tests write these by hierarchical name.
-  bit          [NUM_MSHR-1:0] rd_mshr_mask;
-  bit                         rd_mshr_late;
-
   function automatic bit [M_DATA_W-1:0] read_word(bit [DRAM_WORD_W-1:0] w);
     if (!dram_mem.exists(w)) dram_mem[w] = dram_init_word(w);
     return dram_mem[w];
@@ -137,8 +132,8 @@ module gyb_dram_model
     end else if (fault(dram_decerr_pm, e.user)) begin
       e.resp = 2'b11;
     end
-    if (rd_mshr_mask[e.id[MSHR_W-1:0]]) begin
-      if (rd_mshr_late) e.late = 1'b1;
+    if (dram_drop_rd_mshr[e.id[MSHR_W-1:0]]) begin
+      if (dram_late_rd_mshr) e.late = 1'b1;
       else e.drop = 1'b1;
     end else if (dram_drop_rd_line.exists(e.line())) begin
       dram_drop_rd_line.delete(e.line());

@@ -122,6 +122,10 @@ gyb_ref_model ref_model = new();
   bit dram_err_rd_beat1_line[bit [LINE_ADDR_W-1:0]];  // SLVERR on the second beat only
   bit dram_err_wr_line[bit [LINE_ADDR_W-1:0]];  // write answered with dram_wr_err_resp
   bit [1:0] dram_wr_err_resp = 2'b10;
+  // Reads whose ARID[4:0] (the MSHR index) has its bit set are never answered, or are answered
+  // dram_late_cycles late while dram_late_rd_mshr is set
+  bit [NUM_MSHR-1:0] dram_drop_rd_mshr;
+  bit dram_late_rd_mshr;
   int unsigned dram_wr_err_part_pm[NUM_PARTS];  // write errors by AWUSER, spared or not
   int unsigned dram_beat_gap_min;  // RVALID low between the two beats of a line
   int unsigned dram_beat_gap_max;
@@ -175,6 +179,8 @@ gyb_ref_model ref_model = new();
     dram_beat_gap_min = 0;
     dram_beat_gap_max = 0;
     dram_wr_err_resp = 2'b10;
+    dram_drop_rd_mshr = '0;
+    dram_late_rd_mshr = 1'b0;
     foreach (dram_wr_err_part_pm[p]) dram_wr_err_part_pm[p] = 0;
   endfunction
 

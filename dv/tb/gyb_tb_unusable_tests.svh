@@ -41,8 +41,8 @@ task automatic mu_start();
 endtask
 
 task automatic mu_knob(bit [NUM_MSHR-1:0] mask, bit late);
-  gyb_tb_top.u_dram.rd_mshr_mask = mask;
-  gyb_tb_top.u_dram.rd_mshr_late = late;
+  dram_drop_rd_mshr = mask;
+  dram_late_rd_mshr = late;
 endtask
 
 function automatic int unsigned mu_rsv_sum();
