@@ -391,9 +391,12 @@ module gyb_mshr
     end
   end
 
-  gyb_mshr_rdq u_rdq (
+  gyb_mshr_rdq #(
+      .ENTRIES(ENTRIES)
+  ) u_rdq (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_fresh_bank (fresh_bank_r),
       .i_fresh_valid(fresh_valid_r),
       .i_fresh_idx  (fresh_idx_r),
       .i_fresh_gen  (fresh_gen_r),
@@ -957,6 +960,66 @@ module gyb_mshr
       alloc_we[b] && wake_pending_r[grant_mshr[b]]
       |-> grant_gen[b] != gen_r[grant_mshr[b]]);
   end
+
+  // Reads of one partition leave for the regulator in grant order, grants of one cycle in bank
+  // order. Each grant is stamped with its cycle and bank. A slot load or a fresh offer is never
+  // younger than a read of its partition that waits, and a read taken by the regulator passes
+  // no earlier read of its partition except one that has waited for a write of its own line.
+  longint unsigned                cycle_r;
+  longint unsigned                stamp_r    [NUM_MSHR];
+  logic            [NUM_MSHR-1:0] passable_r;
+  logic            [NUM_MSHR-1:0] read_waits;
+  logic                           load_break;
+  logic                           issue_break;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r    <= '0;
+      passable_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + 1;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (state_r[i] inside {ST_WAIT, ST_REQ}) passable_r[i] <= 1'b1;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (alloc_we[b]) begin
+          stamp_r[grant_mshr[b]]    <= cycle_r * NUM_BANKS + longint'(b);
+          passable_r[grant_mshr[b]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    load_break  = 1'b0;
+    issue_break = 1'b0;
+    for (int j = 0; j < NUM_MSHR; j++) begin
+      read_waits[j] = state_r[j] inside {ST_POOL, ST_SLOT}
+                      || (state_r[j] == ST_NEW && fresh_ans[j] == FWD_NONE && !fresh_lost[j]);
+    end
+    for (int j = 0; j < NUM_MSHR; j++) begin
+      if (slot_load && j != int'(read_idx) && state_r[j] == ST_POOL
+          && part_r[j] == part_r[read_idx] && stamp_r[j] < stamp_r[read_idx]) begin
+        load_break = 1'b1;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if ((fresh_take[b] || fresh_load[b]) && j != int'(fresh_idx_r[b]) && read_waits[j]
+            && part_now[j] == fresh_part[b] && stamp_r[j] < stamp_r[fresh_idx_r[b]]) begin
+          load_break = 1'b1;
+        end
+      end
+      if (issue_valid && j != int'(issue_idx) && read_waits[j] && !passable_r[j]
+          && part_now[j] == part_now[issue_idx] && stamp_r[j] < stamp_r[issue_idx]) begin
+        issue_break = 1'b1;
+      end
+    end
+  end
+
+  a_load_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_break);
+
+  a_issue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !issue_break);
 
   // An entry turns unusable only while held, so the registered view is enough for a free one
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unusable

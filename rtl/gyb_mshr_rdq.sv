@@ -1,36 +1,39 @@
 // Per-partition read slots of the MSHR unit toward the downstream regulator.
 module gyb_mshr_rdq
   import gyb_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic       [NUM_BANKS-1:0] i_fresh_valid,
-    input  mshr_idx_t  [NUM_BANKS-1:0] i_fresh_idx,
-    input  gen_t       [NUM_BANKS-1:0] i_fresh_gen,
-    input  line_addr_t [NUM_BANKS-1:0] i_fresh_addr,
-    input  part_t      [NUM_BANKS-1:0] i_fresh_part,
-    input  logic       [NUM_BANKS-1:0] i_fresh_lost,
-    input  fwd_ans_e   [NUM_BANKS-1:0] i_fwd_ans,
-    input  lost_tab_t  [NUM_BANKS-1:0] i_lost,
-    input  logic       [NUM_BANKS-1:0] i_lost_new,
-    input  logic       [ NUM_MSHR-1:0] i_pool,
-    input  part_t      [ NUM_MSHR-1:0] i_part,
-    output logic                       o_port_want,
-    output mshr_idx_t                  o_port_idx,
-    input  logic                       i_port_grant,
-    input  gen_t                       i_port_gen,
-    input  line_addr_t                 i_port_addr,
-    output logic       [NUM_PARTS-1:0] o_rd_valid,
-    output dram_rd_t   [NUM_PARTS-1:0] o_rd,
-    input  logic       [NUM_PARTS-1:0] i_rd_ready,
-    output logic       [NUM_BANKS-1:0] o_fresh_take,
-    output logic       [NUM_BANKS-1:0] o_fresh_load,
-    output logic                       o_load_valid,
-    output logic       [NUM_PARTS-1:0] o_slot_pop,
-    output logic       [NUM_PARTS-1:0] o_slot_drop,
-    output logic       [NUM_PARTS-1:0] o_slot_flush,
-    output logic                       o_issue_valid,
-    output mshr_idx_t                  o_issue_idx
+#(
+    parameter int unsigned ENTRIES = NUM_MSHR  // fewer entries for formal proofs only
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic       [ NUM_MSHR-1:0][NUM_BANKS-1:0] i_fresh_bank,
+    input  logic       [NUM_BANKS-1:0]                i_fresh_valid,
+    input  mshr_idx_t  [NUM_BANKS-1:0]                i_fresh_idx,
+    input  gen_t       [NUM_BANKS-1:0]                i_fresh_gen,
+    input  line_addr_t [NUM_BANKS-1:0]                i_fresh_addr,
+    input  part_t      [NUM_BANKS-1:0]                i_fresh_part,
+    input  logic       [NUM_BANKS-1:0]                i_fresh_lost,
+    input  fwd_ans_e   [NUM_BANKS-1:0]                i_fwd_ans,
+    input  lost_tab_t  [NUM_BANKS-1:0]                i_lost,
+    input  logic       [NUM_BANKS-1:0]                i_lost_new,
+    input  logic       [ NUM_MSHR-1:0]                i_pool,
+    input  part_t      [ NUM_MSHR-1:0]                i_part,
+    output logic                                      o_port_want,
+    output mshr_idx_t                                 o_port_idx,
+    input  logic                                      i_port_grant,
+    input  gen_t                                      i_port_gen,
+    input  line_addr_t                                i_port_addr,
+    output logic       [NUM_PARTS-1:0]                o_rd_valid,
+    output dram_rd_t   [NUM_PARTS-1:0]                o_rd,
+    input  logic       [NUM_PARTS-1:0]                i_rd_ready,
+    output logic       [NUM_BANKS-1:0]                o_fresh_take,
+    output logic       [NUM_BANKS-1:0]                o_fresh_load,
+    output logic                                      o_load_valid,
+    output logic       [NUM_PARTS-1:0]                o_slot_pop,
+    output logic       [NUM_PARTS-1:0]                o_slot_drop,
+    output logic       [NUM_PARTS-1:0]                o_slot_flush,
+    output logic                                      o_issue_valid,
+    output mshr_idx_t                                 o_issue_idx
 );
 
   typedef struct packed {
@@ -65,10 +68,21 @@ module gyb_mshr_rdq
   logic     [NUM_PARTS-1:0] slot_lost_r;
   slot_rd_t [NUM_PARTS-1:0] slot_r;
 
+  // WAITING READS BY PARTITION
+  logic [NUM_PARTS-1:0] pool_any;
+
+  always_comb begin
+    pool_any = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (i_pool[i]) pool_any[i_part[i]] = 1'b1;
+    end
+  end
+
   // FRESH READS
   // One read granted in the last cycle is offered in the cycle of its forwarding answer, that
-  // of the lowest bank whose partition's slot is empty; the other reads wait. At most one MSHR
-  // is released per cycle, so a busy table grants at most one read per cycle anyway.
+  // of the lowest bank whose partition has no read in its slot and none waiting; the other
+  // reads wait. At most one MSHR is released per cycle, so a busy table grants at most one read
+  // per cycle anyway.
   logic     [NUM_BANKS-1:0] fresh_bank;
   logic     [NUM_PARTS-1:0] fresh_part;
   slot_rd_t                 fresh_pick;
@@ -82,7 +96,8 @@ module gyb_mshr_rdq
     fresh_part = '0;
     fresh_none = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      fresh_bank[b] = !seen && i_fresh_valid[b] && !slot_valid_r[i_fresh_part[b]];
+      fresh_bank[b] = !seen && i_fresh_valid[b] && !slot_valid_r[i_fresh_part[b]]
+                      && !pool_any[i_fresh_part[b]];
       seen = seen || fresh_bank[b];
       fresh_pick.idx  = fresh_pick.idx | ({MSHR_W{fresh_bank[b]}} & i_fresh_idx[b]);
       fresh_pick.gen  = fresh_pick.gen | ({GEN_W{fresh_bank[b]}} & i_fresh_gen[b]);
@@ -94,12 +109,61 @@ module gyb_mshr_rdq
     fresh_ok = {NUM_PARTS{fresh_none}} & fresh_part;
   end
 
+  // READ AGE
+  // One bit per pair of entries, set when the lower-numbered one was granted first. Grants of
+  // one cycle rank by bank. The bits are written in the cycle after the grant from the
+  // registered grant, to keep them off the allocation path; an entry waits in the pool from the
+  // cycle after that at the earliest. Only pairs of busy entries are compared, and each such
+  // bit was written at the later of the two grants, so the bits need no reset.
+  localparam int unsigned PAIRS = NUM_MSHR * (NUM_MSHR - 1) / 2;
+
+  function automatic int unsigned pair(int unsigned lo, int unsigned hi);
+    return lo * NUM_MSHR - lo * (lo + 1) / 2 + hi - lo - 1;
+  endfunction
+
+  logic [NUM_MSHR-1:0]                fresh_any;
+  logic [   PAIRS-1:0]                first_r;
+  logic [NUM_MSHR-1:0][NUM_MSHR-1:0] older;  // older[i][j]: entry j was granted before entry i
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) fresh_any[i] = |i_fresh_bank[i];
+  end
+
+  function automatic logic lower_bank(logic [NUM_BANKS-1:0] lo, logic [NUM_BANKS-1:0] hi);
+    logic below;
+    below = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int c = b + 1; c < NUM_BANKS; c++) below = below | (lo[b] && hi[c]);
+    end
+    return below;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int lo = 0; lo < NUM_MSHR; lo++) begin
+      for (int hi = lo + 1; hi < NUM_MSHR; hi++) begin
+        if (hi < ENTRIES && (fresh_any[lo] || fresh_any[hi])) begin
+          first_r[pair(lo, hi)] <= !fresh_any[lo]
+                                   || lower_bank(i_fresh_bank[lo], i_fresh_bank[hi]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      for (int j = 0; j < NUM_MSHR; j++) begin
+        if (j < i) older[i][j] = first_r[pair(j, i)];
+        else if (j > i) older[i][j] = !first_r[pair(i, j)];
+        else older[i][j] = 1'b0;
+      end
+    end
+  end
+
   // WAITING READS
   // One waiting read is read out per cycle: for an empty slot, partitions taking turns, or else
   // for the slot of the partition whose read was taken last, in case it is taken again now,
-  // as the regulator then holds that partition's ready. The MSHRs of a partition take turns
-  // above the last one read out.
-  logic      [NUM_PARTS-1:0] pool_any;
+  // as the regulator then holds that partition's ready. It is the partition's oldest waiting
+  // read.
   logic      [NUM_PARTS-1:0] empty_want;
   logic                      empty_valid;
   part_t                     empty_part;
@@ -108,17 +172,11 @@ module gyb_mshr_rdq
   logic                      target_valid;
   part_t                     target;
   logic      [ NUM_MSHR-1:0] pool_vec;
+  logic      [ NUM_MSHR-1:0] pool_hot;
   logic                      pool_valid;
   mshr_idx_t                 pool_idx;
-  mshr_idx_t                 pool_last_r;
 
-  always_comb begin
-    pool_any = '0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      if (i_pool[i]) pool_any[i_part[i]] = 1'b1;
-    end
-    empty_want = pool_any & ~slot_valid_r;
-  end
+  assign empty_want = pool_any & ~slot_valid_r;
 
   gyb_mshr_rr #(
       .WIDTH(NUM_PARTS)
@@ -133,16 +191,13 @@ module gyb_mshr_rdq
     target_valid = empty_valid || pool_any[refill_part_r];
     target       = empty_valid ? empty_part : refill_part_r;
     for (int i = 0; i < NUM_MSHR; i++) pool_vec[i] = i_pool[i] && (i_part[i] == target);
+    pool_idx = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      pool_hot[i] = pool_vec[i] && !(|(pool_vec & older[i]));
+      pool_idx    = pool_idx | ({MSHR_W{pool_hot[i]}} & mshr_idx_t'(i));
+    end
+    pool_valid = |pool_vec;
   end
-
-  gyb_mshr_rr #(
-      .WIDTH(NUM_MSHR)
-  ) u_pool (
-      .i_vec  (pool_vec),
-      .i_last (pool_last_r),
-      .o_valid(pool_valid),
-      .o_idx  (pool_idx)
-  );
 
   assign o_port_want = target_valid && pool_valid;
   assign o_port_idx  = pool_idx;
@@ -205,13 +260,11 @@ module gyb_mshr_rdq
       slot_valid_r  <= '0;
       empty_last_r  <= '0;
       refill_part_r <= '0;
-      pool_last_r   <= '0;
     end else begin
       for (int p = 0; p < NUM_PARTS; p++) begin
         if (load_fresh[p] || load_port[p]) slot_valid_r[p] <= 1'b1;
         else if (popped[p] || o_slot_drop[p] || o_slot_flush[p]) slot_valid_r[p] <= 1'b0;
       end
-      if (o_load_valid) pool_last_r <= pool_idx;
       if (o_load_valid && empty_valid) empty_last_r <= empty_part;
       for (int p = 0; p < NUM_PARTS; p++) begin
         if (popped[p]) refill_part_r <= part_t'(p);
@@ -235,6 +288,10 @@ module gyb_mshr_rdq
   // ASSERTIONS
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(popped));
+
+  // The order of the age bits is total over the waiting reads of a partition
+  a_pool_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_valid |-> $onehot(pool_hot));
 
   // Nothing loads a slot that keeps its read
   a_load_empty :
