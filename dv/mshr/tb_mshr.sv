@@ -227,6 +227,8 @@ module tb_mshr;
   line_t m_fwd_data[NUM_MSHR];
   bit m_fwd_poison[NUM_MSHR];
   longint m_grant_at[NUM_MSHR];  // cycle of the answer
+  longint m_seq[NUM_MSHR];  // grant order, grants of one cycle by bank
+  bit m_waited[NUM_MSHR];  // answered WAIT since the grant
   longint m_ar_at[NUM_MSHR];
   bit m_complete[NUM_MSHR];
   longint m_complete_at[NUM_MSHR];
@@ -385,6 +387,9 @@ module tb_mshr;
   int n_fwd_with_beat_due;  // forwarded lines in a cycle a DRAM beat was due
   int n_fwd_same_cycle;  // forwarded lines in the cycle of their DATA answer
   int n_query;
+  longint next_seq;
+  int n_order_pass;  // reads taken ahead of an older read that waited for a write or was lost
+  int n_order_deep;  // cycles with two or more reads of one partition waiting for the regulator
   int n_lost_guard;  // cycles with a new lost-line record
   bit m_lost_seen[NUM_MSHR];
   longint m_fill_at[NUM_MSHR];
@@ -566,6 +571,7 @@ module tb_mshr;
         end
       end
       FWD_WAIT: begin
+        m_waited[i] = 1'b1;
         m_phase[i] = (done_prev || wb_done) ? P_REQ : P_WAIT;
         m_req_since[i] = cyc;
       end
@@ -838,6 +844,8 @@ module tb_mshr;
             m_pstrb[i]         = r.is_write ? r.strb : '0;
             m_held[i]          = 1'b0;
             m_grant_at[i]      = cyc;
+            m_seq[i]           = next_seq++;
+            m_waited[i]        = 1'b0;
             m_complete[i]      = 1'b0;
             if (lost_match(lost_prev[b], r.addr)) m_lost_seen[i] = 1'b1;
             apply_fwd_answer(i, fwd_ans[b], 1'b1, same_fwd_bank == b, b);
@@ -1108,7 +1116,18 @@ module tb_mshr;
   // DOWNSTREAM READS
   task automatic observe_ar();
     int ready_count;
+    int waiting[NUM_PARTS];
+    bit deep;
     ready_count = 0;
+    deep = 1'b0;
+    /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) waiting[p] = 0;
+    /*verilator unroll_disable*/ for (int i = 0; i < NUM_MSHR; i++) begin
+      if (m_busy[i] && m_phase[i] == P_AR) begin
+        waiting[m_part[i]]++;
+        if (waiting[m_part[i]] == 2) deep = 1'b1;
+      end
+    end
+    if (deep) n_order_deep++;
     /*verilator unroll_disable*/ for (int p = 0; p < NUM_PARTS; p++) begin
       if (rd_valid[p] && rd[p].part != part_t'(p))
         fail($sformatf("read of partition %0d offered in slot %0d", rd[p].part, p));
@@ -1140,6 +1159,17 @@ module tb_mshr;
     end
     if (lost_match(lost[line_bank(rd[p].addr)], rd[p].addr))
       fail($sformatf("read of lost line %0h issued", rd[p].addr));
+    // Grant order within the partition. A read that waited for a write of its line, or whose
+    // line was seen lost, may be passed.
+    /*verilator unroll_disable*/ for (int j = 0; j < NUM_MSHR; j++) begin
+      if (j != i && m_busy[j] && m_phase[j] == P_AR && m_part[j] == m_part[i]
+          && m_seq[j] < m_seq[i]) begin
+        if (m_waited[j] || m_lost_seen[j]) n_order_pass++;
+        else
+          fail($sformatf("read %0d of partition %0d (grant %0d) taken ahead of read %0d (grant %0d)",
+                         i, m_part[i], m_seq[i], j, m_seq[j]));
+      end
+    end
     ar_lat_sum += cyc - m_grant_at[i];
     ar_lat_n++;
     if (int'(cyc - m_grant_at[i]) > ar_lat_max) ar_lat_max = int'(cyc - m_grant_at[i]);
@@ -2741,6 +2771,33 @@ module tb_mshr;
     if (n_ar_part[1] == 0) fail("the held partition never issued after its release");
   endtask
 
+  // Reads of two partitions behind a slow regulator, so several reads of a partition wait at
+  // once. Every read taken is checked against the model's grant order; some reads first wait for
+  // a write of their line and may then be passed.
+  task automatic test_read_order();
+    int taken;
+    kind_w = '{80, 0, 0, 0, 20, 0, 0};
+    lines_per_bank = 0;
+    wb_pct = 0;
+    part_count = 2;
+    fwd_w = '{85, 5, 10, 0};
+    wb_done_pct = 4;
+    req_pct = 60;
+    slot_pct = 100;
+    ar_ready_pct = 30;
+    lat_min = 20;
+    lat_max = 60;
+    err_pct = 0;
+    poison_pct = 0;
+    run_random(20000);
+    taken = n_ar_part[0] + n_ar_part[1];
+    $display("reads taken %0d, cycles with two or more waiting in a partition %0d, passed %0d",
+             taken, n_order_deep, n_order_pass);
+    if (taken < 4000) fail("too few reads taken");
+    if (n_order_deep < 10000) fail("too few cycles with several reads of a partition waiting");
+    if (n_order_pass == 0) fail("no read passed one that waited for a write");
+  endtask
+
   task automatic test_random();
     cfg.table_active[0].mshr_rsv = 5'(range(0, 6));
     cfg.table_active[1].mshr_rsv = 5'(range(0, 6));
@@ -3421,6 +3478,7 @@ module tb_mshr;
       "mshr_orphans": test_orphans();
       "mshr_bandwidth": test_bandwidth();
       "mshr_part_block": test_part_block();
+      "mshr_read_order": test_read_order();
       "mshr_random": test_random();
       "mshr_err_events": test_err_events();
       "mshr_maint_entry": test_maint_entry();
