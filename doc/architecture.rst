@@ -203,8 +203,8 @@ registered allocation request in B3 and registers its answer, so in the cycle af
 MSHR knows whether the line is buffered (the line is forwarded into the MSHR's fill buffer line),
 in flight as a partial write (wait for a later write-done event and ask again on the re-query
 channel, answered a cycle later from the MSHR's wait record), held after a failed or timed-out
-write (complete with SLVERR) or absent. An absent line is offered to the regulator in that same
-cycle unless it matched the
+write (complete with SLVERR) or absent. An absent line becomes a read for the regulator in that
+same cycle unless it matched the
 lost-line table of its bank in the grant cycle (complete with SLVERR). The unit keeps a registered
 copy of the table and holds a read back in any cycle in which its bank shows a new record
 (``o_lost_new`` of the error unit); a waiting read is matched again when it enters its
@@ -212,6 +212,17 @@ partition's slot, and an offered read whose bank shows a new record is withdrawn
 matched again. The regulator charges a read only when it is taken. Read IDs
 are {generation, MSHR index}. An ID whose read timed out is orphaned until its late response is
 dropped or firmware releases it, and an MSHR whose eight IDs are all orphaned leaves allocation.
+
+Each partition has one read slot toward the regulator, and a partition's reads leave in the order
+of their grants, grants of one cycle in bank order. A read is offered in the cycle after its grant
+only when its partition's slot is empty and no read of that partition waits; otherwise it waits in
+the pool. One waiting read per cycle is loaded into a slot, and it is the oldest waiting read of
+that slot's partition. The age is one bit per pair of MSHRs (496 flops), written in the cycle after
+a grant from the registered grant, so the allocation path does not pass through it. A read sent back
+from its slot to the pool keeps its age. A read that waits for a write of its own line can be
+passed by younger reads of its partition, and it returns to the pool with its age once its
+re-query is answered. The order is that of the grants, so reads of one port that different banks
+grant out of the port's order keep the grant order.
 
 Every R beat is written into its MSHR's line of the fill buffer (one line per MSHR, two half-line
 register-file RAMs), and so is a forwarded line, both halves in one cycle; the master holds RREADY
