@@ -138,10 +138,13 @@ module gyb_mshr_rdq
     return below;
   endfunction
 
-  always_ff @(posedge i_clk) begin
-    for (int lo = 0; lo < NUM_MSHR; lo++) begin
-      for (int hi = lo + 1; hi < NUM_MSHR; hi++) begin
-        if (hi < ENTRIES && (fresh_any[lo] || fresh_any[hi])) begin
+  // Entries left out for a reduced proof never write their bits
+  for (genvar lo = 0; lo < NUM_MSHR; lo++) begin : g_age
+    for (genvar hi = lo + 1; hi < NUM_MSHR; hi++) begin : g_pair
+      localparam bit USED = hi < ENTRIES;
+
+      always_ff @(posedge i_clk) begin
+        if (USED && (fresh_any[lo] || fresh_any[hi])) begin
           first_r[pair(lo, hi)] <= !fresh_any[lo]
                                    || lower_bank(i_fresh_bank[lo], i_fresh_bank[hi]);
         end
@@ -160,15 +163,18 @@ module gyb_mshr_rdq
   end
 
   // WAITING READS
-  // One waiting read is read out per cycle: for an empty slot, partitions taking turns, or else
-  // for the slot of the partition whose read was taken last, in case it is taken again now,
-  // as the regulator then holds that partition's ready. It is the partition's oldest waiting
-  // read.
+  // One waiting read is read out per cycle, the oldest of its partition: for the slot whose read
+  // the regulator takes now, so that the partition offers again in the next cycle, or for an
+  // empty slot, partitions taking turns. The two take turns when both want the port.
+  logic      [NUM_PARTS-1:0] refill_want;
+  logic                      refill_valid;
+  part_t                     refill_part;
+  logic                      use_refill;
+  logic                      empty_turn_r;
   logic      [NUM_PARTS-1:0] empty_want;
   logic                      empty_valid;
   part_t                     empty_part;
   part_t                     empty_last_r;
-  part_t                     refill_part_r;
   logic                      target_valid;
   part_t                     target;
   logic      [ NUM_MSHR-1:0] pool_vec;
@@ -177,6 +183,17 @@ module gyb_mshr_rdq
   mshr_idx_t                 pool_idx;
 
   assign empty_want = pool_any & ~slot_valid_r;
+
+  // The regulator's ready is one-hot, from a register
+  always_comb begin
+    refill_want = pool_any & slot_valid_r & ~slot_lost_r & i_rd_ready;
+    refill_part = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      refill_part = refill_part | ({PART_W{refill_want[p]}} & part_t'(p));
+    end
+    refill_valid = |refill_want;
+    use_refill   = refill_valid && !(empty_valid && empty_turn_r);
+  end
 
   gyb_mshr_rr #(
       .WIDTH(NUM_PARTS)
@@ -188,8 +205,8 @@ module gyb_mshr_rdq
   );
 
   always_comb begin
-    target_valid = empty_valid || pool_any[refill_part_r];
-    target       = empty_valid ? empty_part : refill_part_r;
+    target_valid = empty_valid || refill_valid;
+    target       = use_refill ? refill_part : empty_part;
     for (int i = 0; i < NUM_MSHR; i++) pool_vec[i] = i_pool[i] && (i_part[i] == target);
     pool_idx = '0;
     for (int i = 0; i < NUM_MSHR; i++) begin
@@ -257,18 +274,16 @@ module gyb_mshr_rdq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r  <= '0;
-      empty_last_r  <= '0;
-      refill_part_r <= '0;
+      slot_valid_r <= '0;
+      empty_last_r <= '0;
+      empty_turn_r <= 1'b0;
     end else begin
       for (int p = 0; p < NUM_PARTS; p++) begin
         if (load_fresh[p] || load_port[p]) slot_valid_r[p] <= 1'b1;
         else if (popped[p] || o_slot_drop[p] || o_slot_flush[p]) slot_valid_r[p] <= 1'b0;
       end
-      if (o_load_valid && empty_valid) empty_last_r <= empty_part;
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        if (popped[p]) refill_part_r <= part_t'(p);
-      end
+      if (o_load_valid && !use_refill) empty_last_r <= empty_part;
+      if (i_port_grant && o_port_want && refill_valid && empty_valid) empty_turn_r <= use_refill;
     end
   end
 
