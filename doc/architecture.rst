@@ -217,7 +217,9 @@ Each partition has one read slot toward the regulator, and a partition's reads l
 of their grants, grants of one cycle in bank order. A read is offered in the cycle after its grant
 only when its partition's slot is empty and no read of that partition waits; otherwise it waits in
 the pool. One waiting read per cycle is loaded into a slot, and it is the oldest waiting read of
-that slot's partition. The age is one bit per pair of MSHRs (496 flops), written in the cycle after
+that slot's partition. It goes into the slot whose read the regulator takes in that cycle, so the
+partition offers again in the next cycle, or else into an empty slot, partitions taking turns; the
+two alternate when both want the read. The age is one bit per pair of MSHRs (496 flops), written in the cycle after
 a grant from the registered grant, so the allocation path does not pass through it. A read sent back
 from its slot to the pool keeps its age. A read that waits for a write of its own line can be
 passed by younger reads of its partition, and it returns to the pool with its age once its
