@@ -9,6 +9,7 @@ module tb_port;
   localparam int STALL_LIMIT = 20000;
   localparam int OUR_MSHRS = 28;  // MSHRs 28 to 31 only carry wakes of other ports
   localparam int SCHED = 256;  // cycles of result schedule ahead
+  localparam int RO_MSHRS = 2;  // MSHRs of each partition in the retry order mode
 
   // TEST KNOBS
   int seed = 1;
@@ -26,6 +27,7 @@ module tb_port;
   int reset_at = 0;  // completed bursts before a reset in mid-traffic, 0 for none
   int p_wrap = 20;
   int stuck = 0;  // partition 1 turned back while partition 4 runs, after the order cases
+  int retry_order = 0;  // two partitions, each with RO_MSHRS MSHRs, misses beyond them turned back
   longint max_cycles = 2_000_000;
 
   // CLOCK AND RESET
@@ -298,7 +300,7 @@ module tb_port;
     Burst t = new;
     t.is_write = chance(50);
     t.id = rnd(0, 3);
-    t.part = rnd(0, 7);
+    t.part = (retry_order != 0) ? rnd(2, 3) : rnd(0, 7);
     t.addr = BASE + longint'($urandom % footprint);
     t.kind = chance(p_wrap) ? BURST_WRAP : BURST_INCR;
     t.size = chance(p_narrow) ? rnd(0, 3) : 4;
@@ -470,6 +472,8 @@ module tb_port;
     longint t_first;  // first issue, for the age of re-issues
     bit retried;
     longint t_woken;
+    bit turned;  // answered RETRY, no other answer since
+    longint t_answer;  // cycle its last answer was delivered
   } md_t;
 
   md_t md[32];
@@ -503,9 +507,13 @@ module tb_port;
 
   int mshr_gen[32];
   bit mshr_busy[32];
+  int mshr_part[32];
+  int part_mshrs[NUM_PARTS];  // our MSHRs held by each partition
   longint last_free = -1;
   int n_done = 0, n_miss = 0, n_park = 0, n_retry = 0, n_wake_err = 0, n_reissue = 0;
   int n_withheld = 0, n_multi_wake = 0, n_passed = 0, n_overtake = 0;
+  int n_ro_full = 0;  // misses turned back for a partition's MSHR count
+  int n_turned_wait = 0;  // cycles with a request waiting behind a turned-back one of its partition
   bit last_grant_new = 0;
   longint lat_addr_req = 1000;  // fewest cycles from AR to its first line request offered
   longint lat_rsp_r = 1000;  // fewest cycles from a read result to its first R beat offered
@@ -514,17 +522,25 @@ module tb_port;
   port_req_t held_req;
   bank_t held_bank;
 
-  function automatic int alloc_mshr();
+  function automatic int alloc_mshr(int part);
     int start = rnd(0, OUR_MSHRS - 1);
     for (int i = 0; i < OUR_MSHRS; i++) begin
       int m = (start + i) % OUR_MSHRS;
       if (!mshr_busy[m]) begin
         mshr_busy[m] = 1;
         mshr_gen[m]  = (mshr_gen[m] + 1) % 8;
+        mshr_part[m] = part;
+        part_mshrs[part]++;
         return m * 8 + mshr_gen[m];
       end
     end
     return -1;
+  endfunction
+
+  function automatic void free_mshr(int m);
+    if (!mshr_busy[m]) return;
+    mshr_busy[m] = 0;
+    part_mshrs[mshr_part[m]]--;
   endfunction
 
   function automatic bit unresolved(int r);
@@ -671,9 +687,41 @@ module tb_port;
     md[r].t_first = cycle;
   endtask
 
+  // Entry o is older in the stream than request r of the same partition. First issues of a
+  // partition leave in stream order, so every entry of it issued before r's first issue is older.
+  function automatic bit older_same_part(int o, int r, int part);
+    if (o == r || md[o].st == MD_FREE || md[o].part != part) return 0;
+    return md[r].st == MD_FREE || md[o].t_first < md[r].t_first;
+  endfunction
+
+  // A woken request may wait behind an older request of its partition that was turned back or
+  // waits to re-issue, and for a few cycles after that one's answer, until it is looked at again.
+  function automatic bit reissue_may_wait(int o);
+    for (int t = 0; t < 32; t++) begin
+      if (t == o || md[t].part != md[o].part || md[t].t_first >= md[o].t_first) continue;
+      if (md[t].st != MD_FREE && (md[t].turned || md[t].st == MD_WAIT)) return 1;
+      if (md[t].t_answer >= offer_start - 4) return 1;
+    end
+    return 0;
+  endfunction
+
   // A granted request: checks, then its answer at the fixed distance.
   task automatic accept_req(port_req_t q, bank_t b);
     int r = int'(q.rtag);
+    string kind = (md[r].st == MD_FREE) ? "first issue" : "re-issue";
+    // no request passes an older request of its partition that was turned back and has had no
+    // other answer since, once the port has seen that answer
+    for (int o = 0; o < 32; o++)
+      if (older_same_part(o, r, int'(q.part)) && md[o].turned && md[o].t_answer <= offer_start - 2)
+        fail($sformatf(
+             "%s of rtag %0d (partition %0d, line %h) passed older rtag %0d turned back in cycle %0d",
+             kind,
+             r,
+             q.part,
+             q.addr,
+             o,
+             md[o].t_answer
+             ));
     if (int'(q.port) != PORT) fail("request carries the wrong port");
     if (q.addr[1:0] != b) fail("request bank differs from its address");
     if (md[r].st != MD_FREE) begin
@@ -692,11 +740,13 @@ module tb_port;
       last_grant_new = 0;
     end else begin
       first_issue(q);
-      // new requests and re-issues take turns: no second new request while a woken one waits
-      for (int o = 0; o < 32; o++)
-      if (last_grant_new && md[o].st == MD_WAIT && !md[o].retried &&
-            md[o].t_woken <= offer_start - 2)
-        fail($sformatf("two new requests in a row passed woken rtag %0d", o));
+      // new requests and re-issues take turns: no second new request while a woken one waits,
+      // unless it waits behind its partition's turned-back requests
+      for (int o = 0; o < 32; o++) begin
+        if (!last_grant_new || md[o].st != MD_WAIT || md[o].retried) continue;
+        if (md[o].t_woken <= offer_start - 2 && !reissue_may_wait(o))
+          fail($sformatf("two new requests in a row passed woken rtag %0d", o));
+      end
       last_grant_new = 1;
     end
     md[r].st = MD_ISSUED;
@@ -736,6 +786,21 @@ module tb_port;
       x.concl = 1'b1;
       x.hit   = 1'b1;
       x.mref  = mshr_ref_t'(pend);
+    end else if (retry_order != 0 && roll >= 30 && roll < 35) begin
+      x.res = RES_RETRY;
+    end else if (retry_order != 0 && roll >= 35 && !md[r].wr) begin
+      // a miss of a partition holding all its MSHRs is turned back
+      int m = (part_mshrs[md[r].part] < RO_MSHRS) ? alloc_mshr(md[r].part) : -1;
+      if (m < 0) begin
+        x.res = RES_RETRY;
+        n_ro_full++;
+      end else begin
+        x.res   = RES_MISS;
+        x.concl = 1'b1;
+        x.hit   = 1'b0;
+        x.mref  = mshr_ref_t'(m);
+        fills.push_back('{rtag: r, bank: b, mref: m, err: chance(4), due: due + rnd(10, 60)});
+      end
     end else if (roll < 45) begin
       x.res   = RES_DONE;
       x.concl = 1'b1;
@@ -746,7 +811,7 @@ module tb_port;
         if (chance(3)) x.resp = RESP_SLVERR;
       end
     end else if (roll < 65) begin
-      int m = alloc_mshr();
+      int m = alloc_mshr(md[r].part);
       if (m < 0) x.res = RES_RETRY;
       else begin
         x.res   = RES_MISS;
@@ -757,7 +822,7 @@ module tb_port;
         fills.push_back('{rtag: r, bank: b, mref: m, err: chance(4), due: due + rnd(10, 60)});
       end
     end else if (roll < 82) begin
-      int m = alloc_mshr();
+      int m = alloc_mshr(md[r].part);
       if (m < 0) x.res = RES_RETRY;
       else begin
         x.res   = RES_PARK;
@@ -788,6 +853,8 @@ module tb_port;
     rsp_slot_t s = rsp_at[c%SCHED];
     if (s.valid) begin
       int r = int'(s.r.rtag);
+      md[r].turned   = (s.r.res == RES_RETRY);
+      md[r].t_answer = cycle;
       case (s.r.res)
         RES_DONE: begin
           if (md[r].st != MD_ISSUED && md[r].st != MD_MISS) fail("DONE for an idle rtag");
@@ -839,7 +906,7 @@ module tb_port;
             end
           end
         end
-        if (m / 8 < OUR_MSHRS) mshr_busy[m/8] = 0;
+        if (m / 8 < OUR_MSHRS) free_mshr(m / 8);
       end
     end
   endtask
@@ -1131,6 +1198,19 @@ module tb_port;
     end
   endtask
 
+  // RETRY ORDER
+  // Cycles in which a request of a partition waits to be sent while an older one of it is turned
+  // back, so that the order rule in accept_req has something to decide.
+  function automatic void count_turned_wait();
+    bit turned[NUM_PARTS];
+    bit waiting = 0;
+    foreach (turned[p]) turned[p] = 0;
+    for (int o = 0; o < 32; o++) if (md[o].st != MD_FREE && md[o].turned) turned[md[o].part] = 1;
+    foreach (rd_exp[i]) if (turned[rd_exp[i].b.part]) waiting = 1;
+    foreach (wr_exp[i]) if (turned[wr_exp[i].b.part] && wr_exp[i].t_data >= 0) waiting = 1;
+    if (waiting) n_turned_wait++;
+  endfunction
+
   // ADDRESS DRIVERS
   task automatic drive_ar();
     Burst t = ar_q[0];
@@ -1182,7 +1262,11 @@ module tb_port;
       for (int b = 0; b < NUM_BANKS; b++) wake_at[c][b].valid = 1'b0;
     end
     for (int m = 0; m < 32; m++) mshr_busy[m] = 0;
-    for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
+    foreach (part_mshrs[p]) part_mshrs[p] = 0;
+    for (int r = 0; r < 32; r++) begin
+      md[r].st = MD_FREE;
+      md[r].turned = 0;
+    end
     offer_held = 0;
     w_beat = 0;
     open_seg = null;
@@ -1308,6 +1392,7 @@ module tb_port;
     if (!enable && (arready || awready || wready)) fail("transfer accepted before enable");
 
     // model
+    if (retry_order != 0) count_turned_wait();
     if (sc_case < 3) script();
     else if (stuck != 0 && iso_phase < 3) iso_script();
     else if (created < num_bursts && inflight.size() < MAX_INFLIGHT && chance(40)) create_burst();
@@ -1330,7 +1415,7 @@ module tb_port;
     rready <= (cycle >= rready_from) && chance(p_rready);
     bready <= chance(p_bready);
     req_grant <= !withhold && chance(p_grant);
-    free_evt <= chance((stuck != 0 && iso_phase == 1) ? 60 : 3);
+    free_evt <= chance((stuck != 0 && iso_phase == 1) ? 60 : (retry_order != 0) ? 25 : 3);
     rsp_valid <= rsp_at[cycle%SCHED].valid;
     rsp <= rsp_at[cycle%SCHED].r;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1350,6 +1435,7 @@ module tb_port;
     void'($value$plusargs("p_bready=%d", p_bready));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("stuck=%d", stuck));
+    void'($value$plusargs("retry_order=%d", retry_order));
     void'($urandom(seed));
     setup_cfg();
     for (int r = 0; r < 32; r++) md[r].st = MD_FREE;
@@ -1404,6 +1490,13 @@ module tb_port;
       fail("a result kind was never exercised");
     if (stuck != 0 && (iso_phase != 3 || n_iso_retry < 50 || n_overtake == 0))
       fail("the isolation case did not run as scripted");
+    if (retry_order != 0) begin
+      $display(
+          "retry order case: misses turned back for MSHRs %0d, cycles with a request behind a turned-back one %0d",
+          n_ro_full, n_turned_wait);
+      if (n_ro_full < 100 || n_turned_wait < 1000)
+        fail("the retry order case did not run as scripted");
+    end
     if (n_resets == 0 && (sc_case != 3 || !sc_wr_in_split[1] || !sc_wr_in_split[2]))
       fail("an order case did not run as scripted");
     if (errors == 0 && completed == num_bursts) $display("PASS tb_port seed %0d", seed);
