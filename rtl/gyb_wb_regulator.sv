@@ -25,6 +25,11 @@ module gyb_wb_regulator
 
   typedef logic [FRAC_W-1:0] frac_t;
   typedef logic [TOKENS_W-1:0] tokens_t;
+  typedef logic [TOKENS_W+FRAC_W-1:0] level_t;
+  typedef logic [TOKENS_W+FRAC_W:0] gained_t;  // a level and one cycle's gain
+
+  localparam level_t LINE_LEVEL = level_t'(1 << FRAC_W);
+  localparam gained_t ONE_LINE = gained_t'(1 << FRAC_W);
 
   localparam tokens_t TOKENS_TOP = '1;
 
@@ -52,12 +57,10 @@ module gyb_wb_regulator
   // BUCKETS
   tokens_t [NUM_PARTS-1:0] guar_tok_r;
   frac_t   [NUM_PARTS-1:0] guar_frac_r;
-  tokens_t [NUM_PARTS-1:0] limit_tok_r;
-  frac_t   [NUM_PARTS-1:0] limit_frac_r;
+  level_t  [NUM_PARTS-1:0] limit_level_r;
   tokens_t [NUM_PARTS-1:0] guar_tok_nxt;
   frac_t   [NUM_PARTS-1:0] guar_frac_nxt;
-  tokens_t [NUM_PARTS-1:0] limit_tok_nxt;
-  frac_t   [NUM_PARTS-1:0] limit_frac_nxt;
+  level_t  [NUM_PARTS-1:0] limit_level_nxt;
   logic    [NUM_PARTS-1:0] charged;
   logic    [NUM_PARTS-1:0] waiting;
   logic    [NUM_PARTS-1:0] guar_ok_nxt;
@@ -101,10 +104,13 @@ module gyb_wb_regulator
       logic                 guar_cap;
       logic                 guar_charge;
       tokens_t              guar_fill;
-      logic    [  FRAC_W:0] limit_sum;
-      logic    [TOKENS_W:0] limit_inc;
-      logic                 limit_cap;
-      tokens_t              limit_fill;
+      logic    [  FRAC_W:0] limit_extra;
+      level_t               limit_top;
+      gained_t              limit_gained;
+      gained_t              limit_paid;
+      logic                 limit_pay;
+      level_t               limit_keep_top;
+      level_t               limit_paid_top;
       tokens_t              burst;
       tokens_t              min_lines;
 
@@ -138,24 +144,23 @@ module gyb_wb_regulator
       guar_full_nxt[p] = guar_charge ? (guar_inc > {1'b0, min_lines}) : guar_cap_idle;
 
       // Limit: reg_rate lines per 256 cycles, reg_burst deep. A burst of 0 still holds one
-      // token, so a limited partition always progresses.
+      // token, so a limited partition always progresses. A full bucket keeps the fraction it
+      // gains, up to the gain of two cycles less 1/256 and never a whole token, so a token that
+      // waits for the choice a cycle ahead and for the controller's credit loses nothing. The
+      // cut follows the charge. A larger fraction would let a read left in the master's queue
+      // through a controller stall issue beside a full bucket and pass the window limit.
       burst = (i_cfg.table_active[p].reg_burst == '0) ? tokens_t'(1) :
                                                        i_cfg.table_active[p].reg_burst;
-      limit_sum = {1'b0, limit_frac_r[p]} + {1'b0, i_cfg.table_active[p].reg_rate};
-      limit_inc = {1'b0, limit_tok_r[p]} + (TOKENS_W + 1)'(limit_sum[FRAC_W]);
-      limit_cap = limit_inc >= {1'b0, burst};
-      limit_fill = limit_cap ? burst : limit_inc[TOKENS_W-1:0];
-      limit_frac_nxt[p] = limit_cap ? '0 : limit_sum[FRAC_W-1:0];
-      limit_tok_nxt[p] = limit_fill;
-      if (charged[p]) begin
-        if (limit_fill != '0) begin
-          limit_tok_nxt[p] = limit_fill - tokens_t'(1);
-        end else begin
-          limit_frac_nxt[p] = '0;
-        end
-      end
+      limit_extra = {i_cfg.table_active[p].reg_rate, 1'b1} - (FRAC_W + 1)'(2);
+      limit_top = {burst, (limit_extra[FRAC_W] ? frac_t'('1) : limit_extra[FRAC_W-1:0])};
+      limit_gained = {1'b0, limit_level_r[p]} + gained_t'(i_cfg.table_active[p].reg_rate);
+      limit_paid = limit_gained - ONE_LINE;
+      limit_keep_top = (limit_gained > {1'b0, limit_top}) ? limit_top : level_t'(limit_gained);
+      limit_paid_top = (limit_paid > {1'b0, limit_top}) ? limit_top : level_t'(limit_paid);
+      limit_pay = charged[p] && (limit_gained >= ONE_LINE);
+      limit_level_nxt[p] = limit_pay ? limit_paid_top : limit_keep_top;
       limit_ok_nxt[p] = (i_cfg.table_active[p].reg_rate == '0) ||
-                        (charged[p] ? (limit_fill > tokens_t'(1)) : (limit_fill != '0));
+                        (limit_gained >= (charged[p] ? 2 * ONE_LINE : ONE_LINE));
     end
   end
 
@@ -257,22 +262,20 @@ module gyb_wb_regulator
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      guar_tok_r   <= '0;
-      guar_frac_r  <= '0;
-      limit_tok_r  <= '0;
-      limit_frac_r <= '0;
-      guar_ptr_r   <= '0;
-      limit_ptr_r  <= '0;
-      wr_turn_r    <= '0;
-      rd_ready_r   <= '0;
-      wr_grant_r   <= 1'b0;
-      part_r       <= '0;
-      spec_part_r  <= '0;
+      guar_tok_r    <= '0;
+      guar_frac_r   <= '0;
+      limit_level_r <= '0;
+      guar_ptr_r    <= '0;
+      limit_ptr_r   <= '0;
+      wr_turn_r     <= '0;
+      rd_ready_r    <= '0;
+      wr_grant_r    <= 1'b0;
+      part_r        <= '0;
+      spec_part_r   <= '0;
     end else begin
-      guar_tok_r   <= guar_tok_nxt;
-      guar_frac_r  <= guar_frac_nxt;
-      limit_tok_r  <= limit_tok_nxt;
-      limit_frac_r <= limit_frac_nxt;
+      guar_tok_r <= guar_tok_nxt;
+      guar_frac_r <= guar_frac_nxt;
+      limit_level_r <= limit_level_nxt;
       if (guar_any) begin
         guar_ptr_r <= guar_pick + part_t'(1);
       end else if (limit_any) begin
@@ -347,9 +350,37 @@ module gyb_wb_regulator
     a_charge_token :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) charged[p] && $past(
         i_rst_n
-    ) |-> (limit_tok_r[p] != '0) || $past(
+    ) |-> (limit_level_r[p] >= LINE_LEVEL) || $past(
         i_cfg.table_active[p].reg_rate == '0
     ));
+  end
+
+  // Every window of W cycles against reg_burst + ceil(reg_rate x W / 256) grants, that is
+  // 256 x grants - reg_rate x W <= reg_burst x 256 + 255. The excess is the largest left side
+  // over the windows that end in this cycle. A change of the rate or depth starts the windows
+  // again, since the bucket is cut to the new depth one cycle later.
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_window
+    logic [7:0] rate_r;
+    logic [7:0] burst_r;
+    logic       restart;
+    int         depth;
+    int         excess;
+    int         excess_r;
+
+    assign restart = (i_cfg.table_active[p].reg_rate != rate_r) ||
+                     (i_cfg.table_active[p].reg_burst != burst_r);
+    assign depth = (burst_r == '0) ? 1 : int'(burst_r);
+    assign excess = (charged[p] ? 256 : 0) - int'(rate_r) + ((excess_r > 0) ? excess_r : 0);
+
+    always_ff @(posedge i_clk) begin
+      rate_r   <= i_cfg.table_active[p].reg_rate;
+      burst_r  <= i_cfg.table_active[p].reg_burst;
+      excess_r <= (!i_rst_n || restart) ? 0 : excess;
+    end
+
+    a_window_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !restart && (rate_r != '0) |-> excess <= depth * 256 + 255);
   end
 `endif
 
