@@ -2238,10 +2238,13 @@ module tb_gyb_wbuf;
   // after LIMIT_SETTLE.
   localparam int unsigned LIMIT_SETTLE = 1000;
 
+  // With check_share set, a limited partition with a guarantee must be served reg_min x W / 256
+  // times in the window less one bucket of reg_min, as in guarantee_run.
   task automatic limit_run(string name, int unsigned min_lines[NUM_PARTS],
                            int unsigned rate[NUM_PARTS], int unsigned burst[NUM_PARTS],
                            int unsigned cap[NUM_PARTS], bit [NUM_PARTS-1:0] writers,
-                           int unsigned gap, int unsigned window, int unsigned stall);
+                           int unsigned gap, int unsigned window, int unsigned stall,
+                           bit check_share = 0);
     longint unsigned start;
     longint unsigned stall_end;
     int writer_list[$];
@@ -2328,6 +2331,13 @@ module tb_gyb_wbuf;
       if (2 * 256 * (ar_count[p] + aw_count[p]) < rate[p] * (window - stall))
         fail($sformatf("%s: partition %0d served %0d times, below half its rate", name, p,
                        ar_count[p] + aw_count[p]));
+      if (check_share && min_lines[p] != 0) begin
+        int unsigned need;
+        need = min_lines[p] * window / 256 - min_lines[p];
+        if (ar_count[p] + aw_count[p] < need)
+          fail($sformatf("%s: partition %0d served %0d times, below %0d (reg_min %0d less %0d)",
+                         name, p, ar_count[p] + aw_count[p], need, min_lines[p], min_lines[p]));
+      end
     end
     drain(4000);
     cfg_default();
@@ -2373,16 +2383,46 @@ module tb_gyb_wbuf;
     cap = '{0, 4, 0, 0, 0, 0, 0, 0};
     limit_run("alone", min_lines, rate, burst, cap, '0, 3, 4096, 0);
 
-    // A rate at or above reg_min beside saturating partitions, reg_min sum 128. The served
-    // counts are shown against the reg_min share, which is not checked here.
+    // A rate at or above reg_min beside saturating partitions, reg_min sum 128. Partition 1
+    // must get its reg_min share, the second time from a bucket of depth 1.
     min_lines = '{0, 20, 36, 36, 36, 0, 0, 0};
     cap = '{0, 9, 9, 9, 9, 0, 0, 0};
     rate = '{0, 40, 0, 0, 0, 0, 0, 0};
     burst = '{0, 4, 0, 0, 0, 0, 0, 0};
-    limit_run("rate 40 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0);
+    limit_run("rate 40 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0, 1);
     rate = '{0, 20, 0, 0, 0, 0, 0, 0};
     burst = '{0, 1, 0, 0, 0, 0, 0, 0};
-    limit_run("rate 20 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0);
+    limit_run("rate 20 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0, 1);
+  endtask
+
+  // Buckets of depth 1 (reg_burst 1 and 0) and 2 with reg_rate equal to reg_min, so the
+  // partition meets its guarantee only if its bucket passes its whole rate. limit_run checks
+  // every window of every width against the limit, for the grants and at the master port.
+  task automatic test_limit_depth();
+    int unsigned min_lines[NUM_PARTS];
+    int unsigned rate[NUM_PARTS];
+    int unsigned burst[NUM_PARTS];
+    int unsigned cap[NUM_PARTS];
+
+    // Alone, so the token waits only for the choice a cycle ahead and the controller's credit
+    rate = '{0, 43, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 43, 0, 0, 0, 0, 0, 0};
+    cap = '{0, 9, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 0, 0, 0, 0, 0, 0, 0};
+    limit_run("depth 0 alone", min_lines, rate, burst, cap, '0, 1, 10_240, 0, 1);
+    burst = '{0, 1, 0, 0, 0, 0, 0, 0};
+    limit_run("depth 1 alone", min_lines, rate, burst, cap, '0, 1, 10_240, 0, 1);
+
+    // Beside three saturating partitions, reg_min sum 128
+    min_lines = '{0, 20, 36, 36, 36, 0, 0, 0};
+    cap = '{0, 9, 9, 9, 9, 0, 0, 0};
+    rate = '{0, 20, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 2, 0, 0, 0, 0, 0, 0};
+    limit_run("depth 2 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0, 1);
+    burst = '{0, 1, 0, 0, 0, 0, 0, 0};
+    limit_run("depth 1 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0, 1);
+    burst = '{0, 0, 0, 0, 0, 0, 0, 0};
+    limit_run("depth 0 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0, 1);
   endtask
 
   // ERROR RECORDS AND WUSER POISON
@@ -3490,6 +3530,7 @@ module tb_gyb_wbuf;
       "wbuf_read_block": test_read_block();
       "wbuf_guarantee": test_guarantee();
       "wbuf_limit_guarantee": test_limit_guarantee();
+      "wbuf_limit_depth": test_limit_depth();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
