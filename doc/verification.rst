@@ -127,6 +127,28 @@ The top-level tests fall into these groups:
   stall (wbuf_limit_guarantee), and at the top level every window of a partition with rate 16,
   burst 2 and reg_min 16 or 32 around a 3,000-cycle AR stall (test_limit_guarantee,
   test_limit_guarantee_above).
+- The guarantee with one read ID per partition (test_guarantee_one_id_s1 to s3): the reg_min
+  values and reservations of test_guarantee_a with every partition in the reset table's entry 0
+  (all sets and ways), every read a new line at a random bank and set, every read of partition p
+  on ARID p, and ports 1 to 3 holding ARVALID high with twelve reads queued behind it and no cap of
+  their own on reads in flight. The count and its bound are those of test_guarantee_a.
+  test_guarantee_b_one_id_s1 is arrangement B with one ID per partition. These tests also report,
+  without a check, the master reads of each partition that went out while an older read of the
+  same ID at the same port had not, because the specification gives no order there.
+- Limit buckets of depth 2 and 1 beside the guarantee (test_limit_guarantee_depth1): the input of
+  test_guarantee_one_id with sixteen IDs per port, partition 1 also limited to 42 with reg_burst 2
+  and partition 3 to 43 with reg_burst 1. Every window of any width of partitions 1 and 3 must
+  hold at most reg_burst + ceil(reg_rate x W / 256) requests, and every partition must reach its
+  guarantee as above. Note that the Regulator section as it stands lets a bucket of depth 1 pass
+  fewer than 43 lines per 256 cycles, so partition 3's guarantee check goes beyond it.
+- The limit under random settings (test_limit_windows_s1 to s3): reg_rate 1 to 128 and reg_burst
+  0 to 4 on up to seven partitions (one with reg_burst 0 and one with 1), reg_min on about half of
+  the partitions, 60,000 cycles of random reads and writes of each partition's private ways through
+  all four ports so that lines are evicted dirty, DRAM latency 12 to 60 with reordering, and three
+  ARREADY stalls of 500 to 3,000 cycles. No outcome is predicted, because the reservations do not
+  cover the partitions' requests in flight. Every window of any width of every limited partition's AR and AW
+  handshakes must hold at most reg_burst + ceil(reg_rate x W / 256), a reg_burst of 0 counting
+  as 1.
 - Bypass ordering: a bypass read miss that waits for a write of its line returns the line as the
   writes older than the read left it, also when a write that the read passed enters the buffer
   meanwhile (test_bypass_read_passed_write), and a bypass write waits in the writeback buffer

@@ -12,6 +12,7 @@ localparam int unsigned GT_RSV_HIGH = 20;  // reg_min 100
 localparam int unsigned GT_RSV_LOW = 8;  // reg_min 28
 localparam int unsigned GT_RSV_MIN128 = 26;  // reg_min 128
 localparam int unsigned GT_PROBE_LINE = 200_000;  // line of the round-trip probe, past the feed
+localparam int unsigned GT_PORT_OPEN = 1024;  // reads in flight at a port with no cap of its own
 
 // STIMULUS STATE
 bit gt_track;  // set while a test of this file runs
@@ -21,6 +22,17 @@ int unsigned gt_id_base[NUM_PARTS][NUM_PORTS];
 int unsigned gt_feed_from[NUM_PARTS];
 int unsigned gt_first_line[NUM_PARTS];
 int unsigned gt_issued[NUM_PARTS];
+
+// RUN KNOBS
+// A test sets these before gt_measure; the defaults give the arrangements above
+bit gt_pooled;  // every partition on the reset table's entry 0, all sets and ways
+bit gt_one_id;  // every read of partition p carries ID p
+bit gt_random_lines;  // each new line at a random bank and set
+bit gt_count_order;  // count master reads that overtake an older read of the same ID
+int unsigned gt_queued = GT_QUEUED;  // reads of each partition kept queued at each of its ports
+int unsigned gt_reg_rate[NUM_PARTS];
+int unsigned gt_reg_burst[NUM_PARTS];
+int unsigned gt_tags[NUM_PARTS][NUM_BANKS * NUM_SETS];  // next tag of each set and bank
 
 // WINDOW
 int unsigned gt_win_start;
@@ -40,6 +52,16 @@ int unsigned gt_user_wrong;
 int unsigned gt_last_ar;
 bit gt_ar_seen;
 
+// READS WAITING FOR THEIR MASTER AR, in acceptance order at each slave port
+typedef struct {
+  bit [LINE_ADDR_W-1:0] line;
+  int unsigned part;
+  int unsigned id;
+} gt_pending_read;
+gt_pending_read gt_pending[NUM_PORTS][$];
+int unsigned gt_overtakes[NUM_PARTS];  // master ARs in the window that overtook
+int unsigned gt_unmatched;  // master ARs of no accepted read
+
 // DOWNSTREAM REQUEST LOG
 bit gt_log_on;
 int unsigned gt_req_cycles[NUM_PARTS][$];  // cycle of every AR and AW handshake, by user
@@ -55,6 +77,36 @@ function automatic int gt_part_of(bit [ADDR_W-1:0] a);
   return int'((a - GT_BASE) / GT_STEP);
 endfunction
 
+// New line of partition p at a random bank and set; the set and bank's tag count keeps every
+// line of the run distinct
+function automatic bit [ADDR_W-1:0] gt_random_line(int unsigned p);
+  int unsigned slot;
+  do slot = stim.rng.below(NUM_BANKS * NUM_SETS); while (gt_tags[p][slot] >= 256);
+  gt_tags[p][slot]++;
+  return GT_BASE + GT_STEP * ADDR_W'(p) + (ADDR_W'(gt_tags[p][slot] - 1) << 16) +
+      (ADDR_W'(slot) << OFFSET_W);
+endfunction
+
+// A master read overtakes when an older read of its partition and ID at the same slave port
+// still waits for its own master AR
+function automatic void gt_order_master_read(bit [ADDR_W-1:0] a);
+  bit [LINE_ADDR_W-1:0] line;
+  line = a[ADDR_W-1:OFFSET_W];
+  /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++)
+  foreach (gt_pending[q][k])
+  if (gt_pending[q][k].line == line) begin
+    /*verilator unroll_disable*/ for (int j = 0; j < k; j++)
+    if (gt_pending[q][j].part == gt_pending[q][k].part &&
+        gt_pending[q][j].id == gt_pending[q][k].id) begin
+      if (gt_in_window()) gt_overtakes[gt_pending[q][k].part]++;
+      break;
+    end
+    gt_pending[q].delete(k);
+    return;
+  end
+  gt_unmatched++;
+endfunction
+
 function automatic bit gt_in_window();
   return cycle >= gt_win_start && cycle < gt_win_end;
 endfunction
@@ -65,8 +117,15 @@ always @(posedge i_clk) begin
   int part;
   if (gt_track) begin
     /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++)
-    if (gyb_tb_top.rst_n && gyb_tb_top.s_arvalid[q] && gyb_tb_top.s_arready[q])
+    if (gyb_tb_top.rst_n && gyb_tb_top.s_arvalid[q] && gyb_tb_top.s_arready[q]) begin
       gt_port_reads[gyb_tb_top.s_aruser[q]]++;
+      if (gt_count_order)
+        gt_pending[q].push_back('{
+            line: gyb_tb_top.s_araddr[q][ADDR_W-1:OFFSET_W],
+            part: int'(gyb_tb_top.s_aruser[q]),
+            id: int'(gyb_tb_top.s_arid[q])
+        });
+    end
     if (gyb_tb_top.rst_n && gyb_tb_top.m_arvalid && gyb_tb_top.m_arready) begin
       if (gt_ar_seen && cycle - gt_last_ar < 2) gt_ar_close++;
       gt_ar_seen = 1'b1;
@@ -82,6 +141,7 @@ always @(posedge i_clk) begin
                    part
                    ));
       end
+      if (gt_count_order) gt_order_master_read(gyb_tb_top.m_araddr);
       gt_ar_all[gyb_tb_top.m_aruser]++;
       if (gt_in_window()) gt_served[gyb_tb_top.m_aruser]++;
       if (gt_log_on) gt_req_cycles[gyb_tb_top.m_aruser].push_back(cycle);
@@ -125,9 +185,10 @@ always @(posedge i_clk) begin
       if (cycle < gt_feed_from[p]) continue;
       /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++) begin
         if (!gt_ports[p][q]) continue;
-        while (queued[q][p] < GT_QUEUED) begin
-          addr = gt_line_addr(p, gt_first_line[p] + gt_issued[p]);
-          push(q, stim.line(1'b0, addr, gt_id_base[p][q] + gt_issued[p] % 16, p));
+        while (queued[q][p] < gt_queued) begin
+          addr = gt_random_lines ? gt_random_line(p) :
+              gt_line_addr(p, gt_first_line[p] + gt_issued[p]);
+          push(q, stim.line(1'b0, addr, gt_one_id ? p : gt_id_base[p][q] + gt_issued[p] % 16, p));
           gt_issued[p]++;
           queued[q][p]++;
         end
@@ -145,7 +206,9 @@ function automatic string gt_port_list(bit [NUM_PORTS-1:0] ports);
 endfunction
 
 // Every entry owns two ways of every set, so no partition's misses touch another's lines or
-// wait for another's fills, and each partition's outcomes are predicted
+// wait for another's fills, and each partition's outcomes are predicted. With gt_pooled set every
+// entry keeps the reset table's place in entry 0, which covers all sets and ways, and no outcome
+// is predicted.
 task automatic gt_configure(int unsigned reg_min[NUM_PARTS], int unsigned reg_rate[NUM_PARTS],
                             int unsigned reg_burst[NUM_PARTS], int unsigned mshr_rsv[NUM_PARTS],
                             output bit ok);
@@ -154,13 +217,15 @@ task automatic gt_configure(int unsigned reg_min[NUM_PARTS], int unsigned reg_ra
   maint_regs = new(regs);
   ok = 1'b1;
   /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS && ok; p++) begin
-    regs.set_partition(p, 1'b0, 8'h00, SET_W, NUM_WAYS'(16'h3 << (2 * p)), mshr_rsv[p], 0, ok);
+    if (gt_pooled) regs.set_partition(p, 1'b1, 8'h00, SET_W, '1, mshr_rsv[p], 0, ok);
+    else regs.set_partition(p, 1'b0, 8'h00, SET_W, NUM_WAYS'(16'h3 << (2 * p)), mshr_rsv[p], 0, ok);
     if (ok) regs.set_regulator(p, reg_rate[p], reg_burst[p], reg_min[p], ok);
   end
   if (ok) regs.set_pool(0, ok);
   if (ok) maint_regs.commit(ok, wb_count);
   if (!ok) return;
   ref_model.clear_private();
+  if (gt_pooled) return;
   /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++)
     ref_model.set_private(p, 8'h00, SET_W, NUM_WAYS'(16'h3 << (2 * p)));
 endtask
@@ -239,6 +304,8 @@ task automatic gt_start(string arrangement, int unsigned reg_min[NUM_PARTS],
     gt_port_reads[p] = 0;
     gt_idle_cycles[p] = 0;
     gt_req_cycles[p].delete();
+    gt_overtakes[p] = 0;
+    foreach (gt_tags[p][s]) gt_tags[p][s] = 0;
     if (ports[p] == 0) continue;
     /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++) begin
       if (!ports[p][q]) continue;
@@ -252,9 +319,86 @@ task automatic gt_start(string arrangement, int unsigned reg_min[NUM_PARTS],
     gt_feed_from[p]  = cycle + stim.rng.below(256);
   end
   foreach (gt_r_beats[q]) gt_r_beats[q] = 0;
+  foreach (gt_pending[q]) gt_pending[q].delete();
+  gt_unmatched = 0;
   gt_ar_close = 0;
   gt_user_wrong = 0;
   gt_ar_seen = 1'b0;
+endtask
+
+// LIMIT WINDOWS
+// Requests that the specification allows in a window of width cycles
+function automatic int unsigned limit_bound(int unsigned rate, int unsigned burst,
+                                            int unsigned width);
+  return (burst == 0 ? 1 : burst) + (rate * width + 255) / 256;
+endfunction
+
+// Greatest count less bound among the windows of any width of the partition's logged requests;
+// a window of the greatest excess for its width starts and ends at a request, so only those are
+// tried. at, width and count give the first window that reaches it.
+function automatic int limit_worst_margin(int unsigned part, int unsigned rate, int unsigned burst,
+                                          output int unsigned at, output int unsigned width,
+                                          output int unsigned count);
+  int unsigned n;
+  int unsigned w;
+  int margin;
+  int worst;
+  n = gt_req_cycles[part].size();
+  worst = -int'(limit_bound(rate, burst, 1));
+  at = 0;
+  width = 0;
+  count = 0;
+  /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
+    /*verilator unroll_disable*/ for (int unsigned j = i; j < n; j++) begin
+      w = gt_req_cycles[part][j] - gt_req_cycles[part][i] + 1;
+      margin = int'(j - i + 1) - int'(limit_bound(rate, burst, w));
+      if (margin > worst) begin
+        worst = margin;
+        at = gt_req_cycles[part][i];
+        width = w;
+        count = j - i + 1;
+      end
+    end
+  end
+  return worst;
+endfunction
+
+// Every window of the partition's logged requests within reg_burst + ceil(reg_rate x W / 256)
+task automatic limit_check_windows(string name, int unsigned part, int unsigned rate,
+                                   int unsigned burst);
+  int margin;
+  int unsigned at;
+  int unsigned width;
+  int unsigned count;
+  margin = limit_worst_margin(part, rate, burst, at, width, count);
+  tb_info($sformatf(
+          "%s: partition %0d reg_rate %0d reg_burst %0d made %0d requests; closest window from cycle %0d, %0d cycles wide, holds %0d, limit %0d",
+          name,
+          part,
+          rate,
+          burst,
+          gt_req_cycles[part].size(),
+          at,
+          width,
+          count,
+          limit_bound(
+              rate, burst, width
+          )
+          ));
+  $display("MEASURE limit_%s_part%0d_worst_margin %0d.000 0.000", name, part, margin);
+  if (gt_req_cycles[part].size() == 0)
+    tb_error($sformatf("bench: partition %0d made no downstream request", part));
+  if (margin > 0)
+    tb_error($sformatf(
+             "design: partition %0d issued %0d requests in the %0d cycles from cycle %0d, limit %0d",
+             part,
+             count,
+             width,
+             at,
+             limit_bound(
+                 rate, burst, width
+             )
+             ));
 endtask
 
 // Every read is a miss of a line never read before, so it reads DRAM exactly once, and no line
@@ -285,22 +429,24 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
                           int unsigned mshr_rsv[NUM_PARTS], bit [NUM_PORTS-1:0] ports[NUM_PARTS],
                           int unsigned port_limit[NUM_PARTS], bit probe = 1'b0,
                           int unsigned probe_part = 0);
-  int unsigned no_limit[NUM_PARTS];
   int unsigned round_trip;
   int unsigned target;
   int unsigned need;
   int unsigned slots;
   int unsigned reads;
   bit waiting[NUM_PARTS];
+  bit limited;
   bit bench_ok;
   bit ok;
-  no_limit = '{default: 0};
-  gt_start(arrangement, reg_min, no_limit, no_limit, mshr_rsv, ports, port_limit, probe, probe_part,
-           round_trip, ok);
+  gt_start(arrangement, reg_min, gt_reg_rate, gt_reg_burst, mshr_rsv, ports, port_limit, probe,
+           probe_part, round_trip, ok);
   if (!ok) return;
+  limited = 1'b0;
+  foreach (gt_reg_rate[p]) if (gt_reg_rate[p] != 0) limited = 1'b1;
 
   bench_ok = 1'b1;
-  if (probe)
+  // A metacomment after a bare if is taken as the if's statement, so the loop needs begin
+  if (probe) begin
     /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
       if (reg_min[p] == 0) continue;
       need = (reg_min[p] * round_trip + 255) / 256 + 2;
@@ -318,8 +464,10 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
         bench_ok = 1'b0;
       end
     end
+  end
 
   gt_track = 1'b1;
+  gt_log_on = limited;
   gt_win_start = cycle + GT_START;
   gt_win_end = gt_win_start + GT_WINDOW;
   gt_feed_on = 1'b1;
@@ -327,7 +475,8 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
   clocks(GT_START + GT_WINDOW + 1);
   gt_feed_on = 1'b0;
   wait_idle(GT_DRAIN, "reads after the window");
-  gt_track = 1'b0;
+  gt_track  = 1'b0;
+  gt_log_on = 1'b0;
 
   // A count is a verdict on the design only when the controller kept to one AR every two cycles
   // and the partition had requests waiting: reads queued at its ports in every cycle of the
@@ -418,6 +567,29 @@ task automatic gt_measure(string arrangement, int unsigned reg_min[NUM_PARTS],
                  ));
     end
   end
+
+  // The specification gives no order among the master reads of one ID, so the overtakes are
+  // reported, not checked
+  if (gt_count_order) begin
+    /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      if (ports[p] == 0) continue;
+      tb_info($sformatf(
+              "%s: partition %0d made %0d master reads in the window ahead of an older read of its ID at its port",
+              arrangement,
+              p,
+              gt_overtakes[p]
+              ));
+      $display("MEASURE guarantee_%s_part%0d_overtakes %0d.000 0.000", arrangement, p,
+               gt_overtakes[p]);
+    end
+    if (gt_unmatched != 0)
+      tb_error($sformatf("bench: %0d master reads matched no read accepted at a port", gt_unmatched
+               ));
+  end
+
+  // Limit over the whole run, from the first request after the commit
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++)
+  if (gt_reg_rate[p] != 0) limit_check_windows(arrangement, p, gt_reg_rate[p], gt_reg_burst[p]);
   require_checks(longint'(reads) * LINE_BYTES);
 endtask
 
@@ -440,6 +612,40 @@ task automatic test_guarantee_a();
   gt_arrangement_a("a", '{42, 42, 43});
 endtask
 
+// Ports 1 to 3 keep ARVALID high with reads queued behind it, however many they have in flight,
+// so only the design holds their reads back
+function automatic void gt_open_ports();
+  /*verilator unroll_disable*/ for (int unsigned q = 1; q < NUM_PORTS; q++)
+    port_max_out[q] = GT_PORT_OPEN;
+endfunction
+
+// Arrangement A as one ID per partition: the reset table's entry 0 for every partition, each read a
+// new line at a random bank and set, twelve reads queued behind the one at ARVALID
+task automatic test_guarantee_one_id();
+  gt_open_ports();
+  gt_pooled = 1'b1;
+  gt_one_id = 1'b1;
+  gt_random_lines = 1'b1;
+  gt_queued = 12;
+  gt_count_order = 1'b1;
+  gt_arrangement_a("one_id", '{42, 42, 43});
+endtask
+
+// Input of test_guarantee_one_id with sixteen IDs per port, partition 1 limited to 42 in a
+// bucket of two and partition 3 to 43 in a bucket of one. The Regulator section as it stands lets
+// a bucket of depth 1 pass fewer than reg_rate lines, so partition 3's guarantee check asks for
+// more than it states.
+task automatic test_limit_guarantee_depth1();
+  gt_open_ports();
+  gt_pooled = 1'b1;
+  gt_random_lines = 1'b1;
+  gt_queued = 12;
+  gt_count_order = 1'b1;
+  gt_reg_rate = '{0, 42, 0, 43, 0, 0, 0, 0};
+  gt_reg_burst = '{0, 2, 0, 1, 0, 0, 0, 0};
+  gt_arrangement_a("depth1", '{42, 42, 43});
+endtask
+
 // reg_min sums to 121, leaving seven lines per 256 cycles unreserved
 task automatic test_guarantee_sum121();
   gt_arrangement_a("sum121", '{40, 40, 40});
@@ -447,7 +653,7 @@ endtask
 
 // Partition 0 as in arrangement A, three partitions on each of ports 1 and 2, one alone on
 // port 3; reg_min sums to 128
-task automatic test_guarantee_b();
+task automatic gt_arrangement_b(string arrangement);
   int unsigned reg_min[NUM_PARTS];
   int unsigned mshr_rsv[NUM_PARTS];
   bit [NUM_PORTS-1:0] ports[NUM_PARTS];
@@ -458,7 +664,18 @@ task automatic test_guarantee_b();
   // Five reads of each of the three partitions in flight fit the port's sixteen
   port_limit = '{0, 5, 5, 0, 5, 5, 5, 5};
   port_max_out[0] = 2;
-  gt_measure("b", reg_min, mshr_rsv, ports, port_limit);
+  gt_measure(arrangement, reg_min, mshr_rsv, ports, port_limit);
+endtask
+
+task automatic test_guarantee_b();
+  gt_arrangement_b("b");
+endtask
+
+// Arrangement B with every read of a partition on one ID
+task automatic test_guarantee_b_one_id();
+  gt_one_id = 1'b1;
+  gt_count_order = 1'b1;
+  gt_arrangement_b("b_one_id");
 endtask
 
 // With the reg_min values at 128 the filler is served only in AR slots that the guaranteed
@@ -516,7 +733,7 @@ localparam int unsigned LG_AFTER = 7_000;  // rest of phase 2
 localparam int unsigned LG_W = 256;
 
 function automatic int unsigned lg_bound(int unsigned width);
-  return LG_BURST + (LG_RATE * width + 255) / 256;
+  return limit_bound(LG_RATE, LG_BURST, width);
 endfunction
 
 // Requests of the limited partition from cycle from to cycle to, exclusive
@@ -554,26 +771,13 @@ endfunction
 // Greatest excess over the limit among all windows of any width; 0 when the limit holds
 function automatic int unsigned lg_worst_excess(output int unsigned at, output int unsigned width,
                                                 output int unsigned count);
-  int unsigned n;
-  int unsigned w;
-  int unsigned excess;
-  n = gt_req_cycles[LG_PART].size();
-  excess = 0;
+  int margin;
+  margin = limit_worst_margin(LG_PART, LG_RATE, LG_BURST, at, width, count);
+  if (margin > 0) return margin;
   at = 0;
   width = 0;
   count = 0;
-  /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
-    /*verilator unroll_disable*/ for (int unsigned j = i; j < n; j++) begin
-      w = gt_req_cycles[LG_PART][j] - gt_req_cycles[LG_PART][i] + 1;
-      if (j - i + 1 > lg_bound(w) && j - i + 1 - lg_bound(w) > excess) begin
-        excess = j - i + 1 - lg_bound(w);
-        at = gt_req_cycles[LG_PART][i];
-        width = w;
-        count = j - i + 1;
-      end
-    end
-  end
-  return excess;
+  return 0;
 endfunction
 
 task automatic lg_check_phase(string name, string phase, int unsigned from, int unsigned to);
@@ -744,18 +948,137 @@ task automatic test_limit_guarantee_above();
   lg_run("min32", 32);
 endtask
 
+// RANDOM LIMITS
+localparam int unsigned LW_RUN = 60_000;  // cycles of traffic
+localparam int unsigned LW_QUEUED = 6;  // bursts kept queued at each port
+localparam int unsigned LW_TAGS = 6;  // lines of a partition in each set and bank it uses
+localparam int unsigned LW_SETS = 32;  // sets a partition uses, three times its two ways' room
+
+// Random burst of partition p inside its lines; the partition's lines outnumber its ways, so
+// reads and partial writes miss and written lines are evicted dirty
+function automatic gyb_axi_txn lw_burst(int unsigned p);
+  bit [ADDR_W-1:0] addr;
+  bit wr;
+  addr = GT_BASE + GT_STEP * ADDR_W'(p) + (ADDR_W'(stim.rng.below(LW_TAGS)) << 16) +
+      (ADDR_W'(stim.rng.below(LW_SETS * NUM_BANKS)) << OFFSET_W);
+  wr = stim.rng.chance(35);
+  if (stim.rng.chance(50)) return stim.line(wr, addr, stim.rng.below(16), p);
+  return stim.shaped(wr, addr + ADDR_W'(stim.rng.below(LINE_BYTES)), 128, stim.rng.below(16), p);
+endfunction
+
+// Partitions p and p + 4 share port p. Partition 0 has no limit; 1 has a bucket of depth 0, 2 of
+// depth 1, and every other one is limited at random. Rates are low in half the draws, so the
+// limits bind beside the other partitions, and reg_min is drawn for about half of the
+// partitions. The controller holds ARREADY low three times, so buckets fill and are spent at once.
+task automatic test_limit_windows();
+  int unsigned reg_min[NUM_PARTS];
+  int unsigned reg_rate[NUM_PARTS];
+  int unsigned reg_burst[NUM_PARTS];
+  int unsigned mshr_rsv[NUM_PARTS];
+  bit [NUM_PORTS-1:0] ports[NUM_PARTS];
+  int unsigned port_limit[NUM_PARTS];
+  int unsigned min_sum;
+  int unsigned round_trip;
+  int unsigned reads;
+  int unsigned part;
+  int unsigned stall;
+  gyb_axi_txn t;
+  bit ok;
+  min_sum = 0;
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+    reg_rate[p] = 0;
+    reg_burst[p] = 0;
+    if (p != 0 && (p <= 2 || stim.rng.chance(75))) begin
+      reg_rate[p]  = stim.rng.chance(50) ? stim.rng.range(1, 16) : stim.rng.range(17, 128);
+      reg_burst[p] = p == 1 ? 0 : p == 2 ? 1 : stim.rng.range(0, 4);
+    end
+    reg_min[p] = 0;
+    if (stim.rng.chance(50)) reg_min[p] = stim.rng.range(1, 32);
+    if (min_sum + reg_min[p] > 128) reg_min[p] = 128 - min_sum;
+    min_sum += reg_min[p];
+    mshr_rsv[p] = reg_min[p] != 0 ? 2 : 0;
+    tb_info($sformatf(
+            "windows: partition %0d reg_rate %0d reg_burst %0d reg_min %0d",
+            p,
+            reg_rate[p],
+            reg_burst[p],
+            reg_min[p]
+            ));
+  end
+  ports = '{default: 0};
+  port_limit = '{default: 0};
+  gt_start("windows", reg_min, reg_rate, reg_burst, mshr_rsv, ports, port_limit, 1'b0, 0,
+           round_trip, ok);
+  if (!ok) return;
+
+  // A partition's reservations do not cover its line requests in flight here, so it is not
+  // isolated and its outcomes are not predicted
+  ref_model.clear_private();
+
+  // Controller: latency 12 to 60, reordered, one AR every two cycles and ready 70% of the time in
+  // half the seeds each
+  dram_lat_min = GT_DRAM_LATENCY;
+  dram_lat_max = 60;
+  dram_reorder = 1'b1;
+  dram_interleave = 1'b1;
+  dram_ar_gap = stim.rng.below(2);
+  dram_ready_pct = stim.rng.chance(50) ? 70 : 100;
+  tb_info($sformatf(
+          "windows: ARREADY low %0d cycles after every AR, ready %0d%% of cycles",
+          dram_ar_gap,
+          dram_ready_pct
+          ));
+
+  gt_track = 1'b1;
+  gt_log_on = 1'b1;
+  reads = 0;
+  /*verilator unroll_disable*/ for (int unsigned n = 0; n < LW_RUN; n++) begin
+    if (n == LW_RUN / 4 || n == LW_RUN / 2 || n == 3 * LW_RUN / 4) begin
+      stall = stim.rng.range(500, 3000);
+      tb_info($sformatf("windows: ARREADY held low for %0d cycles", stall));
+      dram_ar_hold = stall;
+    end
+    /*verilator unroll_disable*/ for (int unsigned q = 0; q < NUM_PORTS; q++)
+    while (port_q[q].size() < LW_QUEUED) begin
+      part = stim.rng.chance(50) ? q : q + NUM_PORTS;
+      t = lw_burst(part);
+      if (!t.is_write) reads++;
+      push(q, t);
+    end
+    clocks(1);
+  end
+  wait_idle(GT_DRAIN, "traffic after the run");
+  gt_log_on = 1'b0;
+  gt_track  = 1'b0;
+
+  /*verilator unroll_disable*/ for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+    tb_info($sformatf(
+            "windows: partition %0d made %0d master reads and %0d master writes",
+            p,
+            gt_ar_all[p],
+            gt_aw_all[p]
+            ));
+    if (reg_rate[p] != 0) limit_check_windows("windows", p, reg_rate[p], reg_burst[p]);
+  end
+  require_checks(longint'(reads));
+endtask
+
 // Dispatch for the tests of this file
 task automatic run_guarantee_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "test_guarantee_a": test_guarantee_a();
     "test_guarantee_b": test_guarantee_b();
+    "test_guarantee_one_id": test_guarantee_one_id();
+    "test_guarantee_b_one_id": test_guarantee_b_one_id();
     "test_guarantee_sum121": test_guarantee_sum121();
     "test_guarantee_high": test_guarantee_high();
     "test_guarantee_high_one_port": test_guarantee_high_one_port();
     "test_guarantee_min128": test_guarantee_min128();
     "test_limit_guarantee": test_limit_guarantee();
     "test_limit_guarantee_above": test_limit_guarantee_above();
+    "test_limit_guarantee_depth1": test_limit_guarantee_depth1();
+    "test_limit_windows": test_limit_windows();
     default: found = 1'b0;
   endcase
 endtask
