@@ -2425,6 +2425,22 @@ module tb_gyb_wbuf;
     limit_run("depth 0 at a sum of 128", min_lines, rate, burst, cap, '0, 1, 40_960, 0, 1);
   endtask
 
+  // A partition alone with a pause before each read, so its bucket is full when the controller
+  // stalls. Reads granted before and during the stall wait in the master's AR queue and issue
+  // after it beside the refilled bucket, which the window limit at the port does not allow.
+  task automatic test_limit_stale();
+    int unsigned min_lines[NUM_PARTS];
+    int unsigned rate[NUM_PARTS];
+    int unsigned burst[NUM_PARTS];
+    int unsigned cap[NUM_PARTS];
+
+    min_lines = '{default: 0};
+    rate = '{0, 16, 0, 0, 0, 0, 0, 0};
+    cap = '{0, 9, 0, 0, 0, 0, 0, 0};
+    burst = '{0, 1, 0, 0, 0, 0, 0, 0};
+    limit_run("stale reads", min_lines, rate, burst, cap, '0, 20, 4096, 3000);
+  endtask
+
   // ERROR RECORDS AND WUSER POISON
   task automatic open_line(line_addr_t a, bit poison, bit hold, fate_e fate);
     if (hold) begin
@@ -3531,6 +3547,7 @@ module tb_gyb_wbuf;
       "wbuf_guarantee": test_guarantee();
       "wbuf_limit_guarantee": test_limit_guarantee();
       "wbuf_limit_depth": test_limit_depth();
+      "wbuf_limit_stale": test_limit_stale();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
