@@ -140,15 +140,18 @@ The top-level tests fall into these groups:
   and partition 3 to 43 with reg_burst 1. Every window of any width of partitions 1 and 3 must
   hold at most reg_burst + ceil(reg_rate x W / 256) requests, and every partition must reach its
   guarantee as above. Note that the Regulator section as it stands lets a bucket of depth 1 pass
-  fewer than 43 lines per 256 cycles, so partition 3's guarantee check goes beyond it.
+  fewer than 43 lines per 256 cycles, so partition 3's guarantee check goes beyond it. This test
+  and the next count a request in the cycle in which the master raises its VALID, because a
+  controller that holds one back can take it together with later ones. The windows of the
+  handshakes are reported without a check.
 - The limit under random settings (test_limit_windows_s1 to s3): reg_rate 1 to 128 and reg_burst
   0 to 4 on up to seven partitions (one with reg_burst 0 and one with 1), reg_min on about half of
   the partitions, 60,000 cycles of random reads and writes of each partition's private ways through
-  all four ports so that lines are evicted dirty, DRAM latency 12 to 60 with reordering, and three
-  ARREADY stalls of 500 to 3,000 cycles. No outcome is predicted, because the reservations do not
-  cover the partitions' requests in flight. Every window of any width of every limited partition's AR and AW
-  handshakes must hold at most reg_burst + ceil(reg_rate x W / 256), a reg_burst of 0 counting
-  as 1.
+  all four ports so that lines are evicted dirty, DRAM latency 12 to 60 with reordering, ARREADY
+  and AWREADY at 70% in some seeds, and three ARREADY stalls of 500 to 3,000 cycles. No outcome is
+  predicted, because the reservations do not cover the partitions' requests in flight. Every
+  window of any width of every limited partition's AR and AW requests, counted as above, must hold
+  at most reg_burst + ceil(reg_rate x W / 256), a reg_burst of 0 counting as 1.
 - Bypass ordering: a bypass read miss that waits for a write of its line returns the line as the
   writes older than the read left it, also when a write that the read passed enters the buffer
   meanwhile (test_bypass_read_passed_write), and a bypass write waits in the writeback buffer

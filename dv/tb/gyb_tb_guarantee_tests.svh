@@ -65,6 +65,10 @@ int unsigned gt_unmatched;  // master ARs of no accepted read
 // DOWNSTREAM REQUEST LOG
 bit gt_log_on;
 int unsigned gt_req_cycles[NUM_PARTS][$];  // cycle of every AR and AW handshake, by user
+int unsigned gt_issue_cycles[NUM_PARTS][$];  // first VALID cycle of every AR and AW, by user
+bit gt_issue_write[NUM_PARTS][$];  // set for an AW
+bit gt_ar_held;  // ARVALID without ARREADY in the cycle before
+bit gt_aw_held;
 int unsigned gt_aw_all[NUM_PARTS];
 
 function automatic bit [ADDR_W-1:0] gt_line_addr(int unsigned p, int unsigned n);
@@ -150,6 +154,18 @@ always @(posedge i_clk) begin
       gt_aw_all[gyb_tb_top.m_awuser]++;
       if (gt_log_on) gt_req_cycles[gyb_tb_top.m_awuser].push_back(cycle);
     end
+
+    // A request is issued in its first VALID cycle, however long the controller keeps it waiting
+    if (gt_log_on && gyb_tb_top.rst_n && gyb_tb_top.m_arvalid && !gt_ar_held) begin
+      gt_issue_cycles[gyb_tb_top.m_aruser].push_back(cycle);
+      gt_issue_write[gyb_tb_top.m_aruser].push_back(1'b0);
+    end
+    if (gt_log_on && gyb_tb_top.rst_n && gyb_tb_top.m_awvalid && !gt_aw_held) begin
+      gt_issue_cycles[gyb_tb_top.m_awuser].push_back(cycle);
+      gt_issue_write[gyb_tb_top.m_awuser].push_back(1'b1);
+    end
+    gt_ar_held = gyb_tb_top.rst_n && gyb_tb_top.m_arvalid && !gyb_tb_top.m_arready;
+    gt_aw_held = gyb_tb_top.rst_n && gyb_tb_top.m_awvalid && !gyb_tb_top.m_awready;
     if (gt_in_window()) begin
       foreach (gt_idle_cycles[p])
       if (gt_ports[p] != 0 && gt_port_reads[p] == gt_ar_all[p]) gt_idle_cycles[p]++;
@@ -304,6 +320,8 @@ task automatic gt_start(string arrangement, int unsigned reg_min[NUM_PARTS],
     gt_port_reads[p] = 0;
     gt_idle_cycles[p] = 0;
     gt_req_cycles[p].delete();
+    gt_issue_cycles[p].delete();
+    gt_issue_write[p].delete();
     gt_overtakes[p] = 0;
     foreach (gt_tags[p][s]) gt_tags[p][s] = 0;
     if (ports[p] == 0) continue;
@@ -324,6 +342,8 @@ task automatic gt_start(string arrangement, int unsigned reg_min[NUM_PARTS],
   gt_ar_close = 0;
   gt_user_wrong = 0;
   gt_ar_seen = 1'b0;
+  gt_ar_held = 1'b0;
+  gt_aw_held = 1'b0;
 endtask
 
 // LIMIT WINDOWS
@@ -333,28 +353,38 @@ function automatic int unsigned limit_bound(int unsigned rate, int unsigned burs
   return (burst == 0 ? 1 : burst) + (rate * width + 255) / 256;
 endfunction
 
+// Cycle of the partition's k-th logged request: its handshake, or with issued set its first
+// VALID cycle
+function automatic int unsigned limit_cycle(int unsigned part, int unsigned k, bit issued);
+  return issued ? gt_issue_cycles[part][k] : gt_req_cycles[part][k];
+endfunction
+
+function automatic int unsigned limit_count(int unsigned part, bit issued);
+  return issued ? gt_issue_cycles[part].size() : gt_req_cycles[part].size();
+endfunction
+
 // Greatest count less bound among the windows of any width of the partition's logged requests;
 // a window of the greatest excess for its width starts and ends at a request, so only those are
 // tried. at, width and count give the first window that reaches it.
 function automatic int limit_worst_margin(int unsigned part, int unsigned rate, int unsigned burst,
-                                          output int unsigned at, output int unsigned width,
-                                          output int unsigned count);
+                                          bit issued, output int unsigned at,
+                                          output int unsigned width, output int unsigned count);
   int unsigned n;
   int unsigned w;
   int margin;
   int worst;
-  n = gt_req_cycles[part].size();
+  n = limit_count(part, issued);
   worst = -int'(limit_bound(rate, burst, 1));
   at = 0;
   width = 0;
   count = 0;
   /*verilator unroll_disable*/ for (int unsigned i = 0; i < n; i++) begin
     /*verilator unroll_disable*/ for (int unsigned j = i; j < n; j++) begin
-      w = gt_req_cycles[part][j] - gt_req_cycles[part][i] + 1;
+      w = limit_cycle(part, j, issued) - limit_cycle(part, i, issued) + 1;
       margin = int'(j - i + 1) - int'(limit_bound(rate, burst, w));
       if (margin > worst) begin
         worst = margin;
-        at = gt_req_cycles[part][i];
+        at = limit_cycle(part, i, issued);
         width = w;
         count = j - i + 1;
       end
@@ -363,21 +393,41 @@ function automatic int limit_worst_margin(int unsigned part, int unsigned rate, 
   return worst;
 endfunction
 
-// Every window of the partition's logged requests within reg_burst + ceil(reg_rate x W / 256)
+// Every window of the partition's requests within reg_burst + ceil(reg_rate x W / 256), with
+// each request counted in its first VALID cycle. The controller can hold a request back for
+// cycles and then take it together with later ones, so the windows of the handshakes are
+// reported but not checked.
 task automatic limit_check_windows(string name, int unsigned part, int unsigned rate,
                                    int unsigned burst);
   int margin;
+  int handshake_margin;
   int unsigned at;
   int unsigned width;
   int unsigned count;
-  margin = limit_worst_margin(part, rate, burst, at, width, count);
+  handshake_margin = limit_worst_margin(part, rate, burst, 1'b0, at, width, count);
   tb_info($sformatf(
-          "%s: partition %0d reg_rate %0d reg_burst %0d made %0d requests; closest window from cycle %0d, %0d cycles wide, holds %0d, limit %0d",
+          "%s: partition %0d handshakes: closest window from cycle %0d, %0d cycles wide, holds %0d, limit %0d",
+          name,
+          part,
+          at,
+          width,
+          count,
+          limit_bound(
+              rate, burst, width
+          )
+          ));
+  $display("MEASURE limit_%s_part%0d_handshake_margin %0d.000 0.000", name, part,
+           handshake_margin);
+  margin = limit_worst_margin(part, rate, burst, 1'b1, at, width, count);
+  tb_info($sformatf(
+          "%s: partition %0d reg_rate %0d reg_burst %0d issued %0d requests; closest window from cycle %0d, %0d cycles wide, holds %0d, limit %0d",
           name,
           part,
           rate,
           burst,
-          gt_req_cycles[part].size(),
+          limit_count(
+              part, 1'b1
+          ),
           at,
           width,
           count,
@@ -386,9 +436,20 @@ task automatic limit_check_windows(string name, int unsigned part, int unsigned 
           )
           ));
   $display("MEASURE limit_%s_part%0d_worst_margin %0d.000 0.000", name, part, margin);
-  if (gt_req_cycles[part].size() == 0)
+  if (limit_count(part, 1'b1) == 0)
     tb_error($sformatf("bench: partition %0d made no downstream request", part));
-  if (margin > 0)
+  if (limit_count(part, 1'b1) != limit_count(part, 1'b0))
+    tb_error($sformatf(
+             "bench: partition %0d has %0d requests issued and %0d taken",
+             part,
+             limit_count(
+                 part, 1'b1
+             ),
+             limit_count(
+                 part, 1'b0
+             )
+             ));
+  if (margin > 0) begin
     tb_error($sformatf(
              "design: partition %0d issued %0d requests in the %0d cycles from cycle %0d, limit %0d",
              part,
@@ -399,6 +460,15 @@ task automatic limit_check_windows(string name, int unsigned part, int unsigned 
                  rate, burst, width
              )
              ));
+    foreach (gt_issue_cycles[part][k])
+    if (gt_issue_cycles[part][k] + 64 >= at && gt_issue_cycles[part][k] < at + width + 64)
+      tb_info($sformatf(
+              "partition %0d %s issued in cycle %0d",
+              part,
+              gt_issue_write[part][k] ? "AW" : "AR",
+              gt_issue_cycles[part][k]
+              ));
+  end
 endtask
 
 // Every read is a miss of a line never read before, so it reads DRAM exactly once, and no line
@@ -772,7 +842,7 @@ endfunction
 function automatic int unsigned lg_worst_excess(output int unsigned at, output int unsigned width,
                                                 output int unsigned count);
   int margin;
-  margin = limit_worst_margin(LG_PART, LG_RATE, LG_BURST, at, width, count);
+  margin = limit_worst_margin(LG_PART, LG_RATE, LG_BURST, 1'b0, at, width, count);
   if (margin > 0) return margin;
   at = 0;
   width = 0;
