@@ -119,20 +119,18 @@ module gyb_port_issue
   end
 
   // STREAM HEADS
-  // A queued or re-issuing request found blocked is skipped until the request it waits on moves
-  // on, so the requests behind it are looked at in turn.
+  // A queued request found blocked is skipped until the request it waits on moves on, so the
+  // requests behind it are looked at in turn.
   logic [NUM_ENTRIES-1:0] skip_r;
   logic [NUM_ENTRIES-1:0] eligible;
-  logic [NUM_ENTRIES-1:0] reissue_ready;
   logic [NUM_ENTRIES-1:0] eligible_first;
   logic [NUM_ENTRIES-1:0] reissue_first;
 
   always_comb begin
     eligible = queued & ~skip_r;
-    reissue_ready = reissue & ~skip_r;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       eligible_first[e] = eligible[e] && !(|(eligible & ahead[e]));
-      reissue_first[e]  = reissue_ready[e] && !(|(reissue_ready & ahead[e]));
+      reissue_first[e]  = reissue[e] && !(|(reissue & ahead[e]));
     end
   end
 
@@ -182,7 +180,7 @@ module gyb_port_issue
 
   always_comb begin
     any_eligible = |eligible;
-    any_reissue  = |reissue_ready;
+    any_reissue  = |reissue;
     use_reissue  = any_reissue && (reissue_turn_r || !any_eligible);
     use_new      = !use_reissue && !any_eligible && i_rd_alloc_valid;
     cand_valid   = use_reissue || any_eligible || i_rd_alloc_valid;
@@ -219,11 +217,11 @@ module gyb_port_issue
   // ORDERING CHECK
   // A new request waits for an unresolved request of the port to its line, or to its set under
   // the same partition, and never passes a queued older request to its line or of its partition.
-  // No request passes an older request of its partition that was turned back and has had no
-  // other answer since, so a partition's misses ask for MSHRs in stream order. A re-issue also
-  // waits for older re-issues of its partition, which are then skipped ones. Requests of other
-  // partitions go by, so one partition that keeps being turned back holds up nobody else. A
-  // re-issue needs no line or set check, since nothing younger to its line or set has been sent.
+  // Nor does it pass an older request of its partition that was turned back and has had no
+  // other answer since, so a partition's new misses ask for MSHRs behind its turned-back ones.
+  // Requests of other partitions to other lines go by, so one partition that keeps being turned
+  // back holds up nobody else. A re-issue needs no check, since nothing younger to its line or set
+  // has been sent.
   logic [NUM_ENTRIES-1:0] line_match;
   logic [NUM_ENTRIES-1:0] set_match;
   logic [NUM_ENTRIES-1:0] part_match;
@@ -240,14 +238,10 @@ module gyb_port_issue
           (((line_index(addr_r[e]) ^ line_index(cand_addr)) & cand_mask) == '0);
     end
     turned_older = part_match & turned_r & cand_older;
-    if (use_reissue) begin
-      blockers = turned_older | (part_match & reissue & cand_older);
-    end else begin
-      blockers = turned_older | ((line_match | set_match) & unresolved) |
-          ((line_match | part_match) & queued & cand_older);
-    end
+    blockers = turned_older | ((line_match | set_match) & unresolved) |
+        ((line_match | part_match) & queued & cand_older);
     cand_blocked = |blockers;
-    blocker_idx  = '0;
+    blocker_idx = '0;
     for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
       if (blockers[e]) begin
         blocker_idx = ENTRY_W'(e);
@@ -263,8 +257,8 @@ module gyb_port_issue
 
   assign grant      = offer_valid_r && i_req_grant;
   assign cand_write = cand_idx[ENTRY_W-1];
-  assign load       = (!offer_valid_r || grant) && cand_valid && !cand_blocked;
-  assign skip_cand  = (use_reissue || any_eligible) && cand_blocked;
+  assign load       = (!offer_valid_r || grant) && cand_valid && (use_reissue || !cand_blocked);
+  assign skip_cand  = !use_reissue && any_eligible && cand_blocked;
   assign o_wdb_re   = load && cand_write;
   assign o_wdb_slot = cand_slot;
 
@@ -490,28 +484,21 @@ module gyb_port_issue
   end
 
   // SKIPPED REQUESTS
-  // A skipped request, queued or ready to re-issue, is looked at again once the request it waits
-  // on has left the queue, been resolved or parked. A skipped re-issue also looks again when a
-  // re-issue it waits on that was not turned back is offered. Those events are taken a cycle
-  // late, after the state they change, so a request found blocked in the cycle its blocker moved
-  // on still sees the event. An error wake frees entries without a result and makes every skipped
-  // request look again.
+  // A skipped request is looked at again once the request it waits on has left the queue, been
+  // resolved or parked. Those events are taken a cycle late, after the state they change, so a
+  // request found blocked in the cycle its blocker moved on still sees the event. An error wake
+  // frees entries without a result and makes every skipped request look again.
   logic [NUM_ENTRIES-1:0][ENTRY_W-1:0] blocker_r;
-  logic cand_turned;
   logic moved_valid_r;
-  logic moved_reissue_r;
   logic [ENTRY_W-1:0] moved_idx_r;
   logic resolved_valid_r;
   logic [ENTRY_W-1:0] resolved_idx_r;
   logic wake_free_r;
   logic [NUM_ENTRIES-1:0] unskip;
 
-  assign cand_turned = |(pick & turned_r);
-
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      unskip[e] = wake_free_r ||
-          (moved_valid_r && (blocker_r[e] == moved_idx_r) && (!moved_reissue_r || reissue[e])) ||
+      unskip[e] = wake_free_r || (moved_valid_r && (blocker_r[e] == moved_idx_r)) ||
           (resolved_valid_r && (blocker_r[e] == resolved_idx_r));
     end
   end
@@ -520,13 +507,11 @@ module gyb_port_issue
     if (!i_rst_n) begin
       skip_r           <= '0;
       moved_valid_r    <= 1'b0;
-      moved_reissue_r  <= 1'b0;
       resolved_valid_r <= 1'b0;
       wake_free_r      <= 1'b0;
     end else begin
       skip_r           <= (skip_r & ~unskip) | (pick & {NUM_ENTRIES{skip_cand}});
-      moved_valid_r    <= load && !use_new && !(use_reissue && cand_turned);
-      moved_reissue_r  <= use_reissue;
+      moved_valid_r    <= load && !use_reissue && !use_new;
       resolved_valid_r <= rsp_done || rsp_miss || rsp_park;
       wake_free_r      <= |(woken & wake_err);
     end
@@ -688,8 +673,8 @@ module gyb_port_issue
   a_reissue_line_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load && use_reissue |-> (line_match & unresolved & ~cand_hot) == '0);
-  a_skip_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (skip_r & ~(queued | reissue)) == '0);
+  a_skip_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (skip_r & ~queued) == '0);
   a_turns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load && use_reissue && any_eligible |-> reissue_turn_r);
@@ -710,21 +695,17 @@ module gyb_port_issue
 
   a_skip_blocker_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_blocker_gone);
-  // a partition's requests never pass an older one of it that was turned back, and its
-  // re-issues leave in stream order
+  // a partition's new requests never pass an older one of it that was turned back
   logic [NUM_ENTRIES-1:0] behind_turned;
-  logic [NUM_ENTRIES-1:0] behind_reissue;
   logic new_behind_turned;
 
   always_comb begin
     new_behind_turned = 1'b0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      behind_turned[e]  = 1'b0;
-      behind_reissue[e] = 1'b0;
+      behind_turned[e] = 1'b0;
       for (int f = 0; f < NUM_ENTRIES; f++) begin
-        if ((part_r[f] == part_r[e]) && ahead[e][f]) begin
-          behind_turned[e]  = behind_turned[e] || turned_r[f];
-          behind_reissue[e] = behind_reissue[e] || (st_r[f] == ST_REISSUE);
+        if (turned_r[f] && (part_r[f] == part_r[e]) && ahead[e][f]) begin
+          behind_turned[e] = 1'b1;
         end
       end
       if (turned_r[e] && (part_r[e] == i_rd_alloc_part)) begin
@@ -735,10 +716,7 @@ module gyb_port_issue
 
   a_turned_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load |-> (use_new ? !new_behind_turned : (cand_hot & behind_turned) == '0));
-  a_reissue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load && use_reissue |-> (cand_hot & behind_reissue) == '0);
+      load && !use_reissue |-> (use_new ? !new_behind_turned : (cand_hot & behind_turned) == '0));
   // a turned-back request waits, re-issues or is on its way again
   logic [NUM_ENTRIES-1:0] turned_state;
 

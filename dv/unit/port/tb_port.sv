@@ -687,41 +687,9 @@ module tb_port;
     md[r].t_first = cycle;
   endtask
 
-  // Entry o is older in the stream than request r of the same partition. First issues of a
-  // partition leave in stream order, so every entry of it issued before r's first issue is older.
-  function automatic bit older_same_part(int o, int r, int part);
-    if (o == r || md[o].st == MD_FREE || md[o].part != part) return 0;
-    return md[r].st == MD_FREE || md[o].t_first < md[r].t_first;
-  endfunction
-
-  // A woken request may wait behind an older request of its partition that was turned back or
-  // waits to re-issue, and for a few cycles after that one's answer, until it is looked at again.
-  function automatic bit reissue_may_wait(int o);
-    for (int t = 0; t < 32; t++) begin
-      if (t == o || md[t].part != md[o].part || md[t].t_first >= md[o].t_first) continue;
-      if (md[t].st != MD_FREE && (md[t].turned || md[t].st == MD_WAIT)) return 1;
-      if (md[t].t_answer >= offer_start - 4) return 1;
-    end
-    return 0;
-  endfunction
-
   // A granted request: checks, then its answer at the fixed distance.
   task automatic accept_req(port_req_t q, bank_t b);
     int r = int'(q.rtag);
-    string kind = (md[r].st == MD_FREE) ? "first issue" : "re-issue";
-    // no request passes an older request of its partition that was turned back and has had no
-    // other answer since, once the port has seen that answer
-    for (int o = 0; o < 32; o++)
-      if (older_same_part(o, r, int'(q.part)) && md[o].turned && md[o].t_answer <= offer_start - 2)
-        fail($sformatf(
-             "%s of rtag %0d (partition %0d, line %h) passed older rtag %0d turned back in cycle %0d",
-             kind,
-             r,
-             q.part,
-             q.addr,
-             o,
-             md[o].t_answer
-             ));
     if (int'(q.port) != PORT) fail("request carries the wrong port");
     if (q.addr[1:0] != b) fail("request bank differs from its address");
     if (md[r].st != MD_FREE) begin
@@ -739,14 +707,27 @@ module tb_port;
       n_reissue++;
       last_grant_new = 0;
     end else begin
-      first_issue(q);
-      // new requests and re-issues take turns: no second new request while a woken one waits,
-      // unless it waits behind its partition's turned-back requests
+      // A first issue does not pass a request of its partition that was turned back and has had
+      // no other answer since, once the port has seen that answer. First issues of a partition
+      // leave in stream order, so every request of it already issued is older.
       for (int o = 0; o < 32; o++) begin
-        if (!last_grant_new || md[o].st != MD_WAIT || md[o].retried) continue;
-        if (md[o].t_woken <= offer_start - 2 && !reissue_may_wait(o))
-          fail($sformatf("two new requests in a row passed woken rtag %0d", o));
+        if (md[o].st == MD_FREE || md[o].part != int'(q.part) || !md[o].turned) continue;
+        if (md[o].t_answer <= offer_start - 2)
+          fail($sformatf(
+               "first issue of rtag %0d (partition %0d, line %h) passed older rtag %0d turned back in cycle %0d",
+               r,
+               q.part,
+               q.addr,
+               o,
+               md[o].t_answer
+               ));
       end
+      first_issue(q);
+      // new requests and re-issues take turns: no second new request while a woken one waits
+      for (int o = 0; o < 32; o++)
+      if (last_grant_new && md[o].st == MD_WAIT && !md[o].retried &&
+            md[o].t_woken <= offer_start - 2)
+        fail($sformatf("two new requests in a row passed woken rtag %0d", o));
       last_grant_new = 1;
     end
     md[r].st = MD_ISSUED;
