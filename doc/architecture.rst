@@ -155,19 +155,20 @@ offer names its bank and stays unchanged until its bank grants it.
 * A new request is held while a request of the port to its line, or to its set under the same
   partition, is unresolved (offered, issued, parked or waiting to re-issue). It never passes an
   older queued request to its line or of its own partition.
-* A request answered RETRY is turned back until its next answer of another kind. No request,
-  new or re-issued, is offered while an older request of the port and of its partition is turned
-  back, and a re-issue also waits for older re-issues of its partition. A partition's
-  misses therefore ask for MSHRs in the port's stream order. The exception is a request offered
-  after an older one's grant and before that one's RETRY reaches the port six cycles later, which
-  may be granted an MSHR that frees in between. Hits queued behind a turned-back request of their
-  partition wait for it as well.
-* The port offers the oldest new request that is not held. A held request, new or re-issued, is
-  skipped, with the index of one request it waits on. It is looked at again once that request
-  has left the queue, been resolved or parked, and a held re-issue also once the re-issue it waits
-  on is offered without being turned back. Requests of other partitions to other lines therefore
-  go by, and a partition whose requests keep being turned back holds up only its own later
-  requests.
+* A request answered RETRY is turned back until its next answer of another kind. A new request
+  is also held while an older request of the port and of its partition is turned back, so a
+  partition's new misses ask for MSHRs only after its turned-back ones have been granted or
+  answered otherwise. Hits queued behind a turned-back request of their partition wait for it as
+  well. Turned-back requests themselves re-issue without waiting for each other (see below), so
+  that a partition at its MSHR limit is not held to one MSHR request per pass through a bank.
+  Two requests of one partition can therefore still get MSHRs out of stream order: turned-back
+  requests among themselves, and a request offered after an older one's grant and before that
+  one's RETRY reaches the port six cycles later, which may be granted an MSHR that frees in
+  between.
+* The port offers the oldest new request that is not held. A held request is skipped, with the
+  index of one request it waits on, and is looked at again once that request has left the queue,
+  been resolved or parked. Requests of other partitions to other lines therefore go by, and a
+  partition whose requests keep being turned back holds up only its own later requests.
 * Requests that parked or were turned back re-issue in stream order, a turned-back request on the
   first MSHR or writeback free event since its grant, or else at the second tick of a shared
   32-cycle timer (33 to 64 cycles after its grant). While new requests also wait, re-issues and
