@@ -184,7 +184,7 @@ module gyb_mshr_rdq
 
   assign empty_want = pool_any & ~slot_valid_r;
 
-  // The regulator's ready is one-hot, from a register
+  // The regulator's ready is a register held by at most one partition
   always_comb begin
     refill_want = pool_any & slot_valid_r & ~slot_lost_r & i_rd_ready;
     refill_part = '0;
@@ -303,6 +303,10 @@ module gyb_mshr_rdq
   // ASSERTIONS
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(popped));
+
+  // The refill's target is encoded from the regulator's ready
+  a_refill_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(refill_want));
 
   // The order of the age bits is total over the waiting reads of a partition
   a_pool_oldest :
