@@ -12,6 +12,10 @@ module gyb_wb_regulator
     input  logic                  i_rd_room_nxt,
     input  logic  [NUM_PARTS-1:0] i_wr_req_nxt,
     input  logic                  i_wr_room_nxt,
+    input  logic                  i_ar_issue,
+    input  part_t                 i_ar_issue_part,
+    input  logic                  i_aw_issue,
+    input  part_t                 i_aw_issue_part,
     output logic  [NUM_PARTS-1:0] o_rd_ready,
     output logic                  o_rd_fire,
     output logic                  o_wr_grant,
@@ -25,13 +29,19 @@ module gyb_wb_regulator
 
   typedef logic [FRAC_W-1:0] frac_t;
   typedef logic [TOKENS_W-1:0] tokens_t;
-  typedef logic [TOKENS_W+FRAC_W-1:0] level_t;
-  typedef logic [TOKENS_W+FRAC_W:0] gained_t;  // a level and one cycle's gain
+  typedef logic [TOKENS_W+FRAC_W:0] level_t;  // lines, a fraction and one cycle's gain
+  typedef logic [TOKENS_W+FRAC_W+1:0] gained_t;  // a level and one cycle's gain, or a signed cap
 
   localparam level_t LINE_LEVEL = level_t'(1 << FRAC_W);
   localparam gained_t ONE_LINE = gained_t'(1 << FRAC_W);
+  localparam int unsigned CAP_SIGN = TOKENS_W + FRAC_W + 1;
 
   localparam tokens_t TOKENS_TOP = '1;
+
+  // Requests granted and not yet issued, up to the master's AR and AW queues
+  localparam int unsigned QUEUED_TOP = 4;
+
+  typedef logic [$clog2(QUEUED_TOP+1)-1:0] queued_t;
 
   // A partition still counts as waiting this many cycles after its last request, which covers
   // the refill of its read slot in the MSHR unit
@@ -67,6 +77,8 @@ module gyb_wb_regulator
   logic    [NUM_PARTS-1:0] guar_two_nxt;
   logic    [NUM_PARTS-1:0] guar_full_nxt;
   logic    [NUM_PARTS-1:0] limit_ok_nxt;
+  queued_t [NUM_PARTS-1:0] queued_r;
+  queued_t [NUM_PARTS-1:0] queued_nxt;
 
   // WAITING PARTITIONS
   // A partition waits while a read is offered or a write is pending, with or without room on
@@ -104,8 +116,13 @@ module gyb_wb_regulator
       logic                 guar_cap;
       logic                 guar_charge;
       tokens_t              guar_fill;
-      logic    [  FRAC_W:0] limit_extra;
-      level_t               limit_top;
+      logic    [TOKENS_W:0] limit_room;
+      logic    [TOKENS_W:0] limit_room_less;
+      gained_t              limit_keep_cap;
+      gained_t              limit_paid_cap;
+      logic                 limit_keep_line;
+      logic                 limit_paid_line;
+      frac_t                rate;
       gained_t              limit_gained;
       gained_t              limit_paid;
       logic                 limit_pay;
@@ -144,23 +161,38 @@ module gyb_wb_regulator
       guar_full_nxt[p] = guar_charge ? (guar_inc > {1'b0, min_lines}) : guar_cap_idle;
 
       // Limit: reg_rate lines per 256 cycles, reg_burst deep. A burst of 0 still holds one
-      // token, so a limited partition always progresses. A full bucket keeps the fraction it
-      // gains, up to the gain of two cycles less 1/256 and never a whole token, so a token that
-      // waits for the choice a cycle ahead and for the controller's credit loses nothing. The
-      // cut follows the charge. A larger fraction would let a read left in the master's queue
-      // through a controller stall issue beside a full bucket and pass the window limit.
+      // token, so a limited partition always progresses. A granted request keeps its token
+      // under the bucket's top until it issues at the master port, so a request left in the AR
+      // or AW queue through a controller stall cannot issue beside a refilled bucket. The cut
+      // comes before the cycle's gain and counts a request issuing in this cycle as still
+      // queued, to keep the handshake off the bucket and the picks. A cap goes negative only
+      // without a rate or after a commit has cut the depth below the queued requests.
+      rate = i_cfg.table_active[p].reg_rate;
       burst = (i_cfg.table_active[p].reg_burst == '0) ? tokens_t'(1) :
                                                        i_cfg.table_active[p].reg_burst;
-      limit_extra = {i_cfg.table_active[p].reg_rate, 1'b1} - (FRAC_W + 1)'(2);
-      limit_top = {burst, (limit_extra[FRAC_W] ? frac_t'('1) : limit_extra[FRAC_W-1:0])};
-      limit_gained = {1'b0, limit_level_r[p]} + gained_t'(i_cfg.table_active[p].reg_rate);
+      limit_room = {1'b0, burst} - (TOKENS_W + 1)'(queued_r[p]);
+      limit_room_less = limit_room - (TOKENS_W + 1)'(1);
+      limit_keep_cap = {limit_room[TOKENS_W], limit_room, frac_t'('1)} + gained_t'(rate);
+      limit_paid_cap = {limit_room_less[TOKENS_W], limit_room_less, frac_t'('1)} + gained_t'(rate);
+      limit_keep_line = !limit_keep_cap[CAP_SIGN] && (limit_keep_cap[CAP_SIGN-1:FRAC_W] != '0);
+      limit_paid_line = !limit_paid_cap[CAP_SIGN] && (limit_paid_cap[CAP_SIGN-1:FRAC_W] != '0);
+      limit_gained = {1'b0, limit_level_r[p]} + gained_t'(rate);
       limit_paid = limit_gained - ONE_LINE;
-      limit_keep_top = (limit_gained > {1'b0, limit_top}) ? limit_top : level_t'(limit_gained);
-      limit_paid_top = (limit_paid > {1'b0, limit_top}) ? limit_top : level_t'(limit_paid);
+      limit_keep_top = limit_keep_cap[CAP_SIGN] ? '0 :
+                       (limit_gained > limit_keep_cap) ? level_t'(limit_keep_cap) :
+                                                         level_t'(limit_gained);
+      limit_paid_top = limit_paid_cap[CAP_SIGN] ? '0 :
+                       (limit_paid > limit_paid_cap) ? level_t'(limit_paid_cap) :
+                                                       level_t'(limit_paid);
       limit_pay = charged[p] && (limit_gained >= ONE_LINE);
       limit_level_nxt[p] = limit_pay ? limit_paid_top : limit_keep_top;
-      limit_ok_nxt[p] = (i_cfg.table_active[p].reg_rate == '0) ||
-                        (limit_gained >= (charged[p] ? 2 * ONE_LINE : ONE_LINE));
+      limit_ok_nxt[p] = (rate == '0) ||
+                        (charged[p] ? ((limit_gained >= 2 * ONE_LINE) && limit_paid_line) :
+                                      ((limit_gained >= ONE_LINE) && limit_keep_line));
+
+      queued_nxt[p] = queued_r[p] + queued_t'(charged[p]) -
+                      queued_t'(i_ar_issue && (i_ar_issue_part == part_t'(p))) -
+                      queued_t'(i_aw_issue && (i_aw_issue_part == part_t'(p)));
     end
   end
 
@@ -265,6 +297,7 @@ module gyb_wb_regulator
       guar_tok_r    <= '0;
       guar_frac_r   <= '0;
       limit_level_r <= '0;
+      queued_r      <= '0;
       guar_ptr_r    <= '0;
       limit_ptr_r   <= '0;
       wr_turn_r     <= '0;
@@ -276,6 +309,7 @@ module gyb_wb_regulator
       guar_tok_r <= guar_tok_nxt;
       guar_frac_r <= guar_frac_nxt;
       limit_level_r <= limit_level_nxt;
+      queued_r <= queued_nxt;
       if (guar_any) begin
         guar_ptr_r <= guar_pick + part_t'(1);
       end else if (limit_any) begin
@@ -355,32 +389,75 @@ module gyb_wb_regulator
     ));
   end
 
-  // Every window of W cycles against reg_burst + ceil(reg_rate x W / 256) grants, that is
-  // 256 x grants - reg_rate x W <= reg_burst x 256 + 255. The excess is the largest left side
-  // over the windows that end in this cycle. A change of the rate or depth starts the windows
-  // again, since the bucket is cut to the new depth one cycle later.
+  // Every window of W cycles against reg_burst + ceil(reg_rate x W / 256) requests, that is
+  // 256 x requests - reg_rate x W <= reg_burst x 256 + 255, for the grants and for the issues at
+  // the master port. The excess is the largest left side over the windows that end in this
+  // cycle. A change of the rate or depth starts the windows again, since the bucket is cut to
+  // the new depth one cycle later. Requests granted before the change and still queued then
+  // issue outside the port's count, as each queue issues in order.
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_window
     logic [7:0] rate_r;
     logic [7:0] burst_r;
     logic       restart;
+    logic       ar_issue;
+    logic       aw_issue;
+    logic       ar_push;
+    logic       aw_push;
     int         depth;
     int         excess;
     int         excess_r;
+    int         ar_queued_r;
+    int         aw_queued_r;
+    int         ar_queued;
+    int         aw_queued;
+    int         ar_old_r;
+    int         aw_old_r;
+    int         ar_old;
+    int         aw_old;
+    int         issued;
+    int         port_excess;
+    int         port_excess_r;
 
     assign restart = (i_cfg.table_active[p].reg_rate != rate_r) ||
                      (i_cfg.table_active[p].reg_burst != burst_r);
     assign depth = (burst_r == '0) ? 1 : int'(burst_r);
     assign excess = (charged[p] ? 256 : 0) - int'(rate_r) + ((excess_r > 0) ? excess_r : 0);
 
+    assign ar_push = o_rd_fire && (o_part == part_t'(p));
+    assign aw_push = o_wr_grant && (o_part == part_t'(p));
+    assign ar_issue = i_ar_issue && (i_ar_issue_part == part_t'(p));
+    assign aw_issue = i_aw_issue && (i_aw_issue_part == part_t'(p));
+    assign ar_queued = ar_queued_r + int'(ar_push) - int'(ar_issue);
+    assign aw_queued = aw_queued_r + int'(aw_push) - int'(aw_issue);
+    assign ar_old = ar_old_r - int'(ar_issue && (ar_old_r != 0));
+    assign aw_old = aw_old_r - int'(aw_issue && (aw_old_r != 0));
+    assign issued = int'(ar_issue && (ar_old_r == 0)) + int'(aw_issue && (aw_old_r == 0));
+    assign port_excess = 256 * issued - int'(rate_r) + ((port_excess_r > 0) ? port_excess_r : 0);
+
     always_ff @(posedge i_clk) begin
-      rate_r   <= i_cfg.table_active[p].reg_rate;
-      burst_r  <= i_cfg.table_active[p].reg_burst;
+      rate_r <= i_cfg.table_active[p].reg_rate;
+      burst_r <= i_cfg.table_active[p].reg_burst;
       excess_r <= (!i_rst_n || restart) ? 0 : excess;
+      port_excess_r <= (!i_rst_n || restart) ? 0 : port_excess;
+      ar_queued_r <= !i_rst_n ? 0 : ar_queued;
+      aw_queued_r <= !i_rst_n ? 0 : aw_queued;
+      ar_old_r <= !i_rst_n ? 0 : restart ? ar_queued : ar_old;
+      aw_old_r <= !i_rst_n ? 0 : restart ? aw_queued : aw_old;
     end
 
     a_window_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !restart && (rate_r != '0) |-> excess <= depth * 256 + 255);
+
+    a_window_limit_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !restart && (rate_r != '0) |-> port_excess <= depth * 256 + 255);
+
+    // Every issue of the partition was granted before and counted
+    a_queued_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(queued_r[p]) == ar_queued_r + aw_queued_r) &&
+      (ar_queued_r + aw_queued_r <= QUEUED_TOP) && (ar_queued >= 0) && (aw_queued >= 0));
   end
 `endif
 

@@ -237,22 +237,30 @@ module gyb_wbuf
   logic                     ar_room_nxt;
   logic                     aw_room_nxt;
   dram_rd_t                 ar_req;
+  logic                     ar_issue;
+  logic                     aw_issue;
 
   assign rd_valid = run ? i_rd_valid : '0;
   assign ar_req   = i_rd[grant_part];
+  assign ar_issue = o_m_arvalid && i_m_arready;
+  assign aw_issue = o_m_awvalid && i_m_awready;
 
   gyb_wb_regulator u_regulator (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
-      .i_rd_valid   (rd_valid),
-      .i_rd_room_nxt(ar_room_nxt),
-      .i_wr_req_nxt (wr_req_nxt),
-      .i_wr_room_nxt(aw_room_nxt),
-      .o_rd_ready   (o_rd_ready),
-      .o_rd_fire    (rd_fire),
-      .o_wr_grant   (wr_grant),
-      .o_part       (grant_part)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_rd_valid     (rd_valid),
+      .i_rd_room_nxt  (ar_room_nxt),
+      .i_wr_req_nxt   (wr_req_nxt),
+      .i_wr_room_nxt  (aw_room_nxt),
+      .i_ar_issue     (ar_issue),
+      .i_ar_issue_part(o_m_aruser),
+      .i_aw_issue     (aw_issue),
+      .i_aw_issue_part(o_m_awuser),
+      .o_rd_ready     (o_rd_ready),
+      .o_rd_fire      (rd_fire),
+      .o_wr_grant     (wr_grant),
+      .o_part         (grant_part)
   );
 
   // DATA RAM READ PORT
@@ -393,6 +401,13 @@ module gyb_wbuf
 
   a_ram_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fwd_ram_gnt && w_ram_gnt));
+
+  // The regulator counts each granted request against its partition until the port issues it
+  a_ar_push_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_fire |-> ar_req.part == grant_part);
+
+  a_aw_push_part :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_grant |-> aw_req.part == grant_part);
 
   a_rd_one_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
