@@ -2413,6 +2413,12 @@ module tb_gyb_wbuf;
     burst = '{0, 1, 0, 0, 0, 0, 0, 0};
     limit_run("depth 1 alone", min_lines, rate, burst, cap, '0, 1, 10_240, 0, 1);
 
+    // The highest rate whose token may still wait one cycle for the controller, which takes an
+    // AR in every second cycle here, and issue in the next without loss
+    rate = '{0, 85, 0, 0, 0, 0, 0, 0};
+    min_lines = '{0, 85, 0, 0, 0, 0, 0, 0};
+    limit_run("depth 1 alone at rate 85", min_lines, rate, burst, cap, '0, 1, 10_240, 0, 1);
+
     // Beside three saturating partitions, reg_min sum 128
     min_lines = '{0, 20, 36, 36, 36, 0, 0, 0};
     cap = '{0, 9, 9, 9, 9, 0, 0, 0};
