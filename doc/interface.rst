@@ -567,11 +567,14 @@ token, in either class.
   reg_min values sum to at most 128 and the controller accepts one request every two cycles.
   For a partition with a nonzero rate the limit holds as well, so the guarantee holds only where
   its limit bucket passes reg_min lines per 256 cycles; set reg_rate at or above reg_min. A limit
-  bucket with a reg_rate of at most 128 loses no gain, at any depth, while each token is granted
-  in the cycle that completes it or in the next, which covers the choice one cycle ahead and the
-  wait for the controller. A token that waits longer in a full bucket loses up to reg_rate/256 of
-  a line in each further cycle, so where a partition's reg_rate equals its reg_min and its tokens
-  can wait behind other partitions' grants, firmware should set reg_burst to at least 2.
+  bucket loses no gain, at any depth, while each of its requests issues at the master port within
+  k cycles of the cycle in which its token is complete, where reg_rate x (k + 1) <= 256. A
+  request granted in that cycle issues in the next at the earliest, so a reg_rate of up to 128
+  passes whole when the controller takes each request at once, and one of up to 85 also allows a
+  cycle of waiting for the grant or the controller. A request that waits longer loses up to
+  reg_rate/256 of a line in each further cycle, so where a partition's reg_rate equals its
+  reg_min and its requests can wait behind other partitions' requests, firmware should set
+  reg_burst to at least 2.
   A slave port returns a line in four R beats, so over a long run the reads of one port reach
   the regulator at most 64 times per 256 cycles; a reg_min above 64 needs the partition's reads
   on more than one port.
@@ -581,13 +584,18 @@ token, in either class.
   not the master has room, and for seven cycles after. The guarantee bucket gains reg_min/256 of a
   token in every cycle. While its partition waits it keeps every gain, up to 255 tokens; otherwise
   it is reg_min deep and gains nothing while full.
-* The limit bucket gains reg_rate/256 of a token in every cycle and pays one token for each
-  grant. After the grant it is cut to reg_burst tokens (1 for a reg_burst of 0) and a fraction of
-  at most 2 x reg_rate - 1 in 1/256 of a line, never above 255. Its level therefore never passes
-  reg_burst x 256 + 255, and the grants of a window are paid from that level and the window's
-  gain, which gives the limit above. The fraction stays below 2 x reg_rate because a request can
-  wait in the master's queue through a stall of the controller and then issue beside the refilled
-  bucket.
+* The limit bucket counts in 1/256 of a line. It gains reg_rate in every cycle, pays 256 for
+  each grant, and grants only from a whole token. A granted request still counts against the
+  bucket until it issues at the master port (its AR or AW handshake). In every cycle, after the
+  grant's charge and before the cycle's gain, the level is cut to at most reg_burst x 256 + 255
+  less 256 for each of the partition's requests granted up to that cycle and not issued before
+  it (a reg_burst of 0 counts as 1). At the start of every cycle the level plus 256 per queued
+  request is therefore at most reg_burst x 256 + 255 + reg_rate. Over a window of W cycles the
+  grants, and equally the issues at the port, are paid from that sum and the gain of the first
+  W - 1 cycles, which allows at most reg_burst + ceil(reg_rate x W / 256), the limit above. A
+  request held in the master's queue through a stall of the controller therefore keeps its token
+  until it issues. After a commit that changes reg_rate or reg_burst, the limit holds for the
+  requests granted after it, and those granted before it and still queued issue as well.
 * Within the guarantee class, partitions whose bucket holds at least reg_min tokens go first, then
   those holding at least two, then those holding one, each level round-robin from one pointer
   shared by the three. With equal turns alone, a partition whose reg_min is above the others'
