@@ -1553,9 +1553,10 @@ task automatic test_err_op_refill();
     // Hit of A, miss of L, injection start, and on busy trials hits on the same bank
     dram_lat_min = lat;
     dram_lat_max = lat;
-    if (busy)
+    if (busy) begin
       /*verilator unroll_disable*/ for (int unsigned k = 0; k < 8; k++)
       push(2 + k % 2, stim.line(1'b0, busy_lines[bank][k], 6 + k, 0));
+    end
     ra = stim.line(1'b0, a, 2, 1);
     rl = stim.line(1'b0, l, 3, 1);
     rl.delay = d + 1;
