@@ -393,10 +393,8 @@ function automatic int limit_worst_margin(int unsigned part, int unsigned rate, 
   return worst;
 endfunction
 
-// Every window of the partition's requests within reg_burst + ceil(reg_rate x W / 256), with
-// each request counted in its first VALID cycle. The controller can hold a request back for
-// cycles and then take it together with later ones, so the windows of the handshakes are
-// reported but not checked.
+// Every window of the partition's requests within reg_burst + ceil(reg_rate x W / 256), counted
+// at the handshakes, where the specification puts the limit, and at the first VALID cycles
 task automatic limit_check_windows(string name, int unsigned part, int unsigned rate,
                                    int unsigned burst);
   int margin;
@@ -418,6 +416,17 @@ task automatic limit_check_windows(string name, int unsigned part, int unsigned 
           ));
   $display("MEASURE limit_%s_part%0d_handshake_margin %0d.000 0.000", name, part,
            handshake_margin);
+  if (handshake_margin > 0)
+    tb_error($sformatf(
+             "design: partition %0d issued %0d requests at the port in the %0d cycles from cycle %0d, limit %0d",
+             part,
+             count,
+             width,
+             at,
+             limit_bound(
+                 rate, burst, width
+             )
+             ));
   margin = limit_worst_margin(part, rate, burst, 1'b1, at, width, count);
   tb_info($sformatf(
           "%s: partition %0d reg_rate %0d reg_burst %0d issued %0d requests; closest window from cycle %0d, %0d cycles wide, holds %0d, limit %0d",
