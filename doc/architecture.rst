@@ -314,8 +314,11 @@ cycle's charge, the reads offered now and the writes that stay ready. The read r
 register held by at most one partition. With no request known, the partition of the last read
 keeps the ready while it is within its limit, so its next fresh read is taken in the cycle it is
 offered. A fresh read of another partition waits one cycle in its MSHR slot. A partition counts as
-waiting for seven cycles after its last request, because its MSHR read slot refills a cycle after
-each take; while waiting, its guarantee bucket keeps its gains. The guarantee class picks in three
+waiting for seven cycles after its last request, so a read slot that stays empty for a cycle or two
+between reads does not end the wait; while waiting, its guarantee bucket keeps its gains. The limit
+bucket also counts the partition's requests that were granted and not yet taken by the controller,
+from the master's AR and AW handshakes and their AxUSER, so a request that waits in the master's
+address queue keeps its token until it issues. The guarantee class picks in three
 levels (at least reg_min tokens, at least two, at least one) from one round-robin pointer, each
 level a separate pick from registered token levels, so the levels add a select, not a chain.
 

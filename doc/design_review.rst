@@ -466,6 +466,41 @@ laid out. Each was worked through as a concrete case and mended in the RTL.
        partition with a nonzero rate also needs a limit token, so the limit always holds.
      - wbuf_guarantee, wbuf_limit_guarantee, test_guarantee_a_s1, a_s2, b_s1, b_s2,
        test_guarantee_sum121, test_guarantee_high, test_limit_guarantee, test_limit_guarantee_above
+   * - 31
+     - The same reg_min values with every read of a partition on one ARID, so each port returns R
+       in AR order through its 16 reorder slots: the partitions with 42 and 43 were served 12,267
+       to 12,569 times. A partition's fresh read went to its slot ahead of its waiting reads, the
+       waiting reads took turns by MSHR index, and a read turned back for want of an MSHR was
+       passed by younger reads of its partition that took the next free MSHR. Younger data then
+       filled the reorder slots behind an older read, the port stopped taking reads and the
+       partition's waiting lapsed.
+     - high
+     - The MSHR unit offers each partition's reads in grant order (one age bit per pair of MSHRs)
+       and refills the slot whose read is taken in the same cycle. The port holds a partition's
+       new requests behind its turned-back ones. Reads granted out of the port's order in the
+       six cycles before a RETRY reaches the port, and turned-back reads among themselves, still
+       overtake (Known issues).
+     - mshr_read_order, port_retry_order, test_guarantee_one_id_s1 to s3,
+       test_guarantee_b_one_id_s1, a_load_oldest, a_issue_order, a_turned_first
+   * - 32
+     - reg_min 43 with reg_rate 43 and reg_burst 1: the partition was served 9,600 times against
+       12,900, 32 per 256 cycles. A full limit bucket of depth 1 dropped its gain while its token
+       waited for the grant and the controller's credit.
+     - high
+     - The limit bucket keeps the fraction it gains while full, up to reg_burst x 256 + 255 in
+       1/256 of a line, which still allows at most reg_burst + ceil(reg_rate x W / 256) requests
+       in a window of W cycles.
+     - wbuf_limit_guarantee, wbuf_limit_depth, test_limit_guarantee_depth1
+   * - 33
+     - rate 16, burst 1, and the controller holds ARREADY low: reads granted before the stall wait
+       in the master's AR queue while the bucket refills, and after the stall they issue beside
+       the refilled bucket's grants, 3 handshakes in 5 cycles against a limit of 2.
+     - medium
+     - A granted request keeps its limit token until its AR or AW handshake: the regulator counts
+       each partition's requests between grant and handshake and cuts the bucket so that the
+       level and those requests together stay within the limit. The limit therefore holds at the
+       master port.
+     - wbuf_limit_stale, test_limit_windows_s1 to s3, a_window_limit, a_window_limit_issued
 
 Error handling tests
 ====================

@@ -124,7 +124,10 @@ The top-level tests fall into these groups:
   failure: one port returns at most 64 lines per 256 cycles).
 - The regulator's limit for partitions that also have a guarantee: every window of any length,
   reg_min above, at and below the rate, reads and writes, and the cycles after a 3,000-cycle AR
-  stall (wbuf_limit_guarantee), and at the top level every window of a partition with rate 16,
+  stall (wbuf_limit_guarantee), buckets of depth 0, 1 and 2 that must pass their whole rate
+  alone and at a reg_min sum of 128 (wbuf_limit_depth), reads held in the master's AR queue
+  through a stall, checked at the handshakes (wbuf_limit_stale), and at the top level every
+  window of a partition with rate 16,
   burst 2 and reg_min 16 or 32 around a 3,000-cycle AR stall (test_limit_guarantee,
   test_limit_guarantee_above).
 - The guarantee with one read ID per partition (test_guarantee_one_id_s1 to s3): the reg_min
@@ -139,11 +142,9 @@ The top-level tests fall into these groups:
   test_guarantee_one_id with sixteen IDs per port, partition 1 also limited to 42 with reg_burst 2
   and partition 3 to 43 with reg_burst 1. Every window of any width of partitions 1 and 3 must
   hold at most reg_burst + ceil(reg_rate x W / 256) requests, and every partition must reach its
-  guarantee as above. Note that the Regulator section as it stands lets a bucket of depth 1 pass
-  fewer than 43 lines per 256 cycles, so partition 3's guarantee check goes beyond it. This test
-  and the next count a request in the cycle in which the master raises its VALID, because a
-  controller that holds one back can take it together with later ones. The windows of the
-  handshakes are reported without a check.
+  guarantee as above. This test and the next check the windows of the AR and AW handshakes, where
+  the specification puts the limit, and also the windows of the cycles in which the master raises
+  VALID.
 - The limit under random settings (test_limit_windows_s1 to s3): reg_rate 1 to 128 and reg_burst
   0 to 4 on up to seven partitions (one with reg_burst 0 and one with 1), reg_min on about half of
   the partitions, 60,000 cycles of random reads and writes of each partition's private ways through
