@@ -70,14 +70,16 @@ Each figure is printed by the make target named beside it (MEASURE lines of `mak
 | hit latency, four ports on one bank | at most 20 cycles | 13 cycles | `make test T=test_hit_latency` |
 | hit latency, four ports on one bank while fills of one port's misses go to other banks | at most 20 cycles | 13 cycles | `make test T=test_hit_latency_fills` |
 | read-hit bandwidth across banks | at least 51.2 B/cycle (80% of 64) | 63.5 B/cycle | `make test T=test_hit_bandwidth` |
-| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.472 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
+| miss bandwidth, 58-cycle DRAM | one line per two cycles | 0.467 lines/cycle (missed) | `make test T=test_miss_bandwidth` |
 | miss bandwidth, DRAM reordering across IDs | one line per two cycles | 0.455 lines/cycle (missed) | `make test T=test_miss_bandwidth_reorder` |
 | miss bandwidth, every miss evicting a dirty line | one line per two cycles | 0.209 lines/cycle (missed) | `make test T=test_miss_bandwidth_dirty` |
 | MSHR lifetime, 58-cycle round trip (architecture budget) | at most 63 cycles | 63 cycles, 5 beyond the round trip | `make test T=mshr_bandwidth` |
 | isolation, eight seeds | identical outcomes idle and loaded | identical on all eight seeds | `make test T=test_isolation` |
 | error rate: single-bit flips 1 per 1,000 words, double-bit 1 per 100,000 | no wrong data returned, every double-bit error logged | met on seeds 1 to 4 (about 600,000 words and 600 single-bit flips each) | `make test T=test_err_rate` |
 | scrub share of bank cycles at the default interval | at most 2% | 1.55% under traffic | `make test T=test_scrub_rate` |
-| regulator guarantee, reg_min sum 128, one AR every two cycles, reads always waiting | a guaranteed minimum: reg_min lines per 256 cycles over a long run (doc/interface.rst, Regulator) | over 76,800 cycles every partition within one bucket of reg_min x 300: reg_min 43 served 12,871 and 12,883 times of 12,900, 42 served 12,600 to 12,617 of 12,600, 19 served 5,693 and 5,694 of 5,700, 18 served 5,399 to 5,405 of 5,400, 1 served 300 of 300 | `make test T=test_guarantee` |
+| regulator guarantee, reg_min sum 128, one AR every two cycles, reads always waiting | a guaranteed minimum: reg_min lines per 256 cycles over a long run (doc/interface.rst, Regulator) | over 76,800 cycles every partition within one bucket of reg_min x 300: reg_min 43 served 12,871 and 12,883 times of 12,900, 42 served 12,600 to 12,617 of 12,600, 19 served 5,693 of 5,700, 18 served 5,399 to 5,405 of 5,400, 1 served 300 of 300 | `make test T=test_guarantee` |
+| the same with one ARID per partition, so each port returns R in AR order | as above | reg_min 43 served 12,871 to 12,883 times, 42 served 12,599 to 12,619, 1 served 300 (three seeds); arrangement B: 19 served 5,694, 18 served 5,400 to 5,404 | `make test T=one_id` |
+| the same with a limit on two partitions: reg_rate 42 and reg_burst 2 beside reg_min 42, reg_rate 43 and reg_burst 1 beside reg_min 43 | the guarantee as above, and at most reg_burst + ceil(reg_rate x W / 256) requests in any window of W cycles | reg_min 43 with the depth-1 bucket served 12,895 times, 42 with the depth-2 bucket 12,600; every window of both within the limit at the master port | `make test T=test_limit_guarantee_depth1` |
 
 Unloaded, a read hit takes 10 cycles from the AR handshake (cycle 0) to the first R beat: the
 line request is split in cycle 1, offered and granted in cycle 2, passes B0 to B4 in cycles 3 to
@@ -95,17 +97,17 @@ The cover points are `cover property` statements in bind modules of the top-leve
 (dv/tb/gyb_cover_*.sv). dv/coverage.vlt lists what is left out (the testbench, the macro models,
 the simulator's library and the assertions' checker code), each with its reason.
 
-The figures below are from the last full `.ci/run` (commit 7ce5aca, 212 passing unit and
-top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (949 of 950) and
-branches 99.3% (1,174 of 1,182).
+The figures below are from the last full `.ci/run` (commit 1613e39, 224 passing unit and
+top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (965 of 966) and
+branches 99.3% (1,178 of 1,186).
 
 | unit | files | lines | branches |
 | --- | --- | --- | --- |
 | bank | 9 | 99.3% (140 of 141) | 98.6% (207 of 210) |
 | bank arbiter | 1 | 100.0% (20 of 20) | 100.0% (22 of 22) |
-| port slice | 5 | 100.0% (97 of 97) | 99.5% (191 of 192) |
-| MSHR and fill | 10 | 100.0% (238 of 238) | 99.5% (221 of 222) |
-| writeback buffer and master | 8 | 100.0% (119 of 119) | 99.5% (217 of 218) |
+| port slice | 5 | 100.0% (97 of 97) | 99.5% (193 of 194) |
+| MSHR and fill | 10 | 100.0% (254 of 254) | 99.5% (221 of 222) |
+| writeback buffer and master | 8 | 100.0% (119 of 119) | 99.5% (219 of 220) |
 | error unit | 7 | 100.0% (147 of 147) | 99.3% (149 of 150) |
 | maintenance | 3 | 100.0% (43 of 43) | 98.6% (69 of 70) |
 | registers | 4 | 100.0% (116 of 116) | 100.0% (70 of 70) |
@@ -156,15 +158,15 @@ differs from it only in comments and assertions.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | gyb_bank (one of four) | caf4c61 | 62,092 | 6,702 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +109 ps | +467 ps | 60,000 |
 | gyb_bank_arb (one of four) | caf4c61 | 12,290 | 801 | | +42 ps | +1,585 ps | 10,000 |
-| gyb_port (one of four) | caf4c61 | 41,637 | 5,319 | 17 fakeregfile_128x64 | +57 ps | +639 ps | 40,000 |
-| gyb_mshr | 322630f | 67,048 | 4,761 | 14 fakeregfile_128x64 | -117 ps (107 endpoints) | +20 ps | at most 60,000 |
-| gyb_wbuf (with gyb_axi_master) | e2563dd | 47,034 | 3,211 | 9 fakeregfile_128x64 | +43 ps | +786 ps | 45,000 |
+| gyb_port (one of four) | 5dcdd96 | 41,707 | 5,351 | 17 fakeregfile_128x64 | +33 ps | +664 ps | 40,000 |
+| gyb_mshr | 745621d | 70,120 | 5,250 | 14 fakeregfile_128x64 | -91 ps | -24 ps | at most 60,000 |
+| gyb_wbuf (with gyb_axi_master) | 2850267 | 49,233 | 3,243 | 9 fakeregfile_128x64 | +43 ps | +711 ps | 45,000 |
 | gyb_axi_master | 0ee0f6a | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
 | gyb_err | 0d9aeca | 40,343 | 4,853 | | +109 ps | +994 ps | 85,000 with regs and maint |
 | gyb_maint | 0ee0f6a | 23,303 | 3,033 | | +83 ps | +1,539 ps | (with err) |
 | gyb_regs | 0d9aeca | 19,630 | 2,606 | | +54 ps | +1,748 ps | (with err) |
 
-The units add up to about 661,000 cells with the four bank arbiters, against the architecture's
+The units add up to about 666,500 cells with the four bank arbiters, against the architecture's
 650,000. The bank arbiter's worst path runs from a port request's partition through the domain
 lookup, index translation, the held-set compare and the round-robin grant to o_req_grant, 1.39 ns
 of its 1.43 ns. Register-to-register slack fell where a flop drives a port as well, because of the
@@ -172,15 +174,17 @@ port load.
 
 - MSHR unit: the DRAM's R beats pass through the AXI master to the MSHR unit without a register (the
   master registers only RREADY), so the constraints give them 45%, the external 40% and a gate in
-  the master. From the R ID (i_rbeat[265]) the beat match, the fill record and the entry state
-  update need about 1.5 ns: -117 ps on 107 endpoints (-98 ps on 161 at ed3decc, before the refusal
-  flags; the refusal flags are not on this path, and the difference is in how the last gates of
-  the entry state were mapped). In the whole design the same path, from the external 40%, meets
-  by +21 ps (bfa2a98). Register to register the unit meets by +20 ps; at ed3decc the read slots'
-  pool pick to the slot's lost flag missed by -19 ps, and syntheses of RTL that behaves the same
-  have moved the unit's worst internal path by over 100 ps. The unit grew by about 10,300 cells
-  with the read order rules, nearly all of it the victim line match (32 comparators of 32 bits,
-  each behind a 4-way select of its bank's victim).
+  the master. From the R ID the beat match, the fill record and the entry state update need about
+  1.5 ns: -91 ps (-117 ps at 322630f, -98 ps at ed3decc; the changes between them are not on this
+  path, and the difference is in how the last gates of the entry state were mapped). In the whole
+  design the same path, from the external 40%, meets (Known issues). Register to register the unit
+  misses by -24 ps, from an entry's state through the allocation's free count and grant to the
+  fill record's row (+20 ps at 322630f); the read slots' own paths meet by +260 ps, and syntheses
+  of RTL that behaves the same have moved the unit's worst internal path by over 100 ps. The unit
+  grew by about 10,300 cells with the read order rules, nearly all of it the victim line match
+  (32 comparators of 32 bits, each behind a 4-way select of its bank's victim), and by 3,072
+  cells and 489 flops with the grant order of each partition's reads (one age bit per pair of
+  MSHRs, 496 flops; the read slots now take 9,364 cells).
 - Error unit: its answer to an APB access now leaves straight from its registers. The earlier
   gate with the access's valid and write bits put the APB access on the PRDATA path and missed
   the unit budgets by -127 ps, and the registers' layout by -206 ps (Layout of units).
@@ -222,28 +226,30 @@ Where the units go over their estimates or come close:
 
 `make synth` of the whole design (stock flow with syn/config.mk, then OpenSTA at WC, where only
 the external interface carries budgets) times every path between units and through the top
-level's gates. On commit bfa2a98, whose RTL is this release's, synthesis took 33 minutes on two
-cores beside other jobs with a peak of 2.1 GB, and the netlist meets the clock:
+level's gates. On commit 1613e39, whose RTL is this release's, synthesis took 37 minutes on two
+cores beside other jobs with a peak of 2.1 GB, and the netlist misses the clock in the MSHR unit:
 
 | part | cells | flops | macros | failing endpoints | worst setup slack |
 | --- | --- | --- | --- | --- | --- |
-| four port slices | 166,101 | 21,276 | 68 | 0 | +551 ps |
+| four port slices | 166,274 | 21,404 | 68 | 0 | +531 ps |
 | four bank arbiters | 48,647 | 3,204 | | 0 | +994 ps |
-| four banks | 243,645 | 26,808 | 256 | 0 | +396 ps |
-| MSHR unit | 66,855 | 4,761 | 14 | 0 | +21 ps |
-| writeback buffer and master | 46,666 | 3,211 | 9 | 0 | +92 ps |
-| registers | 19,542 | 2,606 | | 0 | +725 ps |
-| top level with error unit and maintenance | 73,951 | 7,886 | | 0 | +222 ps |
-| whole design | 665,407 | 69,752 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 0 of 95,503 | +20.9 ps |
+| four banks | 243,716 | 26,808 | 256 | 0 | +396 ps |
+| MSHR unit | 70,681 | 5,250 | 14 | 412 | -121.6 ps |
+| writeback buffer and master | 47,097 | 3,243 | 9 | 0 | +68 ps |
+| registers | 19,551 | 2,606 | | 0 | +697 ps |
+| top level with error unit and maintenance | 74,088 | 7,886 | | 0 | +222 ps |
+| whole design | 670,054 | 70,401 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 412 of 96,152 | -121.6 ps |
 
-The worst paths run from the DRAM's R ID (i_m_rid, with the external 40% input budget) through
-the AXI master to MSHR entry state (+21 ps) and the fill record (+73 ps), and from the B ID to the
-writeback buffer's forwarding wait (+92 ps). The worst register-to-register path is in the MSHR
-unit, from entry state to a read slot's lost flag (+118 ps). PENABLE to PRDATA meets by +222 ps.
-Earlier runs gave 667,379 cells and +10.2 ps (commit 0ee0f6a, before the error unit's answer
-left its flops, the MSHR refusal flags and the regulator's guarantee levels) and 657,903 cells
-and +27.2 ps (commit 3a0096b, before the ordering and RESTORE changes). The run times the netlist
-before placement, so wire delays between and inside units are not included.
+Every failing path is in the MSHR unit's allocation: from an entry's state through the usable
+free vector, its 32-bit count and the reservation slack to the grant, and from the grant into the
+entry state, error, poison, generation and fill record flops (2.71 ns against 2.59 ns). None of
+them passes through the logic that this release added (the read slots' age bits, the port's
+turned-back rule, the regulator's queued counts), but the same path met by +21 ps and more in
+the previous run (commit bfa2a98: 665,407 cells, 0 of 95,503 endpoints failing, +20.9 ps, the
+worst path then from the DRAM's R ID to MSHR entry state). Now the R ID path to the fill record meets by +30 ps and
+the writeback buffer's B ID path by +68 ps. PENABLE to PRDATA meets by +222 ps. Earlier runs gave
+667,379 cells and +10.2 ps (commit 0ee0f6a) and 657,903 cells and +27.2 ps (commit 3a0096b). The
+run times the netlist before placement, so wire delays between and inside units are not included.
 
 ## Layout of units
 
@@ -287,7 +293,8 @@ out on this release's RTL.
 control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
 netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_bank and gyb_port (netlists of
 the previous release), for gyb_axi_master and gyb_bank of this release and for the whole design's
-netlist of commit bfa2a98 (all 13 control outputs known in the 8 cycles after reset). `make
+netlists of commits bfa2a98 and 1613e39 (all 13 control outputs known in the 8 cycles after
+reset). `make
 gate-test` runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in Verilator with the
 netlist of `make synth` in place of the RTL top level; Yosys turns the cells into logic from their
 Liberty functions and the macros keep their models of rtl/macros/. `make gate-test UNIT=<module>`
@@ -300,31 +307,35 @@ machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
 
-- Timing at 384 MHz: the whole design (`make synth`, commit bfa2a98) meets the clock at WC by
-  +20.9 ps before placement, without wires, and its netlist leaves reset from X with every control
-  output known (`make gate-reset`). Under budgets that add up across unit boundaries (`make synth
-  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -117 ps
-  on the DRAM's R beats, which reach it through the AXI master without a register (+21 ps in the
-  whole design, with the external 40%); it meets register to register by +20 ps. Its
-  internal worst path has moved by over 100 ps between syntheses of RTL that behaves the same.
-  Real margin needs deeper changes: a free count kept incrementally on the allocation path for
-  the internal paths, and a register on the R beats, which costs a cycle of every miss. The whole design's netlist has not run a top-level test, and it has not been laid
-  out.
-- Area: the MSHR unit (67,048), the bank (62,092), the port slice (41,637), the writeback buffer
-  (47,034) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
-  45,000 and 10,000; the units add up to about 661,000 against the architecture's 650,000. Most of
+- Timing at 384 MHz is missed: the whole design (`make synth`, commit 1613e39) fails at WC by
+  -121.6 ps on 412 endpoints before placement, without wires, all on the MSHR unit's allocation
+  path (entry state, usable free count, reservation slack, grant, entry state). The previous RTL
+  (commit bfa2a98) met by +20.9 ps; this release's changes are not on the path, which ABC mapped
+  differently in the larger unit. Under budgets that add up across unit boundaries (`make synth
+  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -91 ps
+  on the DRAM's R beats, which reach it through the AXI master without a register, and -24 ps
+  register to register on the same allocation path. Its internal worst path has moved by over
+  100 ps between syntheses of RTL that behaves the same. Real margin needs deeper changes: a free
+  count kept incrementally or from registers on the allocation path (which makes the slack count
+  entries freed in the last cycle a cycle late, a change to what the MSHR bench checks), and a
+  register on the R beats, which costs a cycle of every miss. The whole design's netlist has not
+  run a top-level test, and it has not been laid out.
+- Area: the MSHR unit (70,120), the bank (62,092), the port slice (41,707), the writeback buffer
+  (49,233) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
+  45,000 and 10,000; the units add up to about 666,500 against the architecture's 650,000. Most of
   the MSHR unit's excess is the victim line match, which only a line cached through two set
-  mappings needs.
+  mappings needs, and the age bits that keep each partition's reads in grant order.
 - Layout (`make pnr UNIT=<module>`, see Layout of units): the registers, the maintenance engine
   and the AXI master pass every criterion on this release's RTL under the present constraints (the
   registers at the second attempt, after the error unit's answer was moved to its flops). The
   error unit, bank, bank arbiter, port slice, MSHR unit and writeback buffer have not been laid
   out on this release's RTL, and the whole design has not been laid out. Release 1.0 is not made.
-- Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.472 lines per
+- Miss bandwidth misses one line per two cycles with the 58-cycle DRAM model: 0.467 lines per
   cycle (`make test T=test_miss_bandwidth`), 0.455 with the DRAM model reordering and
   interleaving across IDs (`make test T=test_miss_bandwidth_reorder`) and 0.209 when every miss
   evicts a dirty line (`make test T=test_miss_bandwidth_dirty`). The previous release measured
-  0.492, 0.468 and 0.221. Traced: the MSHR unit's own overhead is 5 cycles (the MSHR bench
+  0.492, 0.468 and 0.221, and this release 0.472, 0.455 and 0.209 before a partition's new
+  requests waited behind its turned-back ones at the port. Traced: the MSHR unit's own overhead is 5 cycles (the MSHR bench
   measures a 63-cycle lifetime with a 58-cycle round trip), but in the top-level test an MSHR is
   reused every 67.7 cycles. The test's DRAM model puts 60 cycles between the MSHR's read offer and
   the last beat (a cycle in the master's AR register and one in the model's R register on top of
@@ -402,19 +413,34 @@ machine's 24 GB; a hierarchical build is the likely way.
 - Both mutant rows marked equivalent were shown so by reading, not by eqy.
 - The maintenance engine has one writeback in flight per bank.
 - The regulator's guarantee for a partition with a nonzero rate needs a limit bucket that passes
-  reg_min lines per 256 cycles, because the limit bounds guarantee grants too (Regulator in
-  doc/interface.rst). A limit bucket of depth 1 passes fewer than reg_rate lines: in the
-  writeback unit bench, at a reg_min sum of 128 over 40,960 cycles, a partition with reg_min 20,
-  reg_rate 20 and reg_burst 1 was served 2,926 times against 3,200, and with reg_burst 4 and
-  reg_rate 40 its full 3,200. These two figures were printed, not checked, by wbuf_limit_guarantee.
+  reg_min lines per 256 cycles, because the limit bounds guarantee grants too. A limit bucket
+  loses gain only while a request that holds its whole token waits more than k cycles to issue
+  at the master port, where reg_rate x (k + 1) > 256 (Regulator in doc/interface.rst), so a
+  partition whose reg_rate equals its reg_min and whose requests wait behind other partitions'
+  needs a reg_burst of at least 2. Every depth-1 case of the suite passes its rate
+  (test_limit_guarantee_depth1, wbuf_limit_depth); no test measures the loss at a rate above 85
+  under contention.
+- A partition's reads still reach DRAM out of the order in which their port accepted them where
+  the partition has more reads in flight than MSHRs it may take. A request offered after an older
+  one's grant and before that one's RETRY reaches the port, six cycles later, can take an MSHR
+  that frees in between, and turned-back requests re-issue without waiting for each other. With
+  one ARID per partition, 4,013 to 4,097 of each partition's 12,600 to 12,900 master reads went out while
+  an older read of its port had not (test_guarantee_one_id_s1 to s3, printed, not checked; the
+  specification sets no order there), and the guarantee is met by 14 to 26 reads. Closing the
+  window needs the MSHR allocation to refuse a port's younger requests of a partition while an
+  older one is turned back, a field in the request through the bank.
+- A hit queued at a port behind a turned-back request of its own partition waits for that
+  request's next answer, up to 33 to 64 cycles when no MSHR frees. Found by reasoning; no test
+  measures hit latency while a partition is at its MSHR limit.
 - The guarantee is missed for a partition with reg_min above 64 whose reads all come through one
   slave port: the port returns a line in four 128-bit R beats, so at most 64 lines per 256 cycles.
   test_guarantee_high_one_port (reg_min 100 on one port beside 28, sum 128) gives 19,200 of
   29,900 over 76,800 cycles and is a known failure; through two ports (test_guarantee_high) the
-  same partition gets 29,993.
+  same partition gets 30,000.
 - With the reg_min values at their limit of 128 and every guaranteed partition always waiting, a
   partition without a guarantee is served only in the slots the others leave: in
-  test_guarantee_high it got 5 reads in 76,800 cycles, and its reads waited over 50,000 cycles.
+  test_guarantee_high it got no read in 76,800 cycles (5 before the read slots kept grant order),
+  and its reads waited until the others stopped.
   Every request is still answered, but the specification sets no bound on that wait.
 - RESTORE of a way that is not retired in a selected bank writes that way's tags invalid there
   and drops its lines, dirty ones included. The registers document restricts RESTORE to retired
@@ -424,9 +450,10 @@ machine's 24 GB; a hierarchical build is the likely way.
   The sweep proof checks a restore in two bounded runs, the tag init walk up to the sweep's start
   and the sweep from the state that walk leaves; that the two join is argued, not proven.
 - The Murphi protocol and pipeline models do not model the re-query answered from the wait record,
-  writes that wait behind an older read of their line, or the refusal of reads left no MSHR they
-  may take; those rules are covered by the writeback and MSHR benches, the top-level ordering and
-  unusable-MSHR tests and the top level's read and write order assertions.
+  writes that wait behind an older read of their line, the refusal of reads left no MSHR they
+  may take, or the grant order of each partition's reads; those rules are covered by the
+  writeback, MSHR and port benches, the top-level ordering, unusable-MSHR and one-ID guarantee
+  tests and the top level's read and write order assertions.
 
 ## Repository
 
@@ -451,12 +478,13 @@ also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make e
 `make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
 (outside CI).
 
-The last full `.ci/run` (commit 7ce5aca, clean clone, empty HOME, cold compiler cache, JOBS=6 on
-the eight-core machine while the whole-design synthesis used two cores) took 17 minutes 39
-seconds: lint 21 s, unit and top-level tests 712 s, coverage report 5 s, elaboration 22 s, proofs
-93 s beside the tests, and mutants 296 s. It gave 317 passed, 0 failed and 6 known failures: the
-three miss-bandwidth tests, the guarantee through one port and the two mutant rows marked
-equivalent. 39 of the 41 mutants were killed.
+The last full `.ci/run` (commit 1613e39, clean clone, empty HOME, cold compiler cache, JOBS=5 on
+the eight-core machine while the whole-design synthesis used two cores) took 22 minutes 28
+seconds: lint 39 s, unit and top-level tests 1,009 s, coverage report 6 s, elaboration 23 s,
+proofs 159 s beside the tests, and mutants 265 s. It gave 329 passed, 0 failed and 6 known
+failures: the three miss-bandwidth tests, the guarantee through one port and the two mutant rows
+marked equivalent. 41 of the 43 mutants were killed, lines 965 of 966 and branches 1,178 of
+1,186 were covered, and 88 of 88 cover points were hit.
 
 A run of commit 3fb011e (the same RTL and tests, one bench loop made a task) restricted to two
 cores (`taskset -c 6,7`, two separate physical cores, clean clone, empty HOME, cold compiler
