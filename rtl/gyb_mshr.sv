@@ -127,6 +127,7 @@ module gyb_mshr
 
   logic         [NUM_MSHR-1:0][NUM_BANKS-1:0] fresh_bank_r;  // granted by that bank last cycle
   logic         [NUM_MSHR-1:0]               busy;
+  logic         [NUM_MSHR-1:0]               busy_r;  // state not idle, kept in its own flops
   logic         [NUM_MSHR-1:0]               fresh;
   logic         [NUM_MSHR-1:0]               unusable;
   logic         [NUM_MSHR-1:0]               unusable_r;
@@ -135,7 +136,7 @@ module gyb_mshr
 
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
-      busy[i]       = (i < ENTRIES) && (state_r[i] != ST_IDLE);
+      busy[i]       = busy_r[i];
       fresh[i]      = |fresh_bank_r[i];
       unusable[i]   = (i >= ENTRIES) || &orphan[i];
       entry_bank[i] = line_bank(fields_r[i].addr);
@@ -272,11 +273,17 @@ module gyb_mshr
     end
   end
 
+  // An entry is busy from its grant to its release. The flag has its own flops, so that the
+  // allocation's free count starts at a flop rather than at a decode of the entry state.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_bank_r <= '0;
+      busy_r       <= '0;
     end else begin
       fresh_bank_r <= granted_bank;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        busy_r[i] <= (i < ENTRIES) && (granted[i] || (busy_r[i] && !freeing_r[i]));
+      end
     end
   end
 
@@ -841,6 +848,10 @@ module gyb_mshr
     a_release_at_b2 :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       freeing_r[i] |-> state_r[i] == ST_FILL);
+
+    a_busy_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r[i] == ((i < ENTRIES) && (state_r[i] != ST_IDLE)));
 
     // A write waiting behind this entry's read sees the flag low before the next use
     a_rd_live_gap :
