@@ -29,6 +29,7 @@ module gyb_fv_mshr
 );
 
   // Entry states of the unit, as gyb_mshr numbers them
+  localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_FWD = 4'd6;
   localparam logic [3:0] ST_CAND = 4'd11;
   localparam logic [3:0] ST_FILL = 4'd12;
@@ -128,6 +129,7 @@ module gyb_fv_mshr
   logic                 stages_distinct;
   logic                 cand_own;
   logic                 freeing_own;
+  logic                 busy_state;
 
   always_ff @(posedge i_clk) slot_r <= i_fill_slot;
 
@@ -144,7 +146,8 @@ module gyb_fv_mshr
   end
 
   // Invariants that let the induction start only from states the unit can reach: every fill
-  // in flight up to its B2 and every bank's fill candidate names its own MSHR, once each
+  // in flight up to its B2 and every bank's fill candidate names its own MSHR, once each, and
+  // the busy flags match the entry states
   always_comb begin
     logic      [3:0] live;
     mshr_ref_t [3:0] refs;
@@ -173,6 +176,10 @@ module gyb_fv_mshr
                && u_dut.u_fill.cand_idx_r[u_dut.entry_bank[i]] == mshr_idx_t'(i)))
         cand_own = 1'b0;
     end
+    busy_state = 1'b1;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (u_dut.busy_r[i] != ((i < ENTRIES) && (u_dut.state_r[i] != ST_IDLE))) busy_state = 1'b0;
+    end
     freeing_own = 1'b1;
     for (int i = 0; i < NUM_MSHR; i++) begin
       if (u_dut.freeing_r[i] && !(live[3] && u_dut.stage_ref[3].idx == mshr_idx_t'(i)))
@@ -189,6 +196,7 @@ module gyb_fv_mshr
       p_stages_distinct : assert (stages_distinct);
       p_cand_own : assert (cand_own);
       p_freeing_own : assert (freeing_own);
+      p_busy_state : assert (busy_state);
     end
     if (rst_n && !init_r) begin
       p_fill_announced : assert ((fill_valid & ~slot_r) == '0);
