@@ -97,8 +97,8 @@ The cover points are `cover property` statements in bind modules of the top-leve
 (dv/tb/gyb_cover_*.sv). dv/coverage.vlt lists what is left out (the testbench, the macro models,
 the simulator's library and the assertions' checker code), each with its reason.
 
-The figures below are from the last full `.ci/run` (commit 1613e39, 224 passing unit and
-top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (965 of 966) and
+The figures below are from the last full `.ci/run` (commit b3daf05, 224 passing unit and
+top-level tests merged). Every file meets the goal. Over the RTL, lines are 99.9% (966 of 967) and
 branches 99.3% (1,178 of 1,186).
 
 | unit | files | lines | branches |
@@ -106,7 +106,7 @@ branches 99.3% (1,178 of 1,186).
 | bank | 9 | 99.3% (140 of 141) | 98.6% (207 of 210) |
 | bank arbiter | 1 | 100.0% (20 of 20) | 100.0% (22 of 22) |
 | port slice | 5 | 100.0% (97 of 97) | 99.5% (193 of 194) |
-| MSHR and fill | 10 | 100.0% (254 of 254) | 99.5% (221 of 222) |
+| MSHR and fill | 10 | 100.0% (255 of 255) | 99.5% (221 of 222) |
 | writeback buffer and master | 8 | 100.0% (119 of 119) | 99.5% (219 of 220) |
 | error unit | 7 | 100.0% (147 of 147) | 99.3% (149 of 150) |
 | maintenance | 3 | 100.0% (43 of 43) | 98.6% (69 of 70) |
@@ -159,14 +159,14 @@ differs from it only in comments and assertions.
 | gyb_bank (one of four) | caf4c61 | 62,092 | 6,702 | 32 fakeram7_2048x39, 32 fakeregfile_128x64 | +109 ps | +467 ps | 60,000 |
 | gyb_bank_arb (one of four) | caf4c61 | 12,290 | 801 | | +42 ps | +1,585 ps | 10,000 |
 | gyb_port (one of four) | 5dcdd96 | 41,707 | 5,351 | 17 fakeregfile_128x64 | +33 ps | +664 ps | 40,000 |
-| gyb_mshr | 745621d | 70,120 | 5,250 | 14 fakeregfile_128x64 | -91 ps | -24 ps | at most 60,000 |
+| gyb_mshr | 666ed00 | 72,657 | 5,282 | 14 fakeregfile_128x64 | -152 ps | +21 ps | at most 60,000 |
 | gyb_wbuf (with gyb_axi_master) | 2850267 | 49,233 | 3,243 | 9 fakeregfile_128x64 | +43 ps | +711 ps | 45,000 |
 | gyb_axi_master | 0ee0f6a | 4,147 | 846 | | +26 ps | +2,165 ps | (in gyb_wbuf) |
 | gyb_err | 0d9aeca | 40,343 | 4,853 | | +109 ps | +994 ps | 85,000 with regs and maint |
 | gyb_maint | 0ee0f6a | 23,303 | 3,033 | | +83 ps | +1,539 ps | (with err) |
 | gyb_regs | 0d9aeca | 19,630 | 2,606 | | +54 ps | +1,748 ps | (with err) |
 
-The units add up to about 666,500 cells with the four bank arbiters, against the architecture's
+The units add up to about 669,000 cells with the four bank arbiters, against the architecture's
 650,000. The bank arbiter's worst path runs from a port request's partition through the domain
 lookup, index translation, the held-set compare and the round-robin grant to o_req_grant, 1.39 ns
 of its 1.43 ns. Register-to-register slack fell where a flop drives a port as well, because of the
@@ -175,16 +175,17 @@ port load.
 - MSHR unit: the DRAM's R beats pass through the AXI master to the MSHR unit without a register (the
   master registers only RREADY), so the constraints give them 45%, the external 40% and a gate in
   the master. From the R ID the beat match, the fill record and the entry state update need about
-  1.5 ns: -91 ps (-117 ps at 322630f, -98 ps at ed3decc; the changes between them are not on this
-  path, and the difference is in how the last gates of the entry state were mapped). In the whole
-  design the same path, from the external 40%, meets (Known issues). Register to register the unit
-  misses by -24 ps, from an entry's state through the allocation's free count and grant to the
-  fill record's row (+20 ps at 322630f); the read slots' own paths meet by +260 ps, and syntheses
+  1.5 ns: -152 ps (-91 ps at 745621d, -117 ps at 322630f, -98 ps at ed3decc; the changes between
+  them are not on this path, and the difference is in how the gates of the beat match and the
+  entry state were mapped). In the whole design the same path, from the external 40%, meets by
+  +41 ps. Register to register the unit meets by +21 ps. At 745621d it missed by -24 ps, from an
+  entry's state decoded to busy through the allocation's free count and grant to the fill
+  record's row; the busy flags now have their own flops, so the count starts at a flop. Syntheses
   of RTL that behaves the same have moved the unit's worst internal path by over 100 ps. The unit
   grew by about 10,300 cells with the read order rules, nearly all of it the victim line match
-  (32 comparators of 32 bits, each behind a 4-way select of its bank's victim), and by 3,072
-  cells and 489 flops with the grant order of each partition's reads (one age bit per pair of
-  MSHRs, 496 flops; the read slots now take 9,364 cells).
+  (32 comparators of 32 bits, each behind a 4-way select of its bank's victim), and by about
+  3,000 cells and 489 flops with the grant order of each partition's reads (one age bit per pair
+  of MSHRs, 496 flops; the read slots take 9,364 cells at 745621d).
 - Error unit: its answer to an APB access now leaves straight from its registers. The earlier
   gate with the access's valid and write bits put the APB access on the PRDATA path and missed
   the unit budgets by -127 ps, and the registers' layout by -206 ps (Layout of units).
@@ -226,30 +227,31 @@ Where the units go over their estimates or come close:
 
 `make synth` of the whole design (stock flow with syn/config.mk, then OpenSTA at WC, where only
 the external interface carries budgets) times every path between units and through the top
-level's gates. On commit 1613e39, whose RTL is this release's, synthesis took 37 minutes on two
-cores beside other jobs with a peak of 2.1 GB, and the netlist misses the clock in the MSHR unit:
+level's gates. On commit 666ed00, whose RTL is this release's, synthesis took 31 minutes on two
+cores beside other jobs with a peak of 2.0 GB, and the netlist meets the clock:
 
 | part | cells | flops | macros | failing endpoints | worst setup slack |
 | --- | --- | --- | --- | --- | --- |
-| four port slices | 166,274 | 21,404 | 68 | 0 | +531 ps |
+| four port slices | 166,718 | 21,404 | 68 | 0 | +452 ps |
 | four bank arbiters | 48,647 | 3,204 | | 0 | +994 ps |
-| four banks | 243,716 | 26,808 | 256 | 0 | +396 ps |
-| MSHR unit | 70,681 | 5,250 | 14 | 412 | -121.6 ps |
-| writeback buffer and master | 47,097 | 3,243 | 9 | 0 | +68 ps |
-| registers | 19,551 | 2,606 | | 0 | +697 ps |
-| top level with error unit and maintenance | 74,088 | 7,886 | | 0 | +222 ps |
-| whole design | 670,054 | 70,401 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 412 of 96,152 | -121.6 ps |
+| four banks | 242,744 | 26,808 | 256 | 0 | +368 ps |
+| MSHR unit | 70,676 | 5,282 | 14 | 0 | +41 ps |
+| writeback buffer and master | 47,283 | 3,243 | 9 | 0 | +55 ps |
+| registers | 19,597 | 2,606 | | 0 | +694 ps |
+| top level with error unit and maintenance | 73,844 | 7,886 | | 0 | +222 ps |
+| whole design | 669,509 | 70,433 | 128 fakeram7_2048x39, 219 fakeregfile_128x64 | 0 of 96,184 | +41.4 ps |
 
-Every failing path is in the MSHR unit's allocation: from an entry's state through the usable
-free vector, its 32-bit count and the reservation slack to the grant, and from the grant into the
-entry state, error, poison, generation and fill record flops (2.71 ns against 2.59 ns). None of
-them passes through the logic that this release added (the read slots' age bits, the port's
-turned-back rule, the regulator's queued counts), but the same path met by +21 ps and more in
-the previous run (commit bfa2a98: 665,407 cells, 0 of 95,503 endpoints failing, +20.9 ps, the
-worst path then from the DRAM's R ID to MSHR entry state). Now the R ID path to the fill record meets by +30 ps and
-the writeback buffer's B ID path by +68 ps. PENABLE to PRDATA meets by +222 ps. Earlier runs gave
-667,379 cells and +10.2 ps (commit 0ee0f6a) and 657,903 cells and +27.2 ps (commit 3a0096b). The
-run times the netlist before placement, so wire delays between and inside units are not included.
+The worst paths run from the DRAM's R ID (i_m_rid, with the external 40% input budget) through
+the AXI master to MSHR entry state (+41 ps) and the fill record (+46 ps), and from the B ID to the
+writeback buffer's forwarding wait (+55 ps). The worst register-to-register path is in the MSHR
+unit, from entry state to a read slot's lost flag (+148 ps). PENABLE to PRDATA meets by +222 ps.
+The run of commit 1613e39, before the MSHR unit's busy flags had their own flops, missed by
+-121.6 ps on 412 endpoints, all on the MSHR allocation path from an entry's state decoded to
+busy through the free count, the reservation slack and the grant to the entry state (670,054
+cells); that path met by +20.9 ps at commit bfa2a98 (665,407 cells), and none of the changes
+between them was on it. Earlier runs gave 667,379 cells and +10.2 ps (commit 0ee0f6a) and
+657,903 cells and +27.2 ps (commit 3a0096b). The run times the netlist before placement, so wire
+delays between and inside units are not included.
 
 ## Layout of units
 
@@ -293,8 +295,8 @@ out on this release's RTL.
 control output is known after reset; `make gate-reset UNIT=<module>` does the same for a unit's
 netlist. It passes for gyb_regs, gyb_err, gyb_maint, gyb_wbuf, gyb_bank and gyb_port (netlists of
 the previous release), for gyb_axi_master and gyb_bank of this release and for the whole design's
-netlists of commits bfa2a98 and 1613e39 (all 13 control outputs known in the 8 cycles after
-reset). `make
+netlists of commits bfa2a98, 1613e39 and 666ed00 (all 13 control outputs known in the 8 cycles
+after reset). `make
 gate-test` runs one top-level test (test_hit_latency, or GATE_TEST=<name>) in Verilator with the
 netlist of `make synth` in place of the RTL top level; Yosys turns the cells into logic from their
 Liberty functions and the macros keep their models of rtl/macros/. `make gate-test UNIT=<module>`
@@ -307,22 +309,21 @@ machine's 24 GB; a hierarchical build is the likely way.
 
 ## Known issues
 
-- Timing at 384 MHz is missed: the whole design (`make synth`, commit 1613e39) fails at WC by
-  -121.6 ps on 412 endpoints before placement, without wires, all on the MSHR unit's allocation
-  path (entry state, usable free count, reservation slack, grant, entry state). The previous RTL
-  (commit bfa2a98) met by +20.9 ps; this release's changes are not on the path, which ABC mapped
-  differently in the larger unit. Under budgets that add up across unit boundaries (`make synth
-  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -91 ps
-  on the DRAM's R beats, which reach it through the AXI master without a register, and -24 ps
-  register to register on the same allocation path. Its internal worst path has moved by over
-  100 ps between syntheses of RTL that behaves the same. Real margin needs deeper changes: a free
-  count kept incrementally or from registers on the allocation path (which makes the slack count
-  entries freed in the last cycle a cycle late, a change to what the MSHR bench checks), and a
-  register on the R beats, which costs a cycle of every miss. The whole design's netlist has not
-  run a top-level test, and it has not been laid out.
-- Area: the MSHR unit (70,120), the bank (62,092), the port slice (41,707), the writeback buffer
+- Timing at 384 MHz: the whole design (`make synth`, commit 666ed00) meets the clock at WC by
+  +41.4 ps before placement, without wires, and its netlist leaves reset from X with every control
+  output known (`make gate-reset`). Under budgets that add up across unit boundaries (`make synth
+  UNIT=<module>`, see Synthesis by unit) every unit meets the clock except the MSHR unit: -152 ps
+  on the DRAM's R beats, which reach it through the AXI master without a register (+41 ps in the
+  whole design, with the external 40%); it meets register to register by +21 ps. Its internal
+  worst path has moved by over 100 ps between syntheses of RTL that behaves the same: the run of
+  commit 1613e39 missed the clock in the whole design by -121.6 ps on the allocation path, which
+  the busy flags in their own flops mended. Real margin needs deeper changes: a free count kept
+  from registers on the allocation path, and a register on the R beats, which costs a cycle of
+  every miss. The whole design's netlist has not run a top-level test, and it has not been laid
+  out.
+- Area: the MSHR unit (72,657), the bank (62,092), the port slice (41,707), the writeback buffer
   (49,233) and the bank arbiter (12,290) are above their estimates of 60,000, 60,000, 40,000,
-  45,000 and 10,000; the units add up to about 666,500 against the architecture's 650,000. Most of
+  45,000 and 10,000; the units add up to about 669,000 against the architecture's 650,000. Most of
   the MSHR unit's excess is the victim line match, which only a line cached through two set
   mappings needs, and the age bits that keep each partition's reads in grant order.
 - Layout (`make pnr UNIT=<module>`, see Layout of units): the registers, the maintenance engine
@@ -401,8 +402,8 @@ machine's 24 GB; a hierarchical build is the likely way.
   one-internal-slot-in-two rule of the bank arbiter is checked by assertions and its unit test,
   not proven.
 - CI's two-core time was measured on two dedicated cores of the eight-core machine (`taskset -c
-  6,7`, separate physical cores, empty HOME, cold compiler cache) with the other cores idle, not
-  on a two-core machine: 36 minutes 33 seconds (see Running).
+  6,7`, separate physical cores, empty HOME, cold compiler cache) while the other cores were busy,
+  not on a two-core machine: 37 minutes 30 seconds (see Running).
 - The Murphi pipeline model's forwarding counterexample has a directed test (test_cex_fwd_gap)
   that sweeps the second port's start over ten offsets; that one of them lands the second lookup
   four cycles behind the first is inferred from the pipeline, as the ports cannot show it.
@@ -478,26 +479,27 @@ also be run alone: `make lint`, `make test [T=filter]`, `make coverage`, `make e
 `make pnr UNIT=module`, `make gate-reset [UNIT=module]` and `make gate-test [UNIT=module]`
 (outside CI).
 
-The last full `.ci/run` (commit 1613e39, clean clone, empty HOME, cold compiler cache, JOBS=5 on
-the eight-core machine while the whole-design synthesis used two cores) took 22 minutes 28
-seconds: lint 39 s, unit and top-level tests 1,009 s, coverage report 6 s, elaboration 23 s,
-proofs 159 s beside the tests, and mutants 265 s. It gave 329 passed, 0 failed and 6 known
-failures: the three miss-bandwidth tests, the guarantee through one port and the two mutant rows
-marked equivalent. 41 of the 43 mutants were killed, lines 965 of 966 and branches 1,178 of
-1,186 were covered, and 88 of 88 cover points were hit.
+The last full `.ci/run` (commit b3daf05, clean clone, empty HOME, cold compiler cache, JOBS=5 on
+the eight-core machine while a two-core CI run used two other cores) took 21 minutes 53 seconds:
+lint 39 s, unit and top-level tests 902 s, coverage report 6 s, elaboration 26 s, proofs 117 s
+beside the tests, and mutants 340 s. It gave 329 passed, 0 failed and 6 known failures: the three
+miss-bandwidth tests, the guarantee through one port and the two mutant rows marked equivalent.
+41 of the 43 mutants were killed, lines 966 of 967 and branches 1,178 of 1,186 were covered, and
+88 of 88 cover points were hit.
 
-A run of commit 3fb011e (the same RTL and tests, one bench loop made a task) restricted to two
-cores (`taskset -c 6,7`, two separate physical cores, clean clone, empty HOME, cold compiler
-cache), with the other cores idle, took 36 minutes 33 seconds and gave the same 317 passed, 0 failed and 6 known failures:
+A run of commit 661124d (this release's tests, and its RTL except the MSHR unit's busy flags in
+their own flops) restricted to two cores (`taskset -c 6,7`, two separate physical cores, clean
+clone, empty HOME, cold compiler cache), while the other cores ran a whole-design synthesis and
+another CI run, took 37 minutes 30 seconds and gave 329 passed, 0 failed and 6 known failures:
 
 | stage | wall time |
 | --- | --- |
-| lint | 27 s |
-| unit and top-level tests, with the proofs beside them | 24 min 20 s |
-| coverage report | 5 s |
-| elaboration | 25 s |
-| proofs (beside the tests) | 253 s |
-| mutants | 676 s |
+| lint | 25 s |
+| unit and top-level tests, with the proofs beside them | 27 min 3 s |
+| coverage report | 6 s |
+| elaboration | 23 s |
+| proofs (beside the tests) | 233 s |
+| mutants | 573 s |
 
 The mutants in dv/mutants/mutants.tsv are deliberate test bugs. Each is applied to a copy of the
 tree and must make its unit's tests fail. A row marked `#equivalent` with its reason was shown by
