@@ -695,7 +695,8 @@ module gyb_port_issue
 
   a_skip_blocker_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !skip_blocker_gone);
-  // a partition's new requests never pass an older one of it that was turned back
+
+  // A partition's new requests never pass an older one of it that was turned back
   logic [NUM_ENTRIES-1:0] behind_turned;
   logic new_behind_turned;
 
@@ -717,7 +718,8 @@ module gyb_port_issue
   a_turned_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load && !use_reissue |-> (use_new ? !new_behind_turned : (cand_hot & behind_turned) == '0));
-  // a turned-back request waits, re-issues or is on its way again
+
+  // A turned-back request waits, re-issues or is on its way again
   logic [NUM_ENTRIES-1:0] turned_state;
 
   always_comb begin
